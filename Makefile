@@ -1,0 +1,68 @@
+# Bobr-BBP build and test entry points
+
+BUILD       ?= build
+BUILDS      ?= one small large
+JOBS        ?= $(shell nproc)
+SEED        ?= 1
+VERILATOR   ?= verilator
+SLANG       ?= slang
+YOSYS       ?= yosys
+
+VERILATOR_LINT_FLAGS = --lint-only -Wall --top-module bbp_top
+VERILATOR_SIM_FLAGS  = --binary --timing --assert -Wall -Wno-fatal \
+                       --x-assign unique --x-initial unique -O2 \
+                       -CFLAGS -O2
+
+UNIT_LISTS  = $(sort $(wildcard dv/units/*/tb_*.f))
+UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
+LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
+
+.PHONY: all lint elab test test-units test-top test-long mutants synth pnr clean
+
+all: lint elab test
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) -f rtl/bbp_$$b.f -f rtl/bbp_sva.f; \
+	  echo "lint: slang $$b"; \
+	  $(SLANG) --top bbp_top -f rtl/bbp_$$b.f -f rtl/bbp_sva.f --quiet; \
+	done; echo "lint: clean"
+
+# Elaborate every build in Yosys and check for latches, loops and bad drivers
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -f rtl/bbp_$$b.f --top bbp_top; \
+	    hierarchy -check -top bbp_top; proc; flatten; opt_clean; \
+	    check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	    || { echo "elab: $$b FAILED (see $(BUILD)/elab/$$b.log)"; exit 1; }; \
+	done; echo "elab: clean"
+
+test: test-units test-top
+
+# Build and run every unit testbench
+test-units:
+	@bash dv/scripts/run_units.sh $(BUILD)/units $(SEED) $(UNIT_LISTS)
+
+# Run the top-level cases on the one-band, one-slice build
+test-top:
+	@bash dv/run_top.sh $(BUILD)/top
+
+test-long:
+	@bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
+
+mutants:
+	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants
+
+synth:
+	@bash syn/run_synth.sh $(BUILD)/synth
+
+pnr:
+	@bash syn/run_pnr.sh $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

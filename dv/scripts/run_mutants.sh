@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Apply each mutant of an enabled unit to a copy of the tree and run its test
+set -u
+out=$1
+root=$(pwd)
+table=dv/mutants/mutants.tsv
+enabled=dv/mutants/enabled_units.txt
+waivers=dv/mutants/waivers.txt
+mkdir -p "$out"
+
+[ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
+[ -f "$enabled" ] || { echo "mutants: no list of enabled units $enabled"; exit 1; }
+
+# Run one mutant in its own copy of the tree
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$out/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy" 2>/dev/null
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "line gone" >"$copy/verdict"
+    return
+  fi
+  python3 - "$copy/$file" "$line" "$new" <<'PY'
+import sys
+path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  local list
+  list=$(ls "$copy"/dv/units/*/"$test".f 2>/dev/null | head -n 1)
+  if [ -z "$list" ]; then
+    echo "no test" >"$copy/verdict"
+    return
+  fi
+  (cd "$copy" && bash dv/scripts/run_units.sh build/units 1 "${list#"$copy"/}" >mutant.log 2>&1)
+  local status=$?
+  if grep -q "build failed" "$copy"/build/units/"$test"/result 2>/dev/null; then
+    echo "build error" >"$copy/verdict"
+  elif [ $status -ne 0 ]; then
+    echo "killed" >"$copy/verdict"
+  else
+    echo "survived" >"$copy/verdict"
+  fi
+}
+
+# Start the mutants of enabled units, a few at a time
+jobs=${JOBS:-$(nproc)}
+running=0
+ids=()
+while IFS=$'\t' read -r id unit file line kind old new test; do
+  [ "$id" = "id" ] && continue
+  grep -qx "$unit" "$enabled" || continue
+  ids+=("$id")
+  run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+  running=$((running + 1))
+  if [ "$running" -ge "$(( (jobs + 1) / 2 ))" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done <"$table"
+wait
+
+# Tally the verdicts
+killed=0
+survived=0
+waived=0
+broken=0
+for id in "${ids[@]}"; do
+  verdict=$(cat "$out/$id/verdict" 2>/dev/null || echo "no verdict")
+  if [ "$verdict" = "survived" ] && grep -qE "^$id\b" "$waivers" 2>/dev/null; then
+    verdict="survived (waived)"
+    waived=$((waived + 1))
+  elif [ "$verdict" = "survived" ]; then
+    survived=$((survived + 1))
+  elif [ "$verdict" = "killed" ]; then
+    killed=$((killed + 1))
+  else
+    broken=$((broken + 1))
+  fi
+  echo "mutant $id: $verdict"
+done
+echo "mutants: ${#ids[@]} run, $killed killed, $survived survived, $waived waived, $broken not run"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -1,0 +1,14 @@
+// Requantized front-end output, one sample per band per strobe
+
+interface bbp_fe_if #(
+    parameter int unsigned NUM_BANDS = 3
+);
+  import bbp_pkg::*;
+
+  logic                                valid;
+  sample_t [NUM_BANDS-1:0]             sample;
+  logic                                discontinuity;
+
+  modport source(output valid, output sample, output discontinuity);
+  modport sink(input valid, input sample, input discontinuity);
+endinterface
