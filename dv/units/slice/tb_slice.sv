@@ -1,0 +1,1233 @@
+// Tracking slice unit testbench
+
+// The reference widens int arithmetic to longint and passes whole ints to helpers that use a
+// few bits, which Verilator reports as width and unused-bit warnings.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+// The reference model class lives beside the testbench module in this file.
+/* verilator lint_off DECLFILENAME */
+
+module tb_slice;
+  import bbp_pkg::*;
+
+  localparam int unsigned NUM_BANDS = 2;
+  localparam int unsigned NUM_SLICES = 1;
+  localparam int unsigned NUM_REQ = 2;
+  localparam int NUM_CHANNELS = 8;
+  localparam int NUM_BLOCKS = 26;
+  localparam int unsigned STIMULUS_SEED = 32'h51CE_0001;
+  localparam int unsigned CODE_SEED = 32'hC0DE_5EED;
+  localparam int unsigned HANDSHAKE_SEED = 32'h0BAD_CAFE;
+  localparam int unsigned PLAN_SEED = 32'h7A2D_0F11;
+  localparam int RANDOM_FIRST = 40;
+  localparam int RANDOM_BLOCKS = 30;
+  localparam int DISC_SAMPLE = 4 * 4092 + 777;
+  localparam int WATCHDOG_CYCLES = 8_000_000;
+
+  typedef struct {
+    bit valid;
+    bit pilot;
+    bit data;
+    bit b11;
+    bit b61;
+    bit tm;
+    bit boundary;
+    bit apply;
+    bit signed [47:0] fcw;
+    bit [7:0] seq;
+    bit [31:0] epoch;
+    bit [10:0] ovl;
+    bit [13:0] chip;
+    bit [47:0] frac;
+  } step_rec_t;
+
+  typedef struct {
+    int present_from;
+    shadow_t entry;
+  } posted_t;
+
+  // Channel plan
+  typedef struct {
+    bit used;
+    int start_block;
+    int stop_block;
+    int coast_first;
+    int coast_last;
+    longint fcw_step;
+    int extra_block;
+    chan_cfg_t cfg;
+    rep_profile_t profile;
+    shadow_t start_entry;
+  } plan_t;
+
+  plan_t plan[NUM_CHANNELS];
+  longint latch_times[$];
+
+  // Stimulus functions shared by the driver and the reference
+  function automatic bit [31:0] mix32(input bit [31:0] x);
+    bit [31:0] h;
+    h = x;
+    h = h ^ (h >> 16);
+    h = h * 32'h7FEB_352D;
+    h = h ^ (h >> 15);
+    h = h * 32'h846C_A68B;
+    h = h ^ (h >> 16);
+    return h;
+  endfunction
+
+  function automatic sample_t sample_at(input longint n, input int band);
+    bit      [31:0] h;
+    int             i_value;
+    int             q_value;
+    sample_t        s;
+    h = mix32(32'(n) ^ (32'(band) << 28) ^ STIMULUS_SEED);
+    i_value = int'(h[7:0] % 7) - 3;
+    q_value = int'(h[15:8] % 7) - 3;
+    if (h[23:20] == 4'd0) begin
+      i_value = 0;
+      q_value = 0;
+    end
+    s.i = 3'(i_value);
+    s.q = 3'(q_value);
+    return s;
+  endfunction
+
+  function automatic bit [31:0] code_word(input bit [CODE_ADDR_W-1:0] address);
+    return mix32(32'(address) * 32'h9E37_79B9 ^ CODE_SEED);
+  endfunction
+
+  function automatic shadow_t entry_for(input int channel, input int index,
+                                        input shadow_t previous);
+    shadow_t e;
+    longint  q;
+    longint  r;
+    longint  d;
+    if (index % 3 == 0) begin
+      return previous;
+    end
+    e = plan[channel].start_entry;
+    e.kind = SH_UPDATE;
+    e.seq = plan[channel].start_entry.seq + 8'(index);
+    e.carr_fcw = plan[channel].start_entry.carr_fcw + 48'(longint'(index) * plan[channel].fcw_step);
+    q = longint'(plan[channel].start_entry.code_rate_int) + longint'(index) * 12_345_678;
+    d = longint'(plan[channel].cfg.code_div);
+    r = (longint'(index) * 37 + 11) % d;
+    e.code_rate_int = 48'(q);
+    e.code_rate_rem = 12'(r);
+    e.code_block_int = 60'(4092 * q + (4092 * r) / d);
+    e.code_block_rem = 12'((4092 * r) % d);
+    return e;
+  endfunction
+
+  // Reference model, continuous and written from the specification
+  class channel_model;
+    int channel;
+    plan_t p;
+    posted_t posted[$];
+    int dumps_made;
+    dump_t dumps[$];
+    snapshot_t snaps[$];
+    step_rec_t hist[longint];
+    longint m;
+    longint first_step;
+    bit [13:0] chip;
+    bit [47:0] frac;
+    bit [11:0] rem;
+    bit [47:0] q;
+    bit [11:0] r;
+    bit [59:0] block_int;
+    bit [11:0] block_rem;
+    bit [7:0] seq;
+    bit [3:0] gen;
+    bit [31:0] epoch;
+    bit [10:0] ovl;
+    bit [7:0] periods;
+    bit [79:0] phase;
+    bit signed [47:0] fcw;
+    bit signed [31:0] sums_i[8];
+    bit signed [31:0] sums_q[8];
+    dump_flags_t flags;
+    bit [31:0] lfsr;
+    bit running;
+
+    function new(int channel_index, plan_t channel_plan);
+      channel = channel_index;
+      p = channel_plan;
+      running = 0;
+      dumps_made = 0;
+    endfunction
+
+    function shadow_t presented(longint step);
+      shadow_t e;
+      e = posted[0].entry;
+      foreach (posted[i]) begin
+        if (longint'(posted[i].present_from) <= (step - 1) / 4092) e = posted[i].entry;
+      end
+      return e;
+    endfunction
+
+    function bit code_bit(bit data_code, bit [13:0] chip_index);
+      bit [CODE_ADDR_W-1:0] address;
+      bit [31:0] word;
+      address = CODE_ADDR_W'(p.cfg.slot) * 1024 + (data_code ? 320 : 0) + chip_index / 32;
+      word = code_word(address);
+      return word[chip_index%32];
+    endfunction
+
+    function bit overlay_bit(bit [10:0] index);
+      bit [CODE_ADDR_W-1:0] address;
+      bit [31:0] word;
+      address = CODE_ADDR_W'(p.cfg.slot) * 1024 + 640 + index / 32;
+      word = code_word(address);
+      return word[index%32];
+    endfunction
+
+    function step_rec_t make_record(bit boundary, bit apply, bit signed [47:0] apply_fcw);
+      step_rec_t rec;
+      int period;
+      bit [19:0] twelve;
+      period = (p.profile.tm_period == 0) ? 1 : int'(p.profile.tm_period);
+      rec.valid = 1;
+      rec.pilot = code_bit(0, chip) ^ ((p.cfg.ovl_pilot_len != 0) ? overlay_bit(ovl) : 1'b0);
+      rec.data = code_bit(1, chip) ^
+          ((p.cfg.ovl_data_len != 0) ? overlay_bit(11'(ovl + p.cfg.ovl_data_base)) : 1'b0);
+      rec.b11 = frac[47];
+      twelve = 20'(12 * int'(frac[47:32]));
+      rec.b61 = twelve[16];
+      rec.tm = p.profile.tm_mask[int'(chip)%period];
+      rec.boundary = boundary;
+      rec.apply = apply;
+      rec.fcw = apply_fcw;
+      rec.seq = seq;
+      rec.epoch = epoch;
+      rec.ovl = ovl;
+      rec.chip = chip;
+      rec.frac = frac;
+      return rec;
+    endfunction
+
+    function bit count_epoch();
+      int limit;
+      epoch = epoch + 1;
+      if (p.cfg.ovl_pilot_len == 0) ovl = 0;
+      else ovl = (32'(ovl) + 1 == 32'(p.cfg.ovl_pilot_len)) ? 0 : ovl + 1;
+      limit   = (p.cfg.int_periods == 0) ? 1 : int'(p.cfg.int_periods);
+      periods = periods + 1;
+      if (int'(periods) >= limit) begin
+        periods = 0;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function void step_nco();
+      bit [12:0] t;
+      bit carry;
+      bit [48:0] u;
+      bit boundary;
+      bit apply;
+      bit signed [47:0] apply_fcw;
+      t = 13'(rem) + 13'(r);
+      carry = t >= 13'(p.cfg.code_div);
+      rem = carry ? 12'(t - 13'(p.cfg.code_div)) : 12'(t);
+      u = 49'(frac) + 49'(q) + 49'(carry);
+      frac = u[47:0];
+      boundary = 0;
+      apply = 0;
+      apply_fcw = 0;
+      if (u[48]) begin
+        if (chip == p.cfg.code_len - 1) begin
+          chip = 0;
+          boundary = count_epoch();
+        end else begin
+          chip = chip + 1;
+        end
+      end
+      m = m + 1;
+      if (boundary) begin
+        shadow_t e;
+        e = presented(m);
+        if (e.seq != seq && e.gen == gen) begin
+          apply = 1;
+          apply_fcw = e.carr_fcw;
+          seq = e.seq;
+          q = e.code_rate_int;
+          r = e.code_rate_rem;
+          block_int = e.code_block_int;
+          block_rem = e.code_block_rem;
+        end
+      end
+      hist[m] = make_record(boundary, apply, apply_fcw);
+    endfunction
+
+    function void post_entry(int dump_block);
+      shadow_t previous;
+      previous = posted[$].entry;
+      posted.push_back('{present_from: dump_block + 1,
+                       entry: entry_for(channel, dumps_made + 1, previous)});
+    endfunction
+
+    function void start(longint s);
+      shadow_t e;
+      e = p.start_entry;
+      posted.delete();
+      posted.push_back('{present_from: int'(s / 4092), entry: e});
+      posted.push_back('{present_from: int'(s / 4092) + 1, entry: entry_for(channel, 1, e)});
+      if (p.extra_block >= 0) begin
+        posted.push_back('{present_from: p.extra_block, entry: entry_for(channel, 50, e)});
+      end
+      dumps_made = 0;
+      chip = e.code_chip;
+      frac = e.code_frac;
+      rem = 0;
+      q = e.code_rate_int;
+      r = e.code_rate_rem;
+      block_int = e.code_block_int;
+      block_rem = e.code_block_rem;
+      seq = e.seq;
+      gen = e.gen;
+      epoch = 0;
+      ovl = e.ovl_index;
+      periods = 0;
+      m = s - longint'(p.profile.tap_prompt);
+      first_step = m;
+      hist[m] = make_record(0, 0, 0);
+      phase = 0;
+      fcw = e.carr_fcw;
+      for (int k = 0; k < 8; k++) begin
+        sums_i[k] = 0;
+        sums_q[k] = 0;
+      end
+      flags = '0;
+      flags.start = 1;
+      lfsr = 32'h5EED_0000 + 32'(channel);
+      running = 1;
+    endfunction
+
+    function int trig(int index, bit sine);
+      real angle;
+      real value;
+      angle = 2.0 * 3.14159265358979323846 * (real'(index) + 0.5) / 64.0;
+      value = 31.0 * (sine ? $sin(angle) : $cos(angle));
+      return (value >= 0.0) ? $rtoi(value + 0.5) : -$rtoi(-value + 0.5);
+    endfunction
+
+    function int group_value(group_mode_t g, step_rec_t rec);
+      int s11;
+      int s61;
+      s11 = rec.b11 ? -1 : 1;
+      s61 = (rec.b61 ? -1 : 1) * (g.boc61_neg ? -1 : 1);
+      case (g.mode)
+        SC_NONE: return 1;
+        SC_BOC11: return s11;
+        SC_BOC61: return s61;
+        SC_TMUX: return rec.tm ? s61 : s11;
+        SC_CBOC: return int'(p.profile.cboc_v) * s11 + int'(p.profile.cboc_w) * s61;
+        SC_HALF_GATE: return rec.b11 ? 0 : 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    function step_rec_t tap(longint n, int delay);
+      step_rec_t rec;
+      rec.valid = 0;
+      if (n - delay >= first_step && hist.exists(n - delay)) rec = hist[n-delay];
+      return rec;
+    endfunction
+
+    function snapshot_t inactive_snapshot();
+      snapshot_t s;
+      s = '0;
+      s.channel = 7'(channel);
+      return s;
+    endfunction
+
+    function void emit_dump(longint boundary_time, step_rec_t at, bit zero_sums);
+      dump_t d;
+      d = '0;
+      d.channel = 7'(channel);
+      d.gen = gen;
+      d.seq = at.seq;
+      d.boundary_time = 64'(boundary_time);
+      d.epoch = at.epoch;
+      d.ovl_index = at.ovl;
+      d.flags = flags;
+      for (int k = 0; k < 8; k++) begin
+        d.sums[k].i = zero_sums ? 0 : sums_i[k];
+        d.sums[k].q = zero_sums ? 0 : sums_q[k];
+      end
+      dumps.push_back(d);
+      dumps_made++;
+      post_entry(int'(boundary_time / 4092));
+    endfunction
+
+    function void process_sample(longint n, sample_t x, bit disc, bit latch);
+      step_rec_t taps[5];
+      step_rec_t prompt;
+      int replica[8];
+      int c;
+      int s;
+      int wi;
+      int wq;
+      bit signed [47:0] fcw_now;
+      while (m < n) step_nco();
+      taps[0] = tap(n, 0);
+      taps[1] = tap(n, int'(p.profile.tap_early));
+      taps[2] = tap(n, int'(p.profile.tap_prompt));
+      taps[3] = tap(n, int'(p.profile.tap_late));
+      taps[4] = tap(n, int'(p.profile.tap_very_late));
+      prompt  = taps[2];
+      for (int k = 0; k < 5; k++) begin
+        replica[k] = taps[k].valid ? (taps[k].pilot ? -1 : 1) *
+            group_value(k == 2 ? p.profile.prompt : p.profile.early_late, taps[k]) : 0;
+      end
+      replica[CORR_DP] = (prompt.valid && p.cfg.data_en) ?
+          (prompt.data ? -1 : 1) * group_value(p.profile.data, prompt) : 0;
+      replica[CORR_B61] = prompt.valid ? (prompt.pilot ? -1 : 1) * (prompt.b61 ? -1 : 1) : 0;
+      replica[CORR_N] = lfsr[0] ? -1 : 1;
+      lfsr = (lfsr >> 1) ^ (lfsr[0] ? 32'h8020_0003 : 32'h0);
+
+      c = trig(int'(phase[47:42]), 0);
+      s = trig(int'(phase[47:42]), 1);
+      wi = int'(x.i) * c + int'(x.q) * s;
+      wq = int'(x.q) * c - int'(x.i) * s;
+
+      if (prompt.valid && prompt.boundary) begin
+        emit_dump(n, prompt, 0);
+        for (int k = 0; k < 8; k++) begin
+          sums_i[k] = 0;
+          sums_q[k] = 0;
+        end
+        flags = '0;
+      end
+      for (int k = 0; k < 8; k++) begin
+        sums_i[k] += 32'(wi * replica[k]);
+        sums_q[k] += 32'(wq * replica[k]);
+      end
+      flags.discontinuity |= disc;
+
+      fcw_now = taps[0].apply ? taps[0].fcw : fcw;
+      if (latch) begin
+        snapshot_t snap;
+        snap = '0;
+        snap.channel = 7'(channel);
+        snap.gen = gen;
+        snap.active = 1;
+        if (n - longint'(p.profile.tap_prompt) >= first_step) begin
+          step_rec_t at;
+          at = hist[n-longint'(p.profile.tap_prompt)];
+          snap.discontinuity = flags.discontinuity;
+          snap.carr_cycles = phase[79:48];
+          snap.carr_frac = phase[47:0];
+          snap.carr_fcw = fcw_now;
+          snap.code_chip = at.chip;
+          snap.code_frac = at.frac;
+          snap.ovl_index = at.ovl;
+          snap.epoch = at.epoch;
+        end else begin
+          snap.overrun = 1;
+        end
+        snaps.push_back(snap);
+      end
+      phase = phase + {{32{fcw_now[47]}}, fcw_now};
+      fcw   = fcw_now;
+    endfunction
+
+    function void coast_block(longint s0, bit latch);
+      bit coasted_boundary;
+      bit [12:0] t;
+      bit carry;
+      bit [48:0] u;
+      bit [14:0] chip_sum;
+      bit signed [47:0] fcw_now;
+      step_rec_t at_s0;
+      while (m < s0) step_nco();
+      coasted_boundary = 0;
+      for (longint j = s0 - longint'(p.profile.tap_prompt); j <= s0; j++) begin
+        if (j >= first_step && hist.exists(j) && hist[j].boundary) coasted_boundary = 1;
+      end
+      at_s0 = hist[s0];
+
+      // Jump the code NCO
+      t = 13'(rem) + 13'(block_rem);
+      carry = t >= 13'(p.cfg.code_div);
+      rem = carry ? 12'(t - 13'(p.cfg.code_div)) : 12'(t);
+      u = 49'(frac) + 49'(block_int[47:0]) + 49'(carry);
+      frac = u[47:0];
+      chip_sum = 15'(chip) + 15'(block_int[59:48]) + 15'(u[48]);
+      if (chip_sum >= 15'(p.cfg.code_len)) begin
+        chip = 14'(chip_sum - 15'(p.cfg.code_len));
+        if (count_epoch()) coasted_boundary = 1;
+      end else begin
+        chip = chip_sum[13:0];
+      end
+      m = s0 + 4092;
+      first_step = m;
+      hist[m] = make_record(0, 0, 0);
+
+      // Jump the carrier
+      fcw_now = at_s0.apply ? at_s0.fcw : fcw;
+      phase = phase + 80'(longint'(fcw_now) * 4092);
+      fcw = fcw_now;
+
+      if (coasted_boundary) begin
+        step_rec_t now;
+        now = hist[m];
+        flags.overrun = 1;
+        emit_dump(s0, now, 1);
+        for (int k = 0; k < 8; k++) begin
+          sums_i[k] = 0;
+          sums_q[k] = 0;
+        end
+        flags = '0;
+      end
+      flags.overrun = 1;
+      if (latch) begin
+        snapshot_t snap;
+        snap = '0;
+        snap.channel = 7'(channel);
+        snap.gen = gen;
+        snap.active = 1;
+        snap.overrun = 1;
+        snaps.push_back(snap);
+      end
+    endfunction
+
+    function void run_plan(int first_block, int end_block);
+      for (int k = first_block; k < end_block; k++) begin
+        longint s0;
+        longint latch_at;
+        bit has_latch;
+        s0 = longint'(k) * 4092;
+        has_latch = 0;
+        latch_at = -1;
+        foreach (latch_times[i]) begin
+          if (latch_times[i] >= s0 && latch_times[i] < s0 + 4092) begin
+            has_latch = 1;
+            latch_at  = latch_times[i];
+          end
+        end
+        if (p.used && k == p.start_block) start(s0);
+        if (p.used && k == p.stop_block) running = 0;
+        if (!running) begin
+          if (has_latch) snaps.push_back(inactive_snapshot());
+        end else if (k >= p.coast_first && k <= p.coast_last) begin
+          coast_block(s0, has_latch);
+        end else begin
+          for (int pos = 0; pos < 4092; pos++) begin
+            process_sample(s0 + pos, sample_at(s0 + pos, int'(p.cfg.band)),
+                           (s0 + pos) == DISC_SAMPLE, has_latch && (s0 + pos) == latch_at);
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // Clock, reset and interfaces
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  bbp_round_if #(.NUM_SLICES(NUM_SLICES)) round_bus ();
+  bbp_replay_if #(.NUM_BANDS(NUM_BANDS)) replay_bus ();
+  bbp_code_if #(.NUM_REQ(NUM_REQ)) code_bus ();
+  bbp_dump_if #(.NUM_SLICES(NUM_SLICES)) dump_bus ();
+  bbp_latch_if #(.NUM_SLICES(NUM_SLICES)) latch_bus ();
+
+  bbp_slice #(
+      .SLICE_INDEX(0),
+      .NUM_BANDS  (NUM_BANDS),
+      .NUM_SLICES (NUM_SLICES),
+      .NUM_REQ    (NUM_REQ)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .round (round_bus),
+      .replay(replay_bus),
+      .code  (code_bus),
+      .dump  (dump_bus),
+      .latch (latch_bus)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("tb_slice: watchdog fired at cycle %0d", cycle);
+      $fatal(1, "0 passed, 1 failed");
+    end
+  end
+
+  // Behavioural code store: grant after a random wait, data two cycles later
+  int unsigned                   handshake_state = HANDSHAKE_SEED;
+  int                            grant_wait;
+  int                            rdata_delay;
+  logic        [CODE_ADDR_W-1:0] granted_addr;
+
+  function automatic int next_random();
+    handshake_state = mix32(handshake_state + 32'h6D2B_79F5);
+    return int'(handshake_state & 32'h7FFF_FFFF);
+  endfunction
+
+  assign code_bus.req[1]  = 1'b0;
+  assign code_bus.addr[1] = '0;
+
+  always @(negedge clk) begin
+    code_bus.gnt <= '0;
+    code_bus.rvalid <= '0;
+    if (rdata_delay > 0) begin
+      rdata_delay <= rdata_delay - 1;
+      if (rdata_delay == 1) begin
+        code_bus.rvalid[0] <= 1'b1;
+        code_bus.rdata <= code_word(granted_addr);
+      end
+    end
+    if (code_bus.req[0] && rdata_delay == 0 && !code_bus.gnt[0]) begin
+      if (grant_wait == 0) begin
+        code_bus.gnt[0] <= 1'b1;
+        granted_addr <= code_bus.addr[0];
+        rdata_delay <= CODE_RD_LAT;
+        grant_wait <= next_random() % 7;
+      end else begin
+        grant_wait <= grant_wait - 1;
+      end
+    end
+  end
+
+  // Loop stand-in: take dumps and post the next shadow entry
+  dump_t     got_dumps[NUM_CHANNELS][$];
+  snapshot_t got_snaps[NUM_CHANNELS][$];
+  posted_t   posted   [NUM_CHANNELS][$];
+
+  always @(negedge clk) begin
+    dump_bus.ready[0]  <= (next_random() % 4) != 0;
+    latch_bus.ready[0] <= (next_random() % 3) != 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dump_bus.valid[0] && dump_bus.ready[0]) begin
+      dump_t d;
+      int    ch;
+      shadow_t previous;
+      d  = dump_bus.dump[0];
+      ch = int'(d.channel);
+      got_dumps[ch].push_back(d);
+      previous = posted[ch][$].entry;
+      posted[ch].push_back('{present_from: int'(d.boundary_time / 4092) + 1,
+                           entry: entry_for(ch, got_dumps[ch].size() + 1, previous)});
+      $display("tb_slice: dump channel %0d at %0d, seq %0d, flags %b, epoch %0d, P %0d/%0d, VE %0d",
+               ch, d.boundary_time, d.seq, d.flags, d.epoch, d.sums[CORR_P].i, d.sums[CORR_P].q,
+               d.sums[CORR_VE].i);
+    end
+    if (rst_n && latch_bus.valid[0] && latch_bus.ready[0]) begin
+      snapshot_t s;
+      s = latch_bus.snap[0];
+      got_snaps[int'(s.channel)].push_back(s);
+    end
+  end
+
+  function automatic shadow_t presented_entry(int ch, int block);
+    shadow_t e;
+    e = posted[ch][0].entry;
+    foreach (posted[ch][i]) begin
+      if (posted[ch][i].present_from <= block) e = posted[ch][i].entry;
+    end
+    return e;
+  endfunction
+
+  int restore_cycle;
+  int run_cycle;
+  int last_cycle;
+  int max_ready_wait = 0;
+  int max_coast_wait = 0;
+  int max_save_wait = 0;
+
+  // Scheduler stand-in: one round with the replay stream
+  task automatic run_round(int block, int ch, int reset_at = -1, bit release_reset = 0);
+    bit active;
+    bit start;
+    bit stop;
+    bit coast;
+    longint latch_at;
+    start  = plan[ch].used && block == plan[ch].start_block;
+    stop   = plan[ch].used && block == plan[ch].stop_block;
+    active = plan[ch].used && block >= plan[ch].start_block && block < plan[ch].stop_block;
+    coast  = block >= plan[ch].coast_first && block <= plan[ch].coast_last;
+    if (start) begin
+      posted[ch].delete();
+      posted[ch].push_back('{present_from: block, entry: plan[ch].start_entry});
+      posted[ch].push_back('{present_from: block + 1,
+                           entry: entry_for(ch, 1, plan[ch].start_entry)});
+      if (plan[ch].extra_block >= 0) begin
+        posted[ch].push_back('{present_from: plan[ch].extra_block,
+                             entry: entry_for(ch, 50, plan[ch].start_entry)});
+      end
+    end
+    latch_at = -1;
+    foreach (latch_times[i]) begin
+      if (latch_times[i] >= longint'(block) * 4092 && latch_times[i] < longint'(block + 1) * 4092)
+        latch_at = latch_times[i];
+    end
+
+    @(negedge clk);
+    if (release_reset) rst_n <= 1'b1;
+    round_bus.round <= 3'(ch);
+    round_bus.block <= 32'(block);
+    round_bus.active[0] <= active;
+    round_bus.start[0] <= start;
+    round_bus.stop[0] <= stop;
+    round_bus.coast[0] <= 1'b0;
+    round_bus.cfg[0] <= plan[ch].cfg;
+    round_bus.profile[0] <= plan[ch].profile;
+    round_bus.shadow[0] <= plan[ch].used ? presented_entry(ch, block) : '0;
+    latch_bus.armed <= latch_at >= 0;
+    latch_bus.time_index <= (latch_at >= 0) ? 64'(latch_at) : '0;
+    round_bus.restore <= 1'b1;
+    restore_cycle = cycle;
+    do @(negedge clk); while (!round_bus.ready[0]);
+    if (cycle - restore_cycle > max_ready_wait) max_ready_wait = cycle - restore_cycle;
+    round_bus.restore <= 1'b0;
+    round_bus.run <= 1'b1;
+    round_bus.coast[0] <= coast;
+    @(negedge clk);
+    round_bus.run <= 1'b0;
+    run_cycle = cycle;
+
+    if (!coast) begin
+      int pos;
+      pos = 0;
+      repeat (3) @(negedge clk);
+      while (pos < 4092) begin
+        longint n;
+        n = longint'(block) * 4092 + pos;
+        if (pos == reset_at) begin
+          replay_bus.valid <= 1'b0;
+          replay_bus.last <= 1'b0;
+          rst_n <= 1'b0;
+          repeat (3) @(negedge clk);
+          return;
+        end
+        if (next_random() % 10 == 0) begin
+          replay_bus.valid <= 1'b0;
+        end else begin
+          replay_bus.valid <= 1'b1;
+          replay_bus.pos   <= 12'(pos);
+          for (int b = 0; b < int'(NUM_BANDS); b++) replay_bus.sample[b] <= sample_at(n, b);
+          replay_bus.discontinuity <= n == DISC_SAMPLE;
+          replay_bus.last <= pos == 4091;
+          pos++;
+        end
+        @(negedge clk);
+      end
+      replay_bus.valid <= 1'b0;
+      replay_bus.last  <= 1'b0;
+      last_cycle = cycle;
+    end
+    while (!round_bus.saved[0]) @(negedge clk);
+    if (coast && cycle - run_cycle > max_coast_wait) max_coast_wait = cycle - run_cycle;
+    if (!coast && cycle - last_cycle > max_save_wait) max_save_wait = cycle - last_cycle;
+    latch_bus.armed <= 1'b0;
+  endtask
+
+  // Channel plans
+  function automatic void set_taps(int ch, int early, int prompt, int late, int very_late);
+    plan[ch].profile.tap_early = 7'(early);
+    plan[ch].profile.tap_prompt = 7'(prompt);
+    plan[ch].profile.tap_late = 7'(late);
+    plan[ch].profile.tap_very_late = 7'(very_late);
+  endfunction
+
+  // Start a channel so that its first prompt epoch falls exactly k samples after the start
+  function automatic void plan_channel(int ch, int start_block, int band, int slot, int code_len,
+                                       int code_div, bit [47:0] rate, longint k);
+    bit [61:0] start_phase;
+    plan[ch].used = 1;
+    plan[ch].start_block = start_block;
+    plan[ch].fcw_step = 777_777;
+    plan[ch].cfg.band = 2'(band);
+    plan[ch].cfg.slot = 6'(slot);
+    plan[ch].cfg.code_len = 14'(code_len);
+    plan[ch].cfg.code_div = 12'(code_div);
+    plan[ch].cfg.int_periods = 8'd1;
+    plan[ch].start_entry.kind = SH_START;
+    plan[ch].start_entry.seq = 8'(ch * 31);
+    plan[ch].start_entry.gen = 4'(ch + 1);
+    plan[ch].start_entry.start_block = 32'(start_block);
+    plan[ch].start_entry.carr_fcw = 48'sh0000_1234_5678 * 48'(ch);
+    plan[ch].start_entry.code_rate_int = rate;
+    start_phase = (62'(code_len) << 48) - 62'(k) * 62'(rate);
+    plan[ch].start_entry.code_chip = start_phase[61:48];
+    plan[ch].start_entry.code_frac = start_phase[47:0];
+    plan[ch].start_entry.code_block_int = 60'(4092) * 60'(rate);
+  endfunction
+
+  // Random plans for every round, drawn from PLAN_SEED
+  int unsigned plan_state = PLAN_SEED;
+
+  function automatic int unsigned draw(int unsigned range);
+    plan_state = mix32(plan_state + 32'h9E37_79B9);
+    return plan_state % range;
+  endfunction
+
+  function automatic group_mode_t draw_group();
+    group_mode_t g;
+    g.mode = subcarrier_e'(draw(8));
+    g.boc61_neg = draw(2) == 1;
+    return g;
+  endfunction
+
+  function automatic void make_random_plans();
+    int divisors[5] = '{115, 120, 1200, 1540, 2400};
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      int taps[4];
+      int code_len;
+      real rate;
+      plan[c].used = 1;
+      plan[c].start_block = RANDOM_FIRST + int'(draw(6));
+      plan[c].stop_block = (draw(4) == 0) ? plan[c].start_block + 6 + int'(draw(10)) : 1 << 20;
+      plan[c].coast_first = 1 << 20;
+      plan[c].coast_last = -1;
+      if (draw(2) == 1) begin
+        plan[c].coast_first = plan[c].start_block + int'(draw(8));
+        plan[c].coast_last  = plan[c].coast_first + int'(draw(2));
+      end
+      plan[c].fcw_step = longint'(draw(2_000_000)) - 1_000_000;
+      plan[c].extra_block = -1;
+
+      code_len = 2000 + int'(draw(2500));
+      if (code_len % 32 != 0 && code_len % 32 < 16) code_len += 16;
+      rate = 0.12 + 0.16 * real'(draw(1000)) / 1000.0;
+      if (real'(code_len) / rate < 8400.0) rate = real'(code_len) / 8400.0;
+      plan[c].cfg = '0;
+      plan[c].cfg.band = 2'(draw(2));
+      plan[c].cfg.slot = 6'(draw(48));
+      plan[c].cfg.code_len = 14'(code_len);
+      plan[c].cfg.data_en = draw(2) == 1;
+      plan[c].cfg.ovl_pilot_len = (draw(3) == 0) ? 12'd0 : 12'(1 + draw(60));
+      plan[c].cfg.ovl_data_len = (draw(2) == 0) ? 12'd0 : plan[c].cfg.ovl_pilot_len;
+      plan[c].cfg.ovl_data_base = 11'(draw(2048));
+      plan[c].cfg.code_div = 12'(divisors[draw(5)]);
+      plan[c].cfg.int_periods = 8'(draw(4));
+
+      plan[c].profile.early_late = draw_group();
+      plan[c].profile.prompt = draw_group();
+      plan[c].profile.data = draw_group();
+      plan[c].profile.tm_mask = {1'(draw(2)), 32'(draw(32'hFFFF_FFFF))};
+      plan[c].profile.tm_period = 6'(1 + draw(33));
+      plan[c].profile.cboc_v = 4'(draw(16));
+      plan[c].profile.cboc_w = 4'(draw(16));
+      foreach (taps[i]) taps[i] = int'(draw(128));
+      taps.sort();
+      set_taps(c, taps[0], taps[1], taps[2], taps[3]);
+
+      plan[c].start_entry = '0;
+      plan[c].start_entry.kind = SH_START;
+      plan[c].start_entry.seq = 8'(draw(256));
+      plan[c].start_entry.gen = 4'(draw(16));
+      plan[c].start_entry.start_block = 32'(plan[c].start_block);
+      plan[c].start_entry.code_chip = 14'(draw(32'(code_len)));
+      plan[c].start_entry.code_frac = {16'(draw(65536)), 32'(draw(32'hFFFF_FFFF))};
+      plan[c].start_entry.ovl_index = (plan[c].cfg.ovl_pilot_len == 0) ? 11'd0 :
+          11'(draw(32'(plan[c].cfg.ovl_pilot_len)));
+      plan[c].start_entry.carr_fcw = 48'(longint'(draw(32'hFFFF_FFFF)) * 16 - 64'sh8_0000_0000);
+      plan[c].start_entry.code_rate_int = 48'(longint'(rate * 281474976710656.0));
+      plan[c].start_entry.code_rate_rem = 12'(draw(32'(plan[c].cfg.code_div)));
+      begin
+        longint q;
+        longint r;
+        longint d;
+        q = longint'(plan[c].start_entry.code_rate_int);
+        r = longint'(plan[c].start_entry.code_rate_rem);
+        d = longint'(plan[c].cfg.code_div);
+        plan[c].start_entry.code_block_int = 60'(4092 * q + (4092 * r) / d);
+        plan[c].start_entry.code_block_rem = 12'((4092 * r) % d);
+      end
+    end
+    for (int i = 0; i < 5; i++) begin
+      latch_times.push_back(longint'(RANDOM_FIRST + int'(draw(RANDOM_BLOCKS
+                            ))) * 4092 + longint'(draw(4092)));
+    end
+  endfunction
+
+  function automatic void make_plans();
+    longint k_a;
+    longint k_b;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      plan[c].used = 0;
+      plan[c].start_block = 1 << 20;
+      plan[c].stop_block = 1 << 20;
+      plan[c].coast_first = 1 << 20;
+      plan[c].coast_last = -1;
+      plan[c].fcw_step = 777_777;
+      plan[c].extra_block = -1;
+      plan[c].cfg = '0;
+      plan[c].profile = '0;
+      plan[c].start_entry = '0;
+    end
+
+    // Channel 0: E1-like TMBOC replica, boundary across a round edge, stopped at block 14
+    plan[0].used = 1;
+    plan[0].start_block = 1;
+    plan[0].stop_block = 14;
+    plan[0].cfg.band = 2'd0;
+    plan[0].cfg.slot = 6'd3;
+    plan[0].cfg.code_len = 14'd2996;
+    plan[0].cfg.data_en = 1'b1;
+    plan[0].cfg.ovl_pilot_len = 12'd25;
+    plan[0].cfg.ovl_data_len = 12'd25;
+    plan[0].cfg.ovl_data_base = 11'd100;
+    plan[0].cfg.code_div = 12'd1540;
+    plan[0].cfg.int_periods = 8'd1;
+    plan[0].profile.early_late = '{mode: SC_TMUX, boc61_neg: 1'b1};
+    plan[0].profile.prompt = '{mode: SC_BOC11, boc61_neg: 1'b0};
+    plan[0].profile.data = '{mode: SC_CBOC, boc61_neg: 1'b0};
+    plan[0].profile.tm_mask = 33'h0_0808_0405;
+    plan[0].profile.tm_period = 6'd33;
+    plan[0].profile.cboc_v = 4'd10;
+    plan[0].profile.cboc_w = 4'd3;
+    plan[0].profile.tap_early = 7'd2;
+    plan[0].profile.tap_prompt = 7'd4;
+    plan[0].profile.tap_late = 7'd6;
+    plan[0].profile.tap_very_late = 7'd9;
+    plan[0].start_entry.kind = SH_START;
+    plan[0].start_entry.seq = 8'd40;
+    plan[0].start_entry.gen = 4'd5;
+    plan[0].start_entry.start_block = 32'd1;
+    plan[0].start_entry.ovl_index = 11'd23;
+    plan[0].start_entry.carr_fcw = 48'sh0123_4567_89AB;
+    plan[0].start_entry.code_rate_int = 48'h3333_3333_3333;
+    k_a = 3 * 4092 + 1;
+    begin
+      bit [61:0] start_phase;
+      start_phase = (62'(2996) << 48) - 62'(k_a) * 62'(plan[0].start_entry.code_rate_int);
+      plan[0].start_entry.code_chip = start_phase[61:48];
+      plan[0].start_entry.code_frac = start_phase[47:0];
+    end
+    plan[0].start_entry.code_block_int = 60'(4092) * 60'(plan[0].start_entry.code_rate_int);
+
+    // Channel 1: CBOC prompt, BOC(6,1) early-late, coasted over blocks 7 and 8
+    plan[1].used = 1;
+    plan[1].start_block = 2;
+    plan[1].coast_first = 7;
+    plan[1].coast_last = 8;
+    plan[1].cfg.band = 2'd1;
+    plan[1].cfg.slot = 6'd7;
+    plan[1].cfg.code_len = 14'd2100;
+    plan[1].cfg.code_div = 12'd115;
+    plan[1].cfg.int_periods = 8'd1;
+    plan[1].profile.early_late = '{mode: SC_BOC61, boc61_neg: 1'b1};
+    plan[1].profile.prompt = '{mode: SC_CBOC, boc61_neg: 1'b1};
+    plan[1].profile.data = '{mode: SC_HALF_GATE, boc61_neg: 1'b0};
+    plan[1].profile.cboc_v = 4'd9;
+    plan[1].profile.cboc_w = 4'd5;
+    plan[1].profile.tap_early = 7'd1;
+    plan[1].profile.tap_prompt = 7'd3;
+    plan[1].profile.tap_late = 7'd3;
+    plan[1].profile.tap_very_late = 7'd3;
+    plan[1].start_entry.kind = SH_START;
+    plan[1].start_entry.seq = 8'd200;
+    plan[1].start_entry.gen = 4'd2;
+    plan[1].start_entry.start_block = 32'd2;
+    plan[1].start_entry.carr_fcw = -48'sh0000_7654_3210;
+    plan[1].start_entry.code_rate_int = 48'h147A_E147_AE14;
+    k_b = 5 * 4092 + 2000;
+    begin
+      bit [61:0] start_phase;
+      start_phase = (62'(2100) << 48) - 62'(k_b) * 62'(plan[1].start_entry.code_rate_int);
+      plan[1].start_entry.code_chip = start_phase[61:48];
+      plan[1].start_entry.code_frac = start_phase[47:0];
+    end
+    plan[1].start_entry.code_block_int = 60'(4092) * 60'(plan[1].start_entry.code_rate_int);
+
+    // Channel 2 never runs and only answers latches
+    plan[2].cfg.band = 2'd0;
+
+    // Channel 3: BPSK(10) with overlays, boundary on the first sample of a round, Doppler through zero
+    plan_channel(3, 3, 1, 11, 2100, 115, 48'h3FF0_0000_0000, 2 * 4092);
+    plan[3].fcw_step = -400_000;
+    plan[3].start_entry.carr_fcw = 48'sd900_000;
+    plan[3].cfg.data_en = 1'b1;
+    plan[3].cfg.ovl_pilot_len = 12'd20;
+    plan[3].cfg.ovl_data_len = 12'd20;
+    plan[3].cfg.ovl_data_base = 11'd40;
+    plan[3].profile.early_late = '{mode: SC_NONE, boc61_neg: 1'b0};
+    plan[3].profile.prompt = '{mode: SC_NONE, boc61_neg: 1'b0};
+    plan[3].profile.data = '{mode: SC_NONE, boc61_neg: 1'b0};
+    set_taps(3, 1, 2, 3, 5);
+
+    // Channel 4: TM6 replica, boundary on the last sample of a round
+    plan_channel(4, 2, 0, 12, 4092, 1540, 48'h3333_3333_3333, 3 * 4092 - 1);
+    plan[4].profile.early_late = '{mode: SC_TMUX, boc61_neg: 1'b1};
+    plan[4].profile.prompt = '{mode: SC_BOC11, boc61_neg: 1'b0};
+    plan[4].profile.data = '{mode: SC_CBOC, boc61_neg: 1'b0};
+    plan[4].profile.tm_mask = 33'h0_0000_0001;
+    plan[4].profile.tm_period = 6'd2;
+    plan[4].profile.cboc_v = 4'd10;
+    plan[4].profile.cboc_w = 4'd3;
+    plan[4].cfg.data_en = 1'b1;
+    set_taps(4, 1, 2, 3, 4);
+
+    // Channel 5: coasted block whose first step applies an entry
+    plan_channel(5, 2, 1, 13, 2100, 115, 48'h1999_9999_9999, 4 * 4092 + 5);
+    plan[5].coast_first = 6;
+    plan[5].coast_last = 6;
+    plan[5].profile.early_late = '{mode: SC_HALF_GATE, boc61_neg: 1'b0};
+    plan[5].profile.prompt = '{mode: SC_BOC61, boc61_neg: 1'b0};
+    set_taps(5, 2, 5, 8, 11);
+
+    // Channel 6: coasted block whose boundary step lies in the priming span
+    plan_channel(6, 3, 0, 14, 2996, 1540, 48'h1999_9999_9999, 4 * 4092 - 2 + 4);
+    plan[6].coast_first = 7;
+    plan[6].coast_last = 7;
+    plan[6].profile.early_late = '{mode: SC_BOC11, boc61_neg: 1'b0};
+    plan[6].profile.prompt = '{mode: SC_CBOC, boc61_neg: 1'b1};
+    plan[6].profile.cboc_v = 4'd15;
+    plan[6].profile.cboc_w = 4'd15;
+    set_taps(6, 2, 4, 6, 8);
+
+    // Channel 7: started in a coasted round, three periods per integration
+    plan_channel(7, 4, 1, 15, 2100, 115, 48'h3F00_0000_0000, 777);
+    plan[7].coast_first = 4;
+    plan[7].coast_last = 5;
+    plan[7].stop_block = 22;
+    plan[7].cfg.int_periods = 8'd3;
+    plan[7].profile.early_late = '{mode: SC_BOC61, boc61_neg: 1'b0};
+    plan[7].profile.prompt = '{mode: SC_TMUX, boc61_neg: 1'b1};
+    plan[7].profile.tm_mask = 33'h1_0000_0001;
+    plan[7].profile.tm_period = 6'd33;
+    set_taps(7, 3, 6, 9, 12);
+
+    latch_times.push_back(5 * 4092 + 1234);
+    latch_times.push_back(6 * 4092 + 4000);
+    latch_times.push_back(8 * 4092 + 100);
+    latch_times.push_back(9 * 4092 + 1);
+    latch_times.push_back(12 * 4092);
+    latch_times.push_back(20 * 4092 + 4091);
+  endfunction
+
+  // Compare the design against the reference
+  int passed;
+  int failed;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_slice: FAIL %s", what);
+    end
+  endtask
+
+  channel_model models[NUM_CHANNELS];
+  channel_model restarted;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    grant_wait = 0;
+    rdata_delay = 0;
+    round_bus.restore = 1'b0;
+    round_bus.run = 1'b0;
+    round_bus.active = '0;
+    round_bus.start = '0;
+    round_bus.stop = '0;
+    round_bus.coast = '0;
+    round_bus.round = '0;
+    round_bus.block = '0;
+    round_bus.cfg = '0;
+    round_bus.profile = '0;
+    round_bus.shadow = '0;
+    replay_bus.valid = 1'b0;
+    replay_bus.last = 1'b0;
+    replay_bus.pos = '0;
+    replay_bus.sample = '0;
+    replay_bus.discontinuity = 1'b0;
+    latch_bus.armed = 1'b0;
+    latch_bus.time_index = '0;
+
+    make_plans();
+
+    $display("tb_slice: running the reference model over %0d blocks", NUM_BLOCKS);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      models[c] = new(c, plan[c]);
+      models[c].run_plan(0, NUM_BLOCKS);
+      $display("tb_slice: channel %0d expects %0d dumps and %0d snapshots", c,
+               models[c].dumps.size(), models[c].snaps.size());
+    end
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      $display("tb_slice: block %0d at cycle %0d", k, cycle);
+      for (int c = 0; c < NUM_CHANNELS; c++) run_round(k, c);
+    end
+    repeat (50) @(negedge clk);
+
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check(got_dumps[c].size() == models[c].dumps.size(), $sformatf(
+            "channel %0d: %0d dumps, expected %0d", c, got_dumps[c].size(), models[c].dumps.size()
+            ));
+      for (int i = 0; i < got_dumps[c].size() && i < models[c].dumps.size(); i++) begin
+        check(
+            got_dumps[c][i] == models[c].dumps[i], $sformatf(
+            "channel %0d dump %0d:\n  got  %p\n  want %p", c, i, got_dumps[c][i], models[c].dumps[i]
+            ));
+      end
+      check(
+          got_snaps[c].size() == models[c].snaps.size(), $sformatf(
+          "channel %0d: %0d snapshots, expected %0d", c, got_snaps[c].size(), models[c].snaps.size()
+          ));
+      for (int i = 0; i < got_snaps[c].size() && i < models[c].snaps.size(); i++) begin
+        check(got_snaps[c][i] == models[c].snaps[i], $sformatf(
+              "channel %0d snapshot %0d:\n  got  %p\n  want %p",
+              c,
+              i,
+              got_snaps[c][i],
+              models[c].snaps[i]
+              ));
+      end
+    end
+
+    // Scenario coverage, from the reference alone
+    check(models[0].dumps.size() >= 3 && models[0].dumps[0].flags.start,
+          "channel 0 starts with a start-flagged dump and keeps dumping");
+    check(models[0].dumps.size() > 0 && models[0].dumps[0].boundary_time == 64'(4 * 4092 + 1),
+          "channel 0 first boundary sits one sample into a round");
+    check(
+        models[1].dumps.size() > 1 && models[1].dumps[0].flags.overrun &&
+          models[1].dumps[0].boundary_time == 64'(7 * 4092),
+        "channel 1 boundary falls inside the coasted blocks");
+    check(models[3].dumps.size() > 2 && models[3].dumps[0].boundary_time == 64'(5 * 4092),
+          "channel 3 first boundary is the first sample of a round");
+    check(models[4].dumps.size() > 1 && models[4].dumps[0].boundary_time == 64'(5 * 4092 - 1),
+          "channel 4 first boundary is the last sample of a round");
+    check(
+        models[5].dumps.size() > 1 && models[5].dumps[0].flags.overrun &&
+          models[5].dumps[0].boundary_time == 64'(6 * 4092) &&
+          models[5].dumps[0].seq != plan[5].start_entry.seq,
+        "channel 5 applies an entry on the first step of a coasted block");
+    check(
+        models[6].dumps.size() > 1 && models[6].dumps[0].flags.overrun &&
+          models[6].dumps[0].boundary_time == 64'(7 * 4092),
+        "channel 6 dumps a boundary from the priming span as overrun");
+    check(
+        models[7].dumps.size() > 1 && models[7].dumps[0].flags.start &&
+          models[7].dumps[0].flags.overrun,
+        "channel 7 starts in a coasted round");
+
+    $display(
+        "tb_slice: longest wait from restore to ready %0d cycles, from run to saved in a coast %0d, from the last sample to saved %0d",
+        max_ready_wait, max_coast_wait, max_save_wait);
+
+    // Reset in mid-round, then restart a channel in the first cycle after reset
+    $display("tb_slice: reset in the middle of a round at block %0d", NUM_BLOCKS);
+    run_round(NUM_BLOCKS, 3, 2000);
+    got_dumps[3].delete();
+    got_snaps[3].delete();
+    check(!dump_bus.valid[0] && !latch_bus.valid[0] && !round_bus.ready[0] && !round_bus.saved[0],
+          "outputs are quiet in reset");
+    plan[3].start_block = NUM_BLOCKS + 1;
+    plan[3].start_entry.gen = 4'd9;
+    plan[3].start_entry.seq = 8'd77;
+    plan[3].start_entry.start_block = 32'(NUM_BLOCKS + 1);
+
+    // The first boundary step is the first sample of a block, and a newer entry arrives for the
+    // round that holds it, so the carrier must keep the entry of the round before
+    begin
+      bit [61:0] start_phase;
+      start_phase = (62'(2100) << 48) - 62'(2 * 4092 + 2) * 62'(plan[3].start_entry.code_rate_int);
+      plan[3].start_entry.code_chip = start_phase[61:48];
+      plan[3].start_entry.code_frac = start_phase[47:0];
+    end
+    plan[3].extra_block = NUM_BLOCKS + 3;
+    latch_times.push_back(longint'(NUM_BLOCKS + 4) * 4092 + 500);
+    restarted = new(3, plan[3]);
+    restarted.run_plan(NUM_BLOCKS + 1, NUM_BLOCKS + 9);
+    for (int k = NUM_BLOCKS + 1; k < NUM_BLOCKS + 9; k++) begin
+      $display("tb_slice: block %0d at cycle %0d", k, cycle);
+      run_round(k, 3, -1, k == NUM_BLOCKS + 1);
+    end
+    repeat (50) @(negedge clk);
+    check(got_dumps[3].size() == restarted.dumps.size() && restarted.dumps.size() > 2, $sformatf(
+          "restarted channel: %0d dumps, expected %0d", got_dumps[3].size(), restarted.dumps.size()
+          ));
+    for (int i = 0; i < got_dumps[3].size() && i < restarted.dumps.size(); i++) begin
+      check(got_dumps[3][i] == restarted.dumps[i], $sformatf(
+            "restarted channel dump %0d:\n  got  %p\n  want %p",
+            i,
+            got_dumps[3][i],
+            restarted.dumps[i]
+            ));
+    end
+    check(
+        restarted.dumps.size() > 1 &&
+          restarted.dumps[0].boundary_time == 64'((NUM_BLOCKS + 3) * 4092 + 2) &&
+          restarted.dumps[0].seq == plan[3].start_entry.seq + 8'd1,
+        "restarted channel applies an entry on the first step of a block");
+    check(
+        got_snaps[3].size() == 1 && restarted.snaps.size() == 1 &&
+          got_snaps[3][0] == restarted.snaps[0],
+        "restarted channel snapshot");
+
+    // Random plans on every round, with the same reference
+    $display("tb_slice: random plans from seed %08h over blocks %0d to %0d", PLAN_SEED,
+             RANDOM_FIRST, RANDOM_FIRST + RANDOM_BLOCKS - 1);
+    make_random_plans();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      got_dumps[c].delete();
+      got_snaps[c].delete();
+      models[c] = new(c, plan[c]);
+      models[c].run_plan(RANDOM_FIRST, RANDOM_FIRST + RANDOM_BLOCKS);
+      $display("tb_slice: random channel %0d expects %0d dumps and %0d snapshots", c,
+               models[c].dumps.size(), models[c].snaps.size());
+    end
+    for (int k = RANDOM_FIRST; k < RANDOM_FIRST + RANDOM_BLOCKS; k++) begin
+      $display("tb_slice: block %0d at cycle %0d", k, cycle);
+      for (int c = 0; c < NUM_CHANNELS; c++) run_round(k, c);
+    end
+    repeat (50) @(negedge clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check(got_dumps[c].size() == models[c].dumps.size(), $sformatf(
+            "random channel %0d: %0d dumps, expected %0d",
+            c,
+            got_dumps[c].size(),
+            models[c].dumps.size()
+            ));
+      for (int i = 0; i < got_dumps[c].size() && i < models[c].dumps.size(); i++) begin
+        check(got_dumps[c][i] == models[c].dumps[i], $sformatf(
+              "random channel %0d dump %0d:\n  got  %p\n  want %p",
+              c,
+              i,
+              got_dumps[c][i],
+              models[c].dumps[i]
+              ));
+      end
+      check(got_snaps[c].size() == models[c].snaps.size(), $sformatf(
+            "random channel %0d: %0d snapshots, expected %0d",
+            c,
+            got_snaps[c].size(),
+            models[c].snaps.size()
+            ));
+      for (int i = 0; i < got_snaps[c].size() && i < models[c].snaps.size(); i++) begin
+        check(got_snaps[c][i] == models[c].snaps[i], $sformatf(
+              "random channel %0d snapshot %0d:\n  got  %p\n  want %p",
+              c,
+              i,
+              got_snaps[c][i],
+              models[c].snaps[i]
+              ));
+      end
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_slice failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,272 @@
+// Replica code word window
+
+module bbp_rep_fetch
+  import bbp_pkg::*;
+#(
+    parameter  int unsigned SLICE_INDEX = 0,
+    localparam int unsigned WORD_IDX_W  = CHIP_W - 5
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    // The window reads only the code and overlay fields of the configuration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  chan_cfg_t                              cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   load,
+    input  logic                 [ WORD_IDX_W-1:0] load_word,
+    input  logic                 [      OVL_W-1:0] load_ovl,
+    input  logic                                   fetch_en,
+    input  logic                                   word_shift,
+    input  logic                                   ovl_shift,
+    output logic                 [CODE_WORD_W-1:0] pilot_word,
+    output logic                 [CODE_WORD_W-1:0] data_word,
+    output logic                                   pilot_ovl,
+    output logic                                   data_ovl,
+    output logic                                   cur_ok,
+    output logic                                   all_ok,
+           bbp_code_if.requester                   code
+);
+
+  localparam int unsigned CODES = 2;
+  localparam int unsigned PILOT = 0;
+  localparam int unsigned DATA = 1;
+  localparam int unsigned CUR = 0;
+  localparam int unsigned NEXT = 1;
+
+  typedef enum logic [1:0] {
+    KIND_PILOT = 2'd0,
+    KIND_DATA  = 2'd1,
+    KIND_OVL_P = 2'd2,
+    KIND_OVL_D = 2'd3
+  } kind_e;
+
+  typedef enum logic [1:0] {
+    FETCH_IDLE,
+    FETCH_REQ,
+    FETCH_WAIT
+  } fetch_state_e;
+
+  logic         [      CODES-1:0][1:0][ WORD_IDX_W-1:0] word_idx;
+  logic         [      CODES-1:0][1:0]                  word_valid;
+  logic         [      CODES-1:0][1:0][CODE_WORD_W-1:0] word_data;
+  logic         [      CODES-1:0][1:0][      OVL_W-1:0] ovl_idx;
+  logic         [      CODES-1:0][1:0]                  ovl_valid;
+  logic         [      CODES-1:0][1:0]                  ovl_bit;
+
+  logic         [ WORD_IDX_W-1:0]                       last_word;
+  logic         [      OVL_W-1:0]                       ovl_last;
+  logic         [      CODES-1:0]                       need_word;
+  logic         [      CODES-1:0]                       need_ovl;
+
+  fetch_state_e                                         fetch_state;
+  kind_e                                                flight_kind;
+  logic         [      OVL_W-1:0]                       flight_idx;
+  logic                                                 flight_stale;
+  logic                                                 req_q;
+  logic         [CODE_ADDR_W-1:0]                       addr_q;
+
+  logic                                                 pick_valid;
+  kind_e                                                pick_kind;
+  logic         [      OVL_W-1:0]                       pick_idx;
+
+  function automatic logic [WORD_IDX_W-1:0] word_after(input logic [WORD_IDX_W-1:0] word,
+                                                       input logic [WORD_IDX_W-1:0] last);
+    return (word == last) ? '0 : word + 1'b1;
+  endfunction
+
+  function automatic logic [OVL_W-1:0] ovl_after(input logic [OVL_W-1:0] index,
+                                                 input logic [OVL_W-1:0] last, input logic off);
+    return (off || index == last) ? '0 : index + 1'b1;
+  endfunction
+
+  // Register derived limits
+  always_ff @(posedge clk) begin
+    last_word <= WORD_IDX_W'((cfg.code_len - 1'b1) >> 5);
+    ovl_last <= OVL_W'(cfg.ovl_pilot_len - 1'b1);
+    need_word[PILOT] <= 1'b1;
+    need_word[DATA] <= cfg.data_en;
+    need_ovl[PILOT] <= cfg.ovl_pilot_len != '0;
+    need_ovl[DATA] <= cfg.data_en && (cfg.ovl_data_len != '0);
+  end
+
+  // Read the current entries
+  assign pilot_word = word_data[PILOT][CUR];
+  assign data_word  = word_data[DATA][CUR];
+  assign pilot_ovl  = need_ovl[PILOT] & ovl_bit[PILOT][CUR];
+  assign data_ovl   = need_ovl[DATA] & ovl_bit[DATA][CUR];
+
+  always_comb begin
+    cur_ok = 1'b1;
+    all_ok = 1'b1;
+    for (int c = 0; c < CODES; c++) begin
+      if (need_word[c]) begin
+        cur_ok &= word_valid[c][CUR];
+        all_ok &= word_valid[c][CUR] & word_valid[c][NEXT];
+      end
+      if (need_ovl[c]) begin
+        cur_ok &= ovl_valid[c][CUR];
+        all_ok &= ovl_valid[c][CUR] & ovl_valid[c][NEXT];
+      end
+    end
+  end
+
+  // Pick the most urgent missing entry
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_kind  = KIND_PILOT;
+    pick_idx   = '0;
+    for (int e = 1; e >= 0; e--) begin
+      for (int c = CODES - 1; c >= 0; c--) begin
+        if (need_ovl[c] && !ovl_valid[c][e]) begin
+          pick_valid = 1'b1;
+          pick_kind  = (c == PILOT) ? KIND_OVL_P : KIND_OVL_D;
+          pick_idx   = ovl_idx[c][e];
+        end
+      end
+      for (int c = CODES - 1; c >= 0; c--) begin
+        if (need_word[c] && !word_valid[c][e]) begin
+          pick_valid = 1'b1;
+          pick_kind  = (c == PILOT) ? KIND_PILOT : KIND_DATA;
+          pick_idx   = OVL_W'(word_idx[c][e]);
+        end
+      end
+    end
+  end
+
+  // Drive the requester port
+  assign code.req[SLICE_INDEX]  = req_q;
+  assign code.addr[SLICE_INDEX] = addr_q;
+
+  // Issue one fetch at a time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_state <= FETCH_IDLE;
+      req_q <= 1'b0;
+      flight_stale <= 1'b0;
+    end else begin
+      if (load) begin
+        flight_stale <= 1'b1;
+      end
+
+      unique case (fetch_state)
+        FETCH_IDLE: begin
+          if (fetch_en && !load && pick_valid) begin
+            fetch_state <= FETCH_REQ;
+            req_q <= 1'b1;
+            flight_kind <= pick_kind;
+            flight_idx <= pick_idx;
+            flight_stale <= 1'b0;
+            unique case (pick_kind)
+              KIND_PILOT:
+              addr_q <= {cfg.slot, SLOT_WORD_W'(CODE_PILOT_BASE) + SLOT_WORD_W'(pick_idx)};
+              KIND_DATA:
+              addr_q <= {cfg.slot, SLOT_WORD_W'(CODE_DATA_BASE) + SLOT_WORD_W'(pick_idx)};
+              default:
+              addr_q <= {cfg.slot, SLOT_WORD_W'(CODE_OVL_BASE) + SLOT_WORD_W'(pick_idx[OVL_W-1:5])};
+            endcase
+          end
+        end
+        FETCH_REQ: begin
+          if (code.gnt[SLICE_INDEX]) begin
+            fetch_state <= FETCH_WAIT;
+            req_q <= 1'b0;
+          end
+        end
+        default: begin
+          if (code.rvalid[SLICE_INDEX]) begin
+            fetch_state <= FETCH_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Shift, load and fill the window
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid <= '0;
+      ovl_valid  <= '0;
+    end else if (load) begin
+      for (int c = 0; c < CODES; c++) begin
+        word_idx[c][CUR]  <= load_word;
+        word_idx[c][NEXT] <= word_after(load_word, last_word);
+      end
+      ovl_idx[PILOT][CUR] <= load_ovl;
+      ovl_idx[PILOT][NEXT] <= ovl_after(load_ovl, ovl_last, !need_ovl[PILOT]);
+      ovl_idx[DATA][CUR] <= load_ovl + cfg.ovl_data_base;
+      ovl_idx[DATA][NEXT] <= ovl_after(load_ovl, ovl_last, !need_ovl[PILOT]) + cfg.ovl_data_base;
+      word_valid <= '0;
+      ovl_valid <= '0;
+    end else begin
+      logic [CODES-1:0][1:0][ WORD_IDX_W-1:0] next_word_idx;
+      logic [CODES-1:0][1:0]                  next_word_valid;
+      logic [CODES-1:0][1:0][CODE_WORD_W-1:0] next_word_data;
+      logic [CODES-1:0][1:0][      OVL_W-1:0] next_ovl_idx;
+      logic [CODES-1:0][1:0]                  next_ovl_valid;
+      logic [CODES-1:0][1:0]                  next_ovl_bit;
+      logic [OVL_W-1:0]                       pilot_after;
+
+      next_word_idx = word_idx;
+      next_word_valid = word_valid;
+      next_word_data = word_data;
+      next_ovl_idx = ovl_idx;
+      next_ovl_valid = ovl_valid;
+      next_ovl_bit = ovl_bit;
+
+      if (word_shift) begin
+        for (int c = 0; c < CODES; c++) begin
+          next_word_idx[c][CUR] = word_idx[c][NEXT];
+          next_word_valid[c][CUR] = word_valid[c][NEXT];
+          next_word_data[c][CUR] = word_data[c][NEXT];
+          next_word_idx[c][NEXT] = word_after(word_idx[c][NEXT], last_word);
+          next_word_valid[c][NEXT] = 1'b0;
+        end
+      end
+
+      if (ovl_shift) begin
+        pilot_after = ovl_after(ovl_idx[PILOT][NEXT], ovl_last, !need_ovl[PILOT]);
+        for (int c = 0; c < CODES; c++) begin
+          next_ovl_idx[c][CUR] = ovl_idx[c][NEXT];
+          next_ovl_valid[c][CUR] = ovl_valid[c][NEXT];
+          next_ovl_bit[c][CUR] = ovl_bit[c][NEXT];
+          next_ovl_valid[c][NEXT] = 1'b0;
+        end
+        next_ovl_idx[PILOT][NEXT] = pilot_after;
+        next_ovl_idx[DATA][NEXT]  = pilot_after + cfg.ovl_data_base;
+      end
+
+      // The returned word lands in whichever entry still waits for it, because a shift may
+      // have moved the entry since the request left.
+      if (fetch_state == FETCH_WAIT && code.rvalid[SLICE_INDEX] && !flight_stale) begin
+        for (int e = 0; e < 2; e++) begin
+          unique case (flight_kind)
+            KIND_PILOT, KIND_DATA: begin
+              int c;
+              c = (flight_kind == KIND_PILOT) ? PILOT : DATA;
+              if (!next_word_valid[c][e] && next_word_idx[c][e] == WORD_IDX_W'(flight_idx)) begin
+                next_word_valid[c][e] = 1'b1;
+                next_word_data[c][e]  = code.rdata;
+              end
+            end
+            default: begin
+              int c;
+              c = (flight_kind == KIND_OVL_P) ? PILOT : DATA;
+              if (!next_ovl_valid[c][e] && next_ovl_idx[c][e] == flight_idx) begin
+                next_ovl_valid[c][e] = 1'b1;
+                next_ovl_bit[c][e]   = code.rdata[flight_idx[4:0]];
+              end
+            end
+          endcase
+        end
+      end
+
+      word_idx <= next_word_idx;
+      word_valid <= next_word_valid;
+      word_data <= next_word_data;
+      ovl_idx <= next_ovl_idx;
+      ovl_valid <= next_ovl_valid;
+      ovl_bit <= next_ovl_bit;
+    end
+  end
+
+endmodule

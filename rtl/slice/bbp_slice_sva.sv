@@ -1,0 +1,166 @@
+// Tracking slice checker
+
+module bbp_slice_sva
+  import bbp_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        restore,
+    input logic                        run,
+    input logic                        ready,
+    input logic                        saved,
+    input logic                        take_sample,
+    input logic      [BLOCK_POS_W-1:0] pos,
+    input logic                        last,
+    input logic                        runs,
+    input logic                        coast,
+    input logic                        latch_hit,
+    input logic                        integrated,
+    input logic                        late,
+    input logic                        dump_push,
+    input logic                        dump_accept,
+    input logic                        dump_valid,
+    input logic                        dump_ready,
+    input dump_t                       dump_data,
+    input logic                        snap_push,
+    input logic                        snap_valid,
+    input logic                        snap_ready,
+    input snapshot_t                   snap_data,
+    input logic                        code_req,
+    input logic                        code_gnt,
+    input logic      [CODE_ADDR_W-1:0] code_addr
+);
+
+  logic [BLOCK_POS_W:0] next_pos;
+  logic [BLOCK_POS_W:0] integrated_count;
+  logic [          1:0] snap_count;
+  logic                 in_round;
+  logic                 streamed;
+
+  // Track the round
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_pos <= '0;
+      integrated_count <= '0;
+      snap_count <= '0;
+      in_round <= 1'b0;
+      streamed <= 1'b0;
+    end else begin
+      if (restore && !in_round) begin
+        in_round <= 1'b1;
+        next_pos <= '0;
+        integrated_count <= '0;
+        snap_count <= '0;
+        streamed <= 1'b0;
+      end
+      if (saved) begin
+        in_round <= 1'b0;
+      end
+      if (take_sample) begin
+        next_pos <= next_pos + 1'b1;
+        streamed <= 1'b1;
+      end
+      if (integrated) begin
+        integrated_count <= integrated_count + 1'b1;
+      end
+      if (snap_push) begin
+        snap_count <= snap_count + 1'b1;
+      end
+    end
+  end
+
+  // Samples arrive in order and the last one closes the block
+  a_pos_order :
+  assert property (@(posedge clk) disable iff (!rst_n) take_sample |-> pos == next_pos[BLOCK_POS_W-1:0]);
+
+  a_last_pos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_sample && last |-> pos == BLOCK_POS_W'(BLOCK_SAMPLES - 1));
+
+  // Every sample of a streamed round is integrated exactly once
+  a_integrate_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    saved && runs && streamed |-> integrated_count == (BLOCK_POS_W + 1)'(BLOCK_SAMPLES));
+
+  a_integrate_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    saved && (!runs || coast) |-> integrated_count == '0);
+
+  // One snapshot per round whose block holds the latch
+  a_snapshot_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    saved |-> snap_count == (latch_hit ? 2'd1 : 2'd0));
+
+  // No dump or snapshot is dropped
+  a_dump_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_push |-> dump_accept);
+
+  a_snapshot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_push |-> !snap_valid || snap_ready);
+
+  // Code words are never late
+  a_code_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !late);
+
+  // Handshakes hold until taken
+  a_dump_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dump_valid && !dump_ready |=> dump_valid && $stable(
+      dump_data
+  ));
+
+  a_snapshot_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snap_valid && !snap_ready |=> snap_valid && $stable(
+      snap_data
+  ));
+
+  a_code_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    code_req && !code_gnt |=> code_req && $stable(
+      code_addr
+  ));
+
+  // Round control pulses
+  a_saved_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) saved |=> !saved);
+
+  a_ready_until_run :
+  assert property (@(posedge clk) disable iff (!rst_n) ready && !run |=> ready);
+
+  a_saved_after_run :
+  assert property (@(posedge clk) disable iff (!rst_n) saved |-> in_round);
+
+  c_coast_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) saved && coast && runs && latch_hit);
+
+endmodule
+
+bind bbp_slice bbp_slice_sva u_slice_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .restore    (round.restore),
+    .run        (round.run),
+    .ready      (ready_q),
+    .saved      (saved_q),
+    .take_sample(take_sample),
+    .pos        (replay.pos),
+    .last       (replay.last),
+    .runs       (runs_q),
+    .coast      (coast_q),
+    .latch_hit  (latch_hit),
+    .integrated (u_corr.c3_valid),
+    .late       (u_rep.s1_late),
+    .dump_push  (dump_push),
+    .dump_accept(dump_accept),
+    .dump_valid (dump.valid[SLICE_INDEX]),
+    .dump_ready (dump.ready[SLICE_INDEX]),
+    .dump_data  (dump.dump[SLICE_INDEX]),
+    .snap_push  (snap_push),
+    .snap_valid (snap_valid_q),
+    .snap_ready (latch.ready[SLICE_INDEX]),
+    .snap_data  (snap_q),
+    .code_req   (code.req[SLICE_INDEX]),
+    .code_gnt   (code.gnt[SLICE_INDEX]),
+    .code_addr  (code.addr[SLICE_INDEX])
+);
