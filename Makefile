@@ -36,7 +36,7 @@ elab:
 	@set -e; for b in $(BUILDS); do \
 	  echo "elab: yosys $$b"; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -f rtl/bbp_$$b.f --top bbp_top; \
-	    hierarchy -check -top bbp_top; proc; flatten; opt_clean; \
+	    hierarchy -check -top bbp_top; proc; memory -nomap; opt_clean; \
 	    check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
 	    || { echo "elab: $$b FAILED (see $(BUILD)/elab/$$b.log)"; exit 1; }; \
