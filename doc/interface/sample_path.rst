@@ -2,8 +2,9 @@ Sample path
 ===========
 
 The sample path carries the RF samples of every built band from the ``clk_sample`` domain into
-the core, removes their DC offset, requantizes them to 3 bits and stores them in per-band rings
-from which the slices replay whole blocks. It is built from ``bbp_frontend`` (capture, band
+the core, removes their DC offset, suppresses up to two continuous-wave jammers per band,
+requantizes them to 3 bits and stores them in per-band rings from which the slices replay whole
+blocks. It is built from ``bbp_frontend`` (capture, band
 FIFOs and one ``bbp_fe`` per band) and ``bbp_ring_bank`` (one ``bbp_ring`` per band and a shared
 replay controller).
 
@@ -45,16 +46,124 @@ thresholds, and ``>>`` an arithmetic shift right (rounding toward minus infinity
    y = 16*x - ((D + 2048) >> 12)
    if k == 0:  D = 0
    else:       D = D + ((65536*x - D) >> k)
-   L = (|y| >= T1) + (|y| >= T2) + (|y| >= T3)
-   out = -L if y < 0 else L
+   v = output of the notch filters for the input y
+   L = (|v| >= T1) + (|v| >= T2) + (|v| >= T3)
+   out = -L if v < 0 else L
 
 The DC-free value *y* has 4 fractional bits and uses the estimate from before the update. Its
-magnitude never exceeds 240. The output is a 3-bit two's complement value from -3 to +3, and the
-thresholds are unsigned 8-bit values in units of 1/16 LSB. The levels simply count the
+magnitude never exceeds 240. The notch filters (next section) take *y* of I and Q as one complex
+value, and *v* is their output in the same units. With both filters disabled, *v* = *y*. The
+output is a 3-bit two's complement value from -3 to +3, and the thresholds are unsigned 8-bit
+values in units of 1/16 LSB. The levels simply count the
 thresholds reached, so thresholds out of order still give a defined result. The time constant
 of the DC estimate is about 2\ :sup:`k` samples, and ``DC_SHIFT`` = 0 turns DC removal off.
 
 A disabled band delivers 0 for I and Q and leaves its DC estimate unchanged.
+
+Notch filters
+-------------
+
+Each band has two adaptive complex notch filters in cascade between DC removal and
+requantization. Notch 0 filters the DC-free value *y* = *y*\ :sub:`I` + j\ *y*\ :sub:`Q`, notch 1
+filters the output of notch 0, and the output of notch 1 is requantized. Both filters are
+disabled after reset, and a disabled filter passes its input unchanged.
+
+A filter places a zero *z* at the estimated jammer frequency and a pole at (1 - 2\ :sup:`-s`)\ *z*
+just inside it, where *s* is ``POLE_SHIFT``. Without rounding, input *X* and output *Y* are
+related by
+
+.. code-block:: text
+
+   Y[n] = X[n] - 2^-s * z * F[n-1]
+   F[n] = Y[n] + z * F[n-1]
+
+The zero follows the jammer by a sign-sign gradient step that reduces \|\ *Y*\ \|\ :sup:`2`.
+Once it has settled, its angle gives the jammer frequency relative to the band centre as
+*f* = 40.92 MHz · atan2(*z*\ :sub:`im`, *z*\ :sub:`re`) / 2π. The rejected band is about
+40.92 MHz · 2\ :sup:`-s` / π wide (407 kHz at the reset value *s* = 5).
+
+Arithmetic
+~~~~~~~~~~
+
+Every value is an integer. *X* and *Y* are in units of 1/16 LSB like *y*, and *m* is
+``STEP_SHIFT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - State
+     - Format
+     - Reset
+   * - Zero *z*\ :sub:`re`, *z*\ :sub:`im`
+     - Signed 16 bits each, 14 fractional bits (16384 is 1.0)
+     - 0
+   * - Pole state *F*\ :sub:`I`, *F*\ :sub:`Q`
+     - Signed 16 bits each, units of 1/16 LSB
+     - 0
+   * - Lock count *N*
+     - Unsigned 12 bits
+     - 0
+   * - Lock sums *S*\ :sub:`in`, *S*\ :sub:`out`
+     - Unsigned 23 bits each
+     - 0
+   * - ``LOCK``
+     - 1 bit
+     - 0
+
+For every sample of an enabled band that is not blanked, an enabled filter takes *X* and
+computes, in this order:
+
+.. code-block:: text
+
+   A   = zre*FI - zim*FQ
+   B   = zre*FQ + zim*FI
+   PI  = (A + 2^13) >> 14                   PQ  = (B + 2^13) >> 14
+   CI  = (A + 2^(13+s)) >> (14+s)           CQ  = (B + 2^(13+s)) >> (14+s)
+   YI  = sat(XI - CI, 10)                   YQ  = sat(XQ - CQ, 10)
+   if m <= 13:
+       dre = sgn(YI)*sgn(FI) + sgn(YQ)*sgn(FQ)
+       dim = sgn(YQ)*sgn(FI) - sgn(YI)*sgn(FQ)
+       zre = sat(zre + dre * 2^(13-m), 16)
+       zim = sat(zim + dim * 2^(13-m), 16)
+   FI  = sat(YI + PI, 16)                   FQ  = sat(YQ + PQ, 16)
+   Sin = Sin + |XI| + |XQ|
+   Sout = Sout + |YI| + |YQ|
+   N   = N + 1
+   if N == 4096:
+       LOCK = Sout < Sin - (Sin >> 2)
+       N = 0, Sin = 0, Sout = 0
+
+Here ``>>`` is an arithmetic shift right, *A*, *B* and the intermediate sums are exact,
+sat(*v*, *w*) clamps *v* to the *w*-bit two's complement range (-512 to 511 for 10 bits), and
+sgn returns -1, 0 or +1. The zero update uses the pole state from before the sample, the same
+one that forms *A* and *B*. The input of notch 1 is the output *Y* of notch 0, whether notch 0
+is enabled or not.
+
+Note that the sums compare amplitudes, not powers. ``LOCK`` is set for the next 4,096 updates
+when the filter removed more than a quarter of the input amplitude in the last 4,096, which
+takes a tone that dominates the input. With wideband input alone the zero shrinks toward
+the origin, the filter output equals its input almost everywhere, and ``LOCK`` stays clear.
+
+Control
+~~~~~~~
+
+The step moves each part of *z* by at most 2\ :sup:`14-m` per sample, so a part needs at least
+2\ :sup:`m` samples to change by 1.0 (25 µs at the reset value *m* = 10). A smaller *m* follows
+a moving jammer faster but leaves more jitter on the zero, and *m* of 14 or 15 freezes it. A
+larger *s* gives a narrower notch that removes less of the wanted signal, but *F* grows by up to
+2\ :sup:`s` at the jammer frequency and saturates beyond 16 bits.
+Keep \|\ *z*\ \| at or below 1 when you write it, because the pole lies outside the unit circle
+once (1 - 2\ :sup:`-s`)\ \|\ *z*\ \| exceeds 1.
+
+Writing ``BAND_NOTCHn_ZERO`` replaces the zero, byte by byte under the strobes, and the zero then
+adapts from the written value. Use it to seed a filter with a known jammer frequency, or, with
+*m* of 14 or more, to hold a fixed notch. A read returns the current zero.
+
+A disabled filter holds *F*, *N*, both sums and ``LOCK`` at 0 and keeps its zero, which you can
+still read and write. After it is enabled, it starts from *F* = 0 with the zero it holds. A
+blanked sample and every sample of a disabled band leave both filters unchanged. The filters add
+no latency to the path.
 
 Pulse blanking
 --------------
@@ -63,8 +172,8 @@ Blanking acts on the raw input of an enabled band. A sample is a hit when ``BLAN
 zero and the magnitude of its I or Q input is at least ``BLANK_THRESH``. A hit sample and the
 ``BLANK_HOLD`` samples that follow it are blanked, and a new hit inside the hold restarts it. A
 blanked sample is delivered as 0 for I and Q and keeps its place in the stream, so every channel
-still integrates it exactly once. It leaves the DC estimate unchanged and counts up
-``BAND_BLANKED``. The hold count is cleared by a core reset and does not advance while the band
+still integrates it exactly once. It leaves the DC estimate and both notch filters unchanged
+and counts up ``BAND_BLANKED``. The hold count is cleared by a core reset and does not advance while the band
 is disabled.
 
 AGC statistics
@@ -86,8 +195,13 @@ Configuration changes
 
 A configuration write applies in full to every sample popped after the cycle in which the
 write is acknowledged. A sample popped up to 5 cycles before the acknowledgement can mix old and
-new settings, so change a band's settings while it is disabled, or while ``clk_sample`` is
-stopped, when you need every sample to be exact.
+new settings. The notch registers take longer, because each filter prepares the terms for the
+next sample in the cycles after the previous one. A write to ``BAND_NOTCHn_CTRL`` or
+``BAND_NOTCHn_ZERO`` applies in full to every sample popped at least 5 cycles after the
+acknowledgement, and a sample popped from 4 cycles before to 4 cycles after it can mix old and
+new values. If the write lands in the same cycle as an update of the zero, the written value
+wins. Change a band's settings while it is disabled, or while ``clk_sample`` is stopped, when you
+need every sample to be exact.
 
 Breaks in the sample stream
 ---------------------------
@@ -246,6 +360,17 @@ Byte strobes apply to every writable field.
      - RO
      - 0
      - Complete windows, modulo 2\ :sup:`32`.
+   * - 0x100·b + 0x40 + 8·n
+     - ``BAND_NOTCHn_CTRL``
+     - RW
+     - 0x000A_0500
+     - [0] ``ENABLE``. [10:8] ``POLE_SHIFT`` (*s*). [19:16] ``STEP_SHIFT`` (*m*). [24] ``LOCK``,
+       read only.
+   * - 0x100·b + 0x44 + 8·n
+     - ``BAND_NOTCHn_ZERO``
+     - RW
+     - 0
+     - [15:0] *z*\ :sub:`re`. [31:16] *z*\ :sub:`im`. Reads the current zero of notch *n*.
    * - 0xF00
      - ``SP_STATUS``
      - W1C
@@ -284,18 +409,13 @@ Byte strobes apply to every writable field.
      - 0
      - Time index of the last sample delivered with the discontinuity flag, modulo 2\ :sup:`32`.
 
-Not built
----------
-
-The two adaptive notch filters per band are not built. Samples pass from DC removal straight to
-requantization.
-
 Checks and tests
 ----------------
 
 The bound checkers ``bbp_afifo_sva``, ``bbp_frontend_sva`` and ``bbp_ring_sva`` assert that no
 FIFO is written when full or read when empty, that all bands are popped and delivered together,
-that replay requests meet the rule above, that no replay reads a word after the writer has
+that each notch filter has its terms ready before the next sample reaches it, that replay
+requests meet the rule above, that no replay reads a word after the writer has
 overwritten it, and that every replay stream starts 5 cycles after its start, runs in order
 without a gap and ends with ``last`` on position 4,091.
 
@@ -322,9 +442,76 @@ without a gap and ends with ``last`` on position 4,091.
        and restart registers given above, with the bands still aligned. The register bus
        answers in the first cycle after a core reset. ``tb_frontend_one`` runs the same test on
        a one-band build.
+   * - ``tb_notch``
+     - Every band output of a three-band build matches a behavioural model of the notch
+       arithmetic, bit for bit, and the zeros and lock bits read back equal to the model. The
+       jammers are fixed tones with and without noise, a sweeping tone, a hopping tone and two
+       tones at once, mixed (except in the noise-free case) with a wideband sequence of ±1 LSB
+       chips. Seeded and frozen zeros, pole shifts 0 and 3 to 7, blanking, disabling and
+       enabling the filters, and a core reset are covered too. Over the second half of each
+       phase the test requires the jammer tone in the output to fall by at least 20 dB against
+       the same input with the filters disabled, the correlation with the chips to lose at most
+       1 dB against the jammer-free input without filters, the output power without a jammer to
+       change by at most 0.5 dB, and every settled zero to lie within 0.002 cycles per sample of
+       its jammer.
    * - ``tb_ring``
      - Eight replays of every block at the sample rate return the written samples with the
        stated latency and break flags. Blocks two behind the writer replay correctly, one started
        just before the writer enters its slot still returns the old block, and blocks three behind
        are seen as overrun from ``writer_block``. A core reset in mid-replay leaves the ring idle,
        and writing resumes in the first cycle after it.
+
+The table below gives the figures measured by ``tb_notch`` (seeds 0x0A0F0101 to 0x0A0F0303),
+with the filters at the reset step shift or close to it. Frequencies are in cycles per sample
+and amplitudes in LSB of the 4-bit input. Every phase runs for 16,000 samples, except the
+frozen seed with 8,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 12 18 18
+
+   * - Case
+     - Jammer
+     - Noise σ
+     - Tone reduction
+     - Wideband loss
+   * - Fixed, no noise
+     - 0.05, amplitude 5
+     - 0
+     - output 0
+     - no signal
+   * - Fixed
+     - -0.17, amplitude 5
+     - 2.0
+     - 38.1 dB
+     - 0.16 dB
+   * - Fixed
+     - 0.31, amplitude 4
+     - 1.5
+     - 35.1 dB
+     - 0.08 dB
+   * - Sweep
+     - from 0.02, rising by 4·10\ :sup:`-6` per sample
+     - 1.0
+     - 31.8 dB
+     - -0.07 dB
+   * - Hop
+     - -0.17 to 0.23, amplitude 5
+     - 2.0
+     - 46.1 dB
+     - 0.10 dB
+   * - Two tones
+     - 0.11 at 4 and -0.27 at 3
+     - 1.5
+     - 36.8 and 43.7 dB
+     - 0.30 dB
+   * - No jammer
+     - none
+     - 1.5 to 2.5
+     - none
+     - 0.00 dB
+   * - Frozen seed, *s* = 7
+     - 0.13, amplitude 5
+     - 1.5
+     - 42.7 dB
+     - not measured

@@ -27,6 +27,10 @@ module bbp_frontend
   localparam int unsigned BLANK_HOLD_W = 8;
   localparam int unsigned WINDOW_LOG2_W = 5;
   localparam int unsigned LEVELS = 4;
+  localparam int unsigned NOTCHES = 2;
+  localparam int unsigned POLE_SHIFT_W = 3;
+  localparam int unsigned STEP_SHIFT_W = 4;
+  localparam int unsigned ZERO_W = 16;
 
   // Register offsets inside the region
   localparam logic [7:0] BAND_CTRL = 8'h00;
@@ -37,7 +41,15 @@ module bbp_frontend
   localparam logic [7:0] BAND_BLANKED = 8'h14;
   localparam logic [7:0] BAND_AGC_CTRL = 8'h18;
   localparam logic [7:0] BAND_AGC_POWER = 8'h1C;
+  localparam logic [7:0] BAND_AGC_HIST0 = 8'h20;
+  localparam logic [7:0] BAND_AGC_HIST1 = 8'h24;
+  localparam logic [7:0] BAND_AGC_HIST2 = 8'h28;
+  localparam logic [7:0] BAND_AGC_HIST3 = 8'h2C;
   localparam logic [7:0] BAND_AGC_WINDOWS = 8'h30;
+  localparam logic [7:0] BAND_NOTCH0_CTRL = 8'h40;
+  localparam logic [7:0] BAND_NOTCH0_ZERO = 8'h44;
+  localparam logic [7:0] BAND_NOTCH1_CTRL = 8'h48;
+  localparam logic [7:0] BAND_NOTCH1_ZERO = 8'h4C;
   localparam logic [3:0] SP_PAGE = 4'hF;
   localparam logic [7:0] SP_STATUS = 8'h00;
   localparam logic [7:0] SP_OVERFLOWS = 8'h04;
@@ -53,6 +65,8 @@ module bbp_frontend
   localparam logic [THRESH_W-1:0] THRESH_2_RESET = 8'd24;
   localparam logic [THRESH_W-1:0] THRESH_3_RESET = 8'd40;
   localparam logic [WINDOW_LOG2_W-1:0] WINDOW_LOG2_RESET = 5'd12;
+  localparam logic [POLE_SHIFT_W-1:0] POLE_SHIFT_RESET = 3'd5;
+  localparam logic [STEP_SHIFT_W-1:0] STEP_SHIFT_RESET = 4'd10;
 
   typedef struct packed {
     logic               gap_reset;
@@ -60,64 +74,75 @@ module bbp_frontend
     rf_sample_t sample;
   } fifo_word_t;
 
-  rf_sample_t  [     NUM_BANDS-1:0]              capture;
-  logic                                          gap_reset;
-  logic                                          gap_overflow;
-  logic        [     NUM_BANDS-1:0]              band_full;
-  logic        [     NUM_BANDS-1:0]              band_busy;
-  logic                                          write_ready;
-  logic        [       COUNT_W-1:0]              sample_edges;
-  logic        [       COUNT_W-1:0]              restart_sample_w;
-  logic        [       COUNT_W-1:0]              restart_sample;
-  logic        [       COUNT_W-1:0]              restart_index;
+  rf_sample_t  [     NUM_BANDS-1:0]                   capture;
+  logic                                               gap_reset;
+  logic                                               gap_overflow;
+  logic        [     NUM_BANDS-1:0]                   band_full;
+  logic        [     NUM_BANDS-1:0]                   band_busy;
+  logic                                               write_ready;
+  logic        [       COUNT_W-1:0]                   sample_edges;
+  logic        [       COUNT_W-1:0]                   restart_sample_w;
+  logic        [       COUNT_W-1:0]                   restart_sample;
+  logic        [       COUNT_W-1:0]                   restart_index;
 
-  fifo_word_t  [     NUM_BANDS-1:0]              head;
-  logic        [     NUM_BANDS-1:0]              band_empty;
-  logic                                          pop;
-  logic        [         GAP_W-1:0]              pop_gap;
-  logic                                          fresh;
-  logic                                          pop_break;
-  logic                                          pop_overflow;
+  fifo_word_t  [     NUM_BANDS-1:0]                   head;
+  logic        [     NUM_BANDS-1:0]                   band_empty;
+  logic                                               pop;
+  logic        [         GAP_W-1:0]                   pop_gap;
+  logic                                               fresh;
+  logic                                               pop_break;
+  logic                                               pop_overflow;
 
-  logic        [     NUM_BANDS-1:0]              band_enable;
-  logic        [    DC_SHIFT_W-1:0]              dc_shift         [NUM_BANDS];
-  logic        [      THRESH_W-1:0]              thresh_1         [NUM_BANDS];
-  logic        [      THRESH_W-1:0]              thresh_2         [NUM_BANDS];
-  logic        [      THRESH_W-1:0]              thresh_3         [NUM_BANDS];
-  logic signed [          DC_W-1:0]              dc_i             [NUM_BANDS];
-  logic signed [          DC_W-1:0]              dc_q             [NUM_BANDS];
-  logic        [BLANK_THRESH_W-1:0]              blank_thresh     [NUM_BANDS];
-  logic        [  BLANK_HOLD_W-1:0]              blank_hold       [NUM_BANDS];
-  logic        [ WINDOW_LOG2_W-1:0]              window_log2      [NUM_BANDS];
-  logic        [       COUNT_W-1:0]              blank_count      [NUM_BANDS];
-  logic        [       COUNT_W-1:0]              agc_power        [NUM_BANDS];
-  logic        [        LEVELS-1:0][COUNT_W-1:0] agc_hist         [NUM_BANDS];
-  logic        [       COUNT_W-1:0]              agc_windows      [NUM_BANDS];
-  logic                                          band_word_hit;
+  logic        [     NUM_BANDS-1:0]                   band_enable;
+  logic        [    DC_SHIFT_W-1:0]                   dc_shift         [NUM_BANDS];
+  logic        [      THRESH_W-1:0]                   thresh_1         [NUM_BANDS];
+  logic        [      THRESH_W-1:0]                   thresh_2         [NUM_BANDS];
+  logic        [      THRESH_W-1:0]                   thresh_3         [NUM_BANDS];
+  logic signed [          DC_W-1:0]                   dc_i             [NUM_BANDS];
+  logic signed [          DC_W-1:0]                   dc_q             [NUM_BANDS];
+  logic        [BLANK_THRESH_W-1:0]                   blank_thresh     [NUM_BANDS];
+  logic        [  BLANK_HOLD_W-1:0]                   blank_hold       [NUM_BANDS];
+  logic        [ WINDOW_LOG2_W-1:0]                   window_log2      [NUM_BANDS];
+  logic        [       COUNT_W-1:0]                   blank_count      [NUM_BANDS];
+  logic        [       COUNT_W-1:0]                   agc_power        [NUM_BANDS];
+  logic        [        LEVELS-1:0][     COUNT_W-1:0] agc_hist         [NUM_BANDS];
+  logic        [       COUNT_W-1:0]                   agc_windows      [NUM_BANDS];
+  logic        [       NOTCHES-1:0]                   notch_enable     [NUM_BANDS];
+  logic        [       NOTCHES-1:0][POLE_SHIFT_W-1:0] pole_shift       [NUM_BANDS];
+  logic        [       NOTCHES-1:0][STEP_SHIFT_W-1:0] step_shift       [NUM_BANDS];
+  logic        [       NOTCHES-1:0]                   notch_write      [NUM_BANDS];
+  logic        [       NOTCHES-1:0]                   zero_write       [NUM_BANDS];
+  logic        [       NOTCHES-1:0][    2*ZERO_W-1:0] notch_zero       [NUM_BANDS];
+  logic        [       NOTCHES-1:0]                   notch_lock       [NUM_BANDS];
+  logic        [     NUM_BANDS-1:0][     NOTCHES-1:0] notch_settling;
+  logic                                               notch_word;
+  logic                                               band_write;
+  logic                                               notch_select;
+  logic                                               band_word_hit;
 
   // Every band runs the same pipeline, so band 0 supplies the strobe and mark for all.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [     NUM_BANDS-1:0]              band_out_valid;
-  logic        [     NUM_BANDS-1:0]              band_out_mark;
+  logic        [     NUM_BANDS-1:0]                   band_out_valid;
+  logic        [     NUM_BANDS-1:0]                   band_out_mark;
   /* verilator lint_on UNUSEDSIGNAL */
-  sample_t     [     NUM_BANDS-1:0]              band_out_sample;
+  sample_t     [     NUM_BANDS-1:0]                   band_out_sample;
 
-  logic                                          status_overflow;
-  logic                                          status_disc;
-  logic        [       COUNT_W-1:0]              overflow_count;
-  logic        [       COUNT_W-1:0]              disc_count;
-  logic        [       COUNT_W-1:0]              sample_count;
-  logic                                          deliver_break;
-  logic                                          status_write;
+  logic                                               status_overflow;
+  logic                                               status_disc;
+  logic        [       COUNT_W-1:0]                   overflow_count;
+  logic        [       COUNT_W-1:0]                   disc_count;
+  logic        [       COUNT_W-1:0]                   sample_count;
+  logic                                               deliver_break;
+  logic                                               status_write;
 
-  logic        [              11:0]              offset;
-  logic                                          region_hit;
-  logic        [               3:0]              page;
-  logic        [               7:0]              word_offset;
-  logic                                          band_hit;
-  logic        [        BAND_W-1:0]              page_band;
-  logic                                          decode_ok;
-  logic        [    REG_DATA_W-1:0]              read_value;
+  logic        [              11:0]                   offset;
+  logic                                               region_hit;
+  logic        [               3:0]                   page;
+  logic        [               7:0]                   word_offset;
+  logic                                               band_hit;
+  logic        [        BAND_W-1:0]                   page_band;
+  logic                                               decode_ok;
+  logic        [    REG_DATA_W-1:0]                   read_value;
 
   // Capture RF samples
   always_ff @(posedge clk_sample) begin
@@ -227,28 +252,38 @@ module bbp_frontend
   // Band front ends
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_band
     bbp_fe u_fe (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (pop),
-        .in_sample   (head[band].sample),
-        .in_mark     (pop_break),
-        .enable      (band_enable[band]),
-        .dc_shift    (dc_shift[band]),
-        .thresh_1    (thresh_1[band]),
-        .thresh_2    (thresh_2[band]),
-        .thresh_3    (thresh_3[band]),
-        .blank_thresh(blank_thresh[band]),
-        .blank_hold  (blank_hold[band]),
-        .window_log2 (window_log2[band]),
-        .out_valid   (band_out_valid[band]),
-        .out_sample  (band_out_sample[band]),
-        .out_mark    (band_out_mark[band]),
-        .dc_i        (dc_i[band]),
-        .dc_q        (dc_q[band]),
-        .blank_count (blank_count[band]),
-        .agc_power   (agc_power[band]),
-        .agc_hist    (agc_hist[band]),
-        .agc_windows (agc_windows[band])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in_valid      (pop),
+        .in_sample     (head[band].sample),
+        .in_mark       (pop_break),
+        .enable        (band_enable[band]),
+        .dc_shift      (dc_shift[band]),
+        .thresh_1      (thresh_1[band]),
+        .thresh_2      (thresh_2[band]),
+        .thresh_3      (thresh_3[band]),
+        .blank_thresh  (blank_thresh[band]),
+        .blank_hold    (blank_hold[band]),
+        .window_log2   (window_log2[band]),
+        .notch_enable  (notch_enable[band]),
+        .pole_shift    (pole_shift[band]),
+        .step_shift    (step_shift[band]),
+        .notch_write   (notch_write[band]),
+        .zero_write    (zero_write[band]),
+        .zero_wdata    (regs.wdata),
+        .zero_wstrb    (regs.wstrb),
+        .out_valid     (band_out_valid[band]),
+        .out_sample    (band_out_sample[band]),
+        .out_mark      (band_out_mark[band]),
+        .dc_i          (dc_i[band]),
+        .dc_q          (dc_q[band]),
+        .blank_count   (blank_count[band]),
+        .agc_power     (agc_power[band]),
+        .agc_hist      (agc_hist[band]),
+        .agc_windows   (agc_windows[band]),
+        .notch_zero    (notch_zero[band]),
+        .notch_lock    (notch_lock[band]),
+        .notch_settling(notch_settling[band])
     );
   end
 
@@ -264,7 +299,9 @@ module bbp_frontend
   assign page = offset[11:8];
   assign word_offset = offset[7:0];
   assign page_band = page[BAND_W-1:0];
-  assign band_word_hit = (word_offset[1:0] == 2'b00) && (word_offset <= BAND_AGC_WINDOWS);
+  assign notch_word = (word_offset >= BAND_NOTCH0_CTRL) && (word_offset <= BAND_NOTCH1_ZERO);
+  assign band_word_hit = (word_offset[1:0] == 2'b00)
+      && ((word_offset <= BAND_AGC_WINDOWS) || notch_word);
   assign band_hit = region_hit && (32'(page) < NUM_BANDS) && band_word_hit;
   assign decode_ok = band_hit || (region_hit && (page == SP_PAGE)
       && ((word_offset == SP_STATUS) || (word_offset == SP_OVERFLOWS)
@@ -272,17 +309,30 @@ module bbp_frontend
           || (word_offset == SP_CONFIG) || (word_offset == SP_RESTART_SAMPLE)
           || (word_offset == SP_RESTART_INDEX)));
 
-  // No register of this region uses the top byte.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_bits;
-  assign unused_bits = ^{regs.wdata[REG_DATA_W-1:24], regs.wstrb[3]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Strobe notch register writes
+  // Offsets 0x40 and 0x44 belong to notch 0, 0x48 and 0x4C to notch 1.
+  assign band_write = regs.req && regs.we && band_hit;
+  assign notch_select = word_offset[3];
+
+  always_comb begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      notch_write[band] = '0;
+      zero_write[band]  = '0;
+      if (band_write && notch_word && (page_band == BAND_W'(band))) begin
+        notch_write[band][notch_select] = 1'b1;
+        zero_write[band][notch_select]  = word_offset[2];
+      end
+    end
+  end
 
   // Write band registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       band_enable <= '1;
       for (int band = 0; band < NUM_BANDS; band++) begin
+        notch_enable[band] <= '0;
+        pole_shift[band] <= {NOTCHES{POLE_SHIFT_RESET}};
+        step_shift[band] <= {NOTCHES{STEP_SHIFT_RESET}};
         dc_shift[band] <= DC_SHIFT_RESET;
         thresh_1[band] <= THRESH_1_RESET;
         thresh_2[band] <= THRESH_2_RESET;
@@ -309,6 +359,13 @@ module bbp_frontend
           end
           if (word_offset == BAND_AGC_CTRL) begin
             if (regs.wstrb[0]) window_log2[band] <= regs.wdata[4:0];
+          end
+          for (int notch = 0; notch < NOTCHES; notch++) begin
+            if (word_offset == (BAND_NOTCH0_CTRL | 8'(8 * notch))) begin
+              if (regs.wstrb[0]) notch_enable[band][notch] <= regs.wdata[0];
+              if (regs.wstrb[1]) pole_shift[band][notch] <= regs.wdata[10:8];
+              if (regs.wstrb[2]) step_shift[band][notch] <= regs.wdata[19:16];
+            end
           end
         end
       end
@@ -377,8 +434,17 @@ module bbp_frontend
             BAND_BLANKED: read_value = blank_count[band];
             BAND_AGC_CTRL: read_value[4:0] = window_log2[band];
             BAND_AGC_POWER: read_value = agc_power[band];
+            BAND_AGC_HIST0, BAND_AGC_HIST1, BAND_AGC_HIST2, BAND_AGC_HIST3:
+            read_value = agc_hist[band][word_offset[3:2]];
             BAND_AGC_WINDOWS: read_value = agc_windows[band];
-            default: read_value = agc_hist[band][word_offset[3:2]];
+            BAND_NOTCH0_CTRL, BAND_NOTCH1_CTRL: begin
+              read_value[0]     = notch_enable[band][notch_select];
+              read_value[10:8]  = pole_shift[band][notch_select];
+              read_value[19:16] = step_shift[band][notch_select];
+              read_value[24]    = notch_lock[band][notch_select];
+            end
+            BAND_NOTCH0_ZERO, BAND_NOTCH1_ZERO: read_value = notch_zero[band][notch_select];
+            default: read_value = '0;
           endcase
         end
       end

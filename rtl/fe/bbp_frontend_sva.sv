@@ -4,20 +4,22 @@ module bbp_frontend_sva
   import bbp_pkg::*;
 #(
     parameter int unsigned NUM_BANDS = 3,
-    localparam int unsigned FIFO_W = 2 + $bits(rf_sample_t)
+    localparam int unsigned FIFO_W = 2 + $bits(rf_sample_t),
+    localparam int unsigned NOTCHES = 2
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             clk_sample,
-    input logic                             rst_sample_n,
-    input logic                             write_ready,
-    input logic [NUM_BANDS-1:0]             band_full,
-    input logic [NUM_BANDS-1:0]             band_busy,
-    input logic                             pop,
-    input logic [NUM_BANDS-1:0]             band_empty,
-    input logic [NUM_BANDS-1:0][FIFO_W-1:0] head,
-    input logic [NUM_BANDS-1:0]             band_out_valid,
-    input logic [NUM_BANDS-1:0]             band_out_mark
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              clk_sample,
+    input logic                              rst_sample_n,
+    input logic                              write_ready,
+    input logic [NUM_BANDS-1:0]              band_full,
+    input logic [NUM_BANDS-1:0]              band_busy,
+    input logic                              pop,
+    input logic [NUM_BANDS-1:0]              band_empty,
+    input logic [NUM_BANDS-1:0][ FIFO_W-1:0] head,
+    input logic [NUM_BANDS-1:0]              band_out_valid,
+    input logic [NUM_BANDS-1:0]              band_out_mark,
+    input logic [NUM_BANDS-1:0][NOTCHES-1:0] notch_settling
 );
 
   logic [NUM_BANDS-1:0] flags_match;
@@ -52,6 +54,17 @@ module bbp_frontend_sva
       && (!band_out_valid[0] || (band_out_mark == {NUM_BANDS{band_out_mark[0]}})))
   else $error("frontend: bands delivered out of step");
 
+  // Check the notch terms are ready before the next sample reaches each filter
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_notch
+    a_notch0_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) pop |=> !notch_settling[band][0])
+    else $error("frontend: band %0d notch 0 used before its terms settled", band);
+
+    a_notch1_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) pop |=> ##1 !notch_settling[band][1])
+    else $error("frontend: band %0d notch 1 used before its terms settled", band);
+  end
+
 endmodule
 
 bind bbp_frontend bbp_frontend_sva #(
@@ -68,5 +81,6 @@ bind bbp_frontend bbp_frontend_sva #(
     .band_empty    (band_empty),
     .head          (head),
     .band_out_valid(band_out_valid),
-    .band_out_mark (band_out_mark)
+    .band_out_mark (band_out_mark),
+    .notch_settling(notch_settling)
 );
