@@ -1,0 +1,29 @@
+rtl/pkg/bbp_pkg.sv
+rtl/if/bbp_regbus_if.sv
+rtl/if/bbp_dump_if.sv
+rtl/if/bbp_shadow_if.sv
+rtl/if/bbp_round_if.sv
+rtl/if/bbp_lock_if.sv
+rtl/if/bbp_lockq_if.sv
+rtl/if/bbp_record_if.sv
+rtl/lib/bbp_ram_sp.sv
+rtl/lib/bbp_ram_1r1w.sv
+rtl/loop/bbp_loop_cordic.sv
+rtl/loop/bbp_loop_div.sv
+rtl/loop/bbp_loop_disc.sv
+rtl/loop/bbp_loop_queue.sv
+rtl/loop/bbp_loop_regs.sv
+rtl/loop/bbp_loop_engine.sv
+rtl/loop/bbp_loop_record.sv
+rtl/loop/bbp_loop.sv
+rtl/loop/bbp_loop_sva.sv
+rtl/lock/bbp_lock.sv
+rtl/lock/bbp_lock_sva.sv
++incdir+dv/model
+dv/units/loop/tb_loop_track.sv
+dv/model/bbp_model.c
+dv/model/bbp_gen.c
+dv/model/bbp_engine.c
+dv/model/bbp_loop.c
+dv/model/bbp_fe.c
+dv/model/bbp_analytic.c

@@ -1,0 +1,279 @@
+// Loop engine
+
+module bbp_loop
+  import bbp_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned PROD_INDEX = 0,
+    parameter int unsigned NUM_PROD   = 3
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+           bbp_regbus_if.unit     regs,
+           bbp_dump_if.loop       dump,
+           bbp_shadow_if.loop     shadow,
+           bbp_round_if.monitor   round,
+           bbp_lock_if.loop       lock,
+           bbp_record_if.producer records,
+    output logic                  irq_cmd_done,
+    output logic                  irq_loop_late
+);
+
+  localparam int unsigned NUM_CH = NUM_SLICES * CH_PER_SLICE;
+
+  if (PROD_INDEX >= NUM_PROD) begin : g_bad_producer
+    $error("bbp_loop: PROD_INDEX must be below NUM_PROD");
+  end
+  localparam int unsigned QUEUE_DEPTH = 32;
+  localparam int unsigned TAG_W = 4;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned ARG_ADDR_W = $clog2(NUM_CH) + 3;
+
+  loop_profile_t [ LOOP_PROFILES-1:0]            profile;
+  logic          [     MAX_BANDS-1:0][FCW_W-1:0] fcw_if;
+  logic          [        NUM_CH-1:0][GEN_W-1:0] chan_gen;
+  logic          [        NUM_CH-1:0][      1:0] chan_state;
+  logic          [        NUM_CH-1:0]            chan_pending;
+  logic          [        NUM_CH-1:0][      2:0] chan_op;
+  logic          [        NUM_CH-1:0]            chan_rec_en;
+  logic                                          imm_valid;
+  logic          [        CHAN_W-1:0]            imm_channel;
+
+  logic                                          event_valid;
+  logic          [$clog2(NUM_CH)-1:0]            event_channel;
+  logic                                          event_state_we;
+  logic          [               1:0]            event_state;
+  logic                                          event_gen_inc;
+  logic                                          event_complete;
+  logic          [               1:0]            event_result;
+
+  logic                                          arg_req;
+  logic          [    ARG_ADDR_W-1:0]            arg_addr;
+  logic          [    REG_DATA_W-1:0]            arg_rdata;
+
+  logic                                          count_update;
+  logic                                          count_stale;
+  logic                                          count_late;
+  logic                                          record_busy;
+  logic                                          cycles_valid;
+  logic          [              15:0]            cycles;
+
+  logic                                          queue_pop;
+  logic                                          queue_not_empty;
+  logic                                          queue_inflight;
+  dump_t                                         queue_dump;
+  logic          [         TAG_W-1:0]            queue_tag;
+  logic          [       COUNT_W-1:0]            queue_count;
+  logic          [       COUNT_W-1:0]            queue_peak;
+
+  logic                                          record_push;
+  logic          [               7:0]            record_flags;
+  logic          [        CHAN_W-1:0]            record_channel;
+  logic          [       EPOCH_W-1:0]            record_epoch;
+  logic          [        TIME_W-1:0]            record_time;
+  corr_sum_t     [      NUM_CORR-1:0]            record_sums;
+
+  logic                                          engine_idle;
+
+  // Round monitor
+  logic                                          restore_q;
+  logic                                          restore_edge;
+  logic          [        ROUNDS-1:0][TAG_W-1:0] restore_count;
+  logic          [        ROUNDS-1:0][TAG_W-1:0] restore_count_now;
+  logic                                          block_valid;
+  logic          [   BLOCK_NUM_W-1:0]            block_plus_two;
+  logic                                          block_seen;
+  logic          [   BLOCK_NUM_W-1:0]            block_q;
+  logic                                          ended_valid;
+  logic          [   BLOCK_NUM_W-1:0]            ended_block;
+  logic                                          drained;
+
+  // Count restores per round
+  assign restore_edge = round.restore && !restore_q;
+
+  always_comb begin
+    restore_count_now = restore_count;
+    if (restore_edge) begin
+      restore_count_now[round.round] = restore_count[round.round] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restore_q <= 1'b0;
+      restore_count <= '0;
+      block_valid <= 1'b0;
+      block_plus_two <= '0;
+    end else begin
+      restore_q <= round.restore;
+      restore_count <= restore_count_now;
+      if (restore_edge) begin
+        block_valid <= 1'b1;
+        block_plus_two <= round.block + BLOCK_NUM_W'(2);
+      end
+    end
+  end
+
+  // Publish drained blocks
+  assign drained = ended_valid && engine_idle && (queue_count == '0) && !queue_inflight &&
+      !(|dump.valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_seen <= 1'b0;
+      block_q <= '0;
+      ended_valid <= 1'b0;
+      ended_block <= '0;
+      lock.done_valid <= 1'b0;
+      lock.done_block <= '0;
+    end else begin
+      block_seen <= 1'b1;
+      block_q <= round.block;
+      if (block_seen && (block_q != round.block)) begin
+        ended_valid <= 1'b1;
+        ended_block <= block_q;
+      end
+      if (drained) begin
+        lock.done_valid <= 1'b1;
+        lock.done_block <= ended_block;
+      end
+    end
+  end
+
+  bbp_loop_regs #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs          (regs),
+      .profile       (profile),
+      .fcw_if        (fcw_if),
+      .chan_gen      (chan_gen),
+      .chan_state    (chan_state),
+      .chan_pending  (chan_pending),
+      .chan_op       (chan_op),
+      .chan_rec_en   (chan_rec_en),
+      .imm_valid     (imm_valid),
+      .imm_channel   (imm_channel),
+      .event_valid   (event_valid),
+      .event_channel (event_channel),
+      .event_state_we(event_state_we),
+      .event_state   (event_state),
+      .event_gen_inc (event_gen_inc),
+      .event_complete(event_complete),
+      .event_result  (event_result),
+      .arg_req       (arg_req),
+      .arg_addr      (arg_addr),
+      .arg_rdata     (arg_rdata),
+      .count_update  (count_update),
+      .count_stale   (count_stale),
+      .count_late    (count_late),
+
+      .cycles_valid(cycles_valid),
+      .cycles      (cycles),
+      .queue_peak  (6'(queue_peak)),
+      .irq_cmd_done(irq_cmd_done)
+  );
+
+  bbp_loop_queue #(
+      .NUM_SLICES(NUM_SLICES),
+      .DEPTH     (QUEUE_DEPTH),
+      .TAG_W     (TAG_W)
+  ) u_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dump         (dump),
+      .restore_count(restore_count),
+      .pop          (queue_pop),
+      .head_dump    (queue_dump),
+      .head_tag     (queue_tag),
+      .not_empty    (queue_not_empty),
+      .inflight     (queue_inflight),
+      .count        (queue_count),
+      .peak         (queue_peak)
+  );
+
+  bbp_loop_engine #(
+      .NUM_SLICES(NUM_SLICES),
+      .TAG_W     (TAG_W)
+  ) u_engine (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .queue_not_empty    (queue_not_empty),
+      .queue_pop          (queue_pop),
+      .queue_dump         (queue_dump),
+      .queue_tag          (queue_tag),
+      .restore_count      (restore_count_now),
+      .block_valid        (block_valid),
+      .block_plus_two     (block_plus_two),
+      .profile            (profile),
+      .fcw_if             (fcw_if),
+      .chan_gen           (chan_gen),
+      .chan_state         (chan_state),
+      .chan_pending       (chan_pending),
+      .chan_op            (chan_op),
+      .chan_rec_en        (chan_rec_en),
+      .imm_valid          (imm_valid),
+      .imm_channel        (imm_channel),
+      .event_valid        (event_valid),
+      .event_channel      (event_channel),
+      .event_state_we     (event_state_we),
+      .event_state        (event_state),
+      .event_gen_inc      (event_gen_inc),
+      .event_complete     (event_complete),
+      .event_result       (event_result),
+      .arg_req            (arg_req),
+      .arg_addr           (arg_addr),
+      .arg_rdata          (arg_rdata),
+      .shadow_valid       (shadow.valid),
+      .shadow_channel     (shadow.channel),
+      .shadow_entry       (shadow.entry),
+      .shadow_ready       (shadow.ready),
+      .lock_valid         (lock.valid),
+      .lock_ready         (lock.ready),
+      .lock_clear         (lock.clear),
+      .lock_channel       (lock.channel),
+      .lock_time          (lock.boundary_time),
+      .lock_phase         (lock.phase),
+      .lock_dphase        (lock.dphase),
+      .lock_dphase_valid  (lock.dphase_valid),
+      .lock_mag_prompt    (lock.mag_prompt),
+      .lock_mag_noise     (lock.mag_noise),
+      .lock_late          (lock.late),
+      .lock_avg_shift     (lock.avg_shift),
+      .lock_cn0_offset    (lock.cn0_offset),
+      .lock_cn0_threshold (lock.cn0_threshold),
+      .lock_pli_threshold (lock.pli_threshold),
+      .lock_slip_threshold(lock.slip_threshold),
+      .record_busy        (record_busy),
+      .record_push        (record_push),
+      .record_flags       (record_flags),
+      .record_channel     (record_channel),
+      .record_epoch       (record_epoch),
+      .record_time        (record_time),
+      .record_sums        (record_sums),
+      .count_update       (count_update),
+      .count_stale        (count_stale),
+      .count_late         (count_late),
+      .cycles_valid       (cycles_valid),
+      .cycles             (cycles),
+      .idle               (engine_idle),
+      .irq_loop_late      (irq_loop_late)
+  );
+
+  bbp_loop_record #(
+      .PROD_INDEX(PROD_INDEX)
+  ) u_record (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (record_push),
+      .flags        (record_flags),
+      .channel      (record_channel),
+      .epoch        (record_epoch),
+      .boundary_time(record_time),
+      .sums         (record_sums),
+      .busy         (record_busy),
+      .records      (records)
+  );
+
+endmodule

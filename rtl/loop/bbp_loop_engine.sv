@@ -1,0 +1,910 @@
+// Loop update sequencer and datapath
+
+module bbp_loop_engine
+  import bbp_pkg::*;
+#(
+    parameter  int unsigned NUM_SLICES = 16,
+    parameter  int unsigned TAG_W      = 4,
+    localparam int unsigned NUM_CH     = NUM_SLICES * CH_PER_SLICE,
+    localparam int unsigned CH_IDX_W   = $clog2(NUM_CH),
+    localparam int unsigned ARG_ADDR_W = CH_IDX_W + 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // dump queue
+    input  logic                               queue_not_empty,
+    output logic                               queue_pop,
+    input  dump_t                              queue_dump,
+    input  logic  [      TAG_W-1:0]            queue_tag,
+    input  logic  [     ROUNDS-1:0][TAG_W-1:0] restore_count,
+    input  logic                               block_valid,
+    input  logic  [BLOCK_NUM_W-1:0]            block_plus_two,
+
+    // tables and channel command state
+    input loop_profile_t [LOOP_PROFILES-1:0]            profile,
+    input logic          [    MAX_BANDS-1:0][FCW_W-1:0] fcw_if,
+    input logic          [       NUM_CH-1:0][GEN_W-1:0] chan_gen,
+    input logic          [       NUM_CH-1:0][      1:0] chan_state,
+    input logic          [       NUM_CH-1:0]            chan_pending,
+    input logic          [       NUM_CH-1:0][      2:0] chan_op,
+    input logic          [       NUM_CH-1:0]            chan_rec_en,
+    input logic                                         imm_valid,
+    input logic          [       CHAN_W-1:0]            imm_channel,
+
+    // events to the command state
+    output logic                event_valid,
+    output logic [CH_IDX_W-1:0] event_channel,
+    output logic                event_state_we,
+    output logic [         1:0] event_state,
+    output logic                event_gen_inc,
+    output logic                event_complete,
+    output logic [         1:0] event_result,
+
+    // argument RAM
+    output logic                  arg_req,
+    output logic [ARG_ADDR_W-1:0] arg_addr,
+    input  logic [REG_DATA_W-1:0] arg_rdata,
+
+    // shadow writes
+    output logic                 shadow_valid,
+    output logic    [CHAN_W-1:0] shadow_channel,
+    output shadow_t              shadow_entry,
+    input  logic                 shadow_ready,
+
+    // lock updates
+    output logic                           lock_valid,
+    input  logic                           lock_ready,
+    output logic                           lock_clear,
+    output logic        [      CHAN_W-1:0] lock_channel,
+    output logic        [      TIME_W-1:0] lock_time,
+    output logic signed [LOOP_PHASE_W-1:0] lock_phase,
+    output logic signed [LOOP_PHASE_W-1:0] lock_dphase,
+    output logic                           lock_dphase_valid,
+    output logic        [  LOOP_MAG_W-1:0] lock_mag_prompt,
+    output logic        [  LOOP_MAG_W-1:0] lock_mag_noise,
+    output logic                           lock_late,
+    output logic        [             3:0] lock_avg_shift,
+    output logic signed [       CN0_W-1:0] lock_cn0_offset,
+    output logic        [       CN0_W-1:0] lock_cn0_threshold,
+    output logic        [       PLI_W-1:0] lock_pli_threshold,
+    output logic        [LOOP_PHASE_W-1:0] lock_slip_threshold,
+
+    // correlation records
+    input  logic                     record_busy,
+    output logic                     record_push,
+    output logic      [         7:0] record_flags,
+    output logic      [  CHAN_W-1:0] record_channel,
+    output logic      [ EPOCH_W-1:0] record_epoch,
+    output logic      [  TIME_W-1:0] record_time,
+    output corr_sum_t [NUM_CORR-1:0] record_sums,
+
+    // counters and status
+    output logic        count_update,
+    output logic        count_stale,
+    output logic        count_late,
+    output logic        cycles_valid,
+    output logic [15:0] cycles,
+    output logic        idle,
+    output logic        irq_loop_late
+);
+
+  localparam logic [1:0] CH_STOPPED = 2'd0;
+  localparam logic [1:0] CH_STARTING = 2'd1;
+  localparam logic [1:0] CH_RUNNING = 2'd2;
+  localparam logic [2:0] OP_START = 3'd1;
+  localparam logic [2:0] OP_STOP = 3'd2;
+  localparam logic [2:0] OP_RETUNE = 3'd3;
+  localparam logic [2:0] OP_PROFILE = 3'd5;
+  localparam logic [1:0] RESULT_DONE = 2'd1;
+  localparam logic [1:0] RESULT_REFUSED = 2'd3;
+
+  localparam int unsigned AID_W = 54;
+  localparam int unsigned DIVISOR_W = LOOP_MAG_W + 2;
+  localparam int unsigned DIV_COUNT_W = 6;
+  localparam int unsigned BLOCK_PRODUCT_W = 24;
+  localparam int unsigned DLL_BITS = 15;
+  localparam int unsigned SUM_W = LOOP_MAG_W + 1;
+
+  typedef enum logic [1:0] {
+    JOB_DUMP,
+    JOB_START,
+    JOB_STOP
+  } job_e;
+
+  typedef enum logic [5:0] {
+    E_IDLE,
+    E_ARG,
+    E_ARG_LAST,
+    E_START_CHECK,
+    E_STOP_WAIT,
+    E_DUMP_WAIT,
+    E_STATE_WAIT,
+    E_CORDIC_P,
+    E_FILTER0,
+    E_FILTER1,
+    E_FILTER2,
+    E_FILTER3,
+    E_FILTER4,
+    E_FILTER5,
+    E_FILTER6,
+    E_FILTER7,
+    E_FILTER8,
+    E_FILTER9,
+    E_AID0,
+    E_AID1,
+    E_AID2,
+    E_DIV_CODE,
+    E_DLL0,
+    E_DLL1,
+    E_DLL2,
+    E_DLL_DIV,
+    E_DLL3,
+    E_DLL4,
+    E_DLL5,
+    E_DLL6,
+    E_BLOCK0,
+    E_BLOCK1,
+    E_BLOCK2,
+    E_BLOCK3,
+    E_SHADOW,
+    E_COMMIT,
+    E_LOCK,
+    E_RECORD
+  } engine_state_e;
+
+  typedef struct packed {
+    logic signed [FCW_W-1:0]        rate;
+    logic signed [FCW_W-1:0]        w;
+    logic signed [LOOP_PHASE_W-1:0] prev_phase;
+    logic                           have_prev;
+    logic [SEQ_W-1:0]               seq;
+    logic [LOOP_PROFILE_W-1:0]      profile;
+    logic [BAND_W-1:0]              band;
+    logic [CODE_DIV_W-1:0]          div;
+  } loop_state_t;
+
+  localparam int unsigned STATE_W = $bits(loop_state_t);
+
+  engine_state_e                       state;
+  job_e                                job;
+  logic          [         CHAN_W-1:0] channel;
+  logic          [       CH_IDX_W-1:0] channel_index;
+  logic          [       CH_IDX_W-1:0] imm_index;
+  logic          [       CH_IDX_W-1:0] head_index;
+  // The dump is held whole, but its channel copy, sequence number and overlay index go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  dump_t                               dump;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [          TAG_W-1:0] tag;
+  loop_state_t                         chan_loop;
+  loop_profile_t                       prof;
+  logic                                cmd_serve;
+  logic          [                2:0] cmd_op;
+  logic                                late;
+  logic          [               15:0] cycle_count;
+
+  // Arguments
+  logic          [                2:0] arg_index;
+  logic                                arg_capture;
+  logic          [                2:0] arg_capture_index;
+  logic          [    BLOCK_NUM_W-1:0] arg_start_block;
+  logic          [         CHIP_W-1:0] arg_chip;
+  logic          [          OVL_W-1:0] arg_ovl;
+  logic          [    CODE_FRAC_W-1:0] arg_frac;
+  logic signed   [          FCW_W-1:0] arg_fcw;
+  logic          [     CODE_DIV_W-1:0] arg_div;
+  logic          [         BAND_W-1:0] arg_band;
+  logic          [ LOOP_PROFILE_W-1:0] arg_profile;
+
+  // CORDIC chain
+  logic                                chain_done;
+  logic                                prompt_done;
+  logic signed   [   LOOP_PHASE_W-1:0] phase_prompt;
+  logic          [     LOOP_MAG_W-1:0] mag_prompt;
+  logic          [     LOOP_MAG_W-1:0] mag_early;
+  logic          [     LOOP_MAG_W-1:0] mag_late;
+  logic          [     LOOP_MAG_W-1:0] mag_noise;
+
+  // Discriminators and filters
+  logic signed   [   LOOP_PHASE_W-1:0] phase_disc;
+  logic signed   [   LOOP_PHASE_W-1:0] freq_disc;
+  logic signed   [   LOOP_PHASE_W-1:0] phase_next;
+  logic signed   [   LOOP_PHASE_W-1:0] freq_next;
+  logic signed   [    LOOP_COEF_W-1:0] mul_a;
+  logic signed   [    LOOP_COEF_W-1:0] mul_b;
+  logic          [   LOOP_SHIFT_W-1:0] mul_shift;
+  logic signed   [  2*LOOP_COEF_W-1:0] product;
+  logic          [   LOOP_SHIFT_W-1:0] product_shift;
+  logic signed   [          FCW_W-1:0] scaled;
+  logic signed   [          FCW_W-1:0] accum;
+  logic signed   [          FCW_W-1:0] w_next;
+  logic signed   [          FCW_W-1:0] rate_next;
+  logic signed   [          FCW_W-1:0] proportional;
+  logic signed   [          FCW_W-1:0] fcw;
+  logic signed   [          FCW_W-1:0] dll_term;
+  logic signed   [          SUM_W-1:0] dll_num;
+  logic          [          SUM_W-1:0] dll_den;
+  logic          [          SUM_W-1:0] dll_abs;
+  logic                                dll_neg;
+  logic signed   [   LOOP_PHASE_W-1:0] dll_error;
+
+  // Code aiding
+  logic signed   [            FCW_W:0] aid_diff;
+  logic          [          AID_W-1:0] aid_dividend;
+  logic          [    CODE_FRAC_W-1:0] rate_q;
+  logic          [     CODE_DIV_W-1:0] rate_r;
+  logic          [    CODE_FRAC_W-1:0] rate_int;
+  logic          [BLOCK_PRODUCT_W-1:0] block_product;
+  logic          [   CODE_BLOCK_W-1:0] block_base;
+  logic          [   CODE_BLOCK_W-1:0] block_int;
+  logic          [     CODE_DIV_W-1:0] block_rem;
+  logic          [                7:0] band_k;
+  logic          [          FCW_W-1:0] band_fcw_if;
+
+  // Divider
+  logic                                div_start;
+  logic          [      DIVISOR_W-1:0] div_rem_init;
+  logic          [          AID_W-1:0] div_dividend;
+  logic          [      DIVISOR_W-1:0] div_divisor;
+  logic          [    DIV_COUNT_W-1:0] div_count;
+  logic                                div_done;
+  // Quotient bits above 48 and remainder bits above 12 exist only for the DLL division or an
+  // unusable divider, so they are dropped by the modular arithmetic.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [          AID_W-1:0] div_quotient;
+  logic          [      DIVISOR_W-1:0] div_remainder;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // State RAM
+  logic                                ram_en;
+  logic                                ram_we;
+  logic          [       CH_IDX_W-1:0] ram_addr;
+  loop_state_t                         ram_wdata;
+  logic          [        STATE_W-1:0] ram_rdata;
+  loop_state_t                         ram_state;
+
+  logic                                deferred_op;
+  logic                                imm_ok;
+  logic                                flagged;
+  logic                                stale;
+  logic                                late_now;
+  logic                                start_refused;
+  logic                                flagged_dump;
+  logic          [    BLOCK_NUM_W-1:0] start_margin;
+
+
+  function automatic logic signed [FCW_W-1:0] scale_term(input logic signed [2*LOOP_COEF_W-1:0] p,
+                                                         input logic [LOOP_SHIFT_W-1:0] s);
+    logic signed [63:0] wide;
+    wide = 64'(p);
+    wide = wide <<< s;
+    wide = wide >>> 16;
+    return wide[FCW_W-1:0];
+  endfunction
+
+  // Decide job checks
+  assign channel_index = CH_IDX_W'(channel);
+  assign imm_index = CH_IDX_W'(imm_channel);
+  assign head_index = CH_IDX_W'(queue_dump.channel);
+  assign imm_ok = imm_valid && chan_pending[imm_index] &&
+      ((chan_op[imm_index] == OP_START) ||
+       ((chan_op[imm_index] == OP_STOP) && (chan_state[imm_index] == CH_STARTING)));
+  assign stale = (dump.gen != chan_gen[channel_index]) || (chan_state[channel_index] == CH_STOPPED);
+  assign flagged = dump.flags.overrun || dump.flags.discontinuity || dump.flags.late_code;
+  assign deferred_op = chan_pending[channel_index] && ((chan_op[channel_index] == OP_STOP) ||
+      (chan_op[channel_index] == OP_RETUNE) || (chan_op[channel_index] == OP_PROFILE));
+  assign late_now = (restore_count[channel[ROUND_W-1:0]] != tag);
+  assign start_margin = arg_start_block - block_plus_two;
+  assign start_refused = (arg_div == '0) || (arg_band == 2'd3) ||
+      (block_valid && start_margin[BLOCK_NUM_W-1]);
+
+  always_comb begin
+    unique case (chan_loop.band)
+      BAND_L1E1: begin
+        band_k = 8'(BAND_K_L1E1);
+        band_fcw_if = fcw_if[0];
+      end
+      BAND_L5E5A: begin
+        band_k = 8'(BAND_K_L5E5A);
+        band_fcw_if = fcw_if[1];
+      end
+      BAND_L2: begin
+        band_k = 8'(BAND_K_L2);
+        band_fcw_if = fcw_if[2];
+      end
+      default: begin
+        band_k = 8'd0;
+        band_fcw_if = '0;
+      end
+    endcase
+  end
+
+
+  // Sequence jobs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= E_IDLE;
+      job <= JOB_DUMP;
+      arg_index <= '0;
+      cycle_count <= '0;
+    end else begin
+      cycle_count <= cycle_count + 1'b1;
+      unique case (state)
+        E_IDLE: begin
+          cycle_count <= 16'd1;
+          arg_index   <= '0;
+          if (imm_ok) begin
+            if (chan_op[imm_index] == OP_START) begin
+              job   <= JOB_START;
+              state <= E_ARG;
+            end else begin
+              job   <= JOB_STOP;
+              state <= E_STOP_WAIT;
+            end
+          end else if (queue_not_empty) begin
+            job   <= JOB_DUMP;
+            state <= E_DUMP_WAIT;
+          end
+        end
+
+        E_ARG: begin
+          arg_index <= arg_index + 1'b1;
+          if (arg_index == 3'd7) begin
+            state <= E_ARG_LAST;
+          end
+        end
+
+        E_ARG_LAST: state <= E_START_CHECK;
+
+        E_START_CHECK: begin
+          if (start_refused) begin
+            state <= E_IDLE;
+          end else begin
+            state <= E_AID0;
+          end
+        end
+
+        E_STOP_WAIT: state <= E_SHADOW;
+
+        E_DUMP_WAIT: state <= E_STATE_WAIT;
+
+        E_STATE_WAIT: begin
+          if (stale) begin
+            state <= E_IDLE;
+          end else if (flagged) begin
+            state <= E_RECORD;
+          end else begin
+            state <= E_CORDIC_P;
+            arg_index <= 3'd4;
+          end
+        end
+
+        E_CORDIC_P: begin
+          if (arg_index != 3'd7) begin
+            arg_index <= arg_index + 1'b1;
+          end
+          if (prompt_done) begin
+            state <= E_FILTER0;
+          end
+        end
+
+        E_FILTER0: state <= E_FILTER1;
+        E_FILTER1: state <= E_FILTER2;
+        E_FILTER2: state <= E_FILTER3;
+        E_FILTER3: state <= E_FILTER4;
+        E_FILTER4: state <= E_FILTER5;
+        E_FILTER5: state <= E_FILTER6;
+        E_FILTER6: state <= E_FILTER7;
+        E_FILTER7: state <= E_FILTER8;
+        E_FILTER8: state <= E_FILTER9;
+        E_FILTER9: state <= E_AID0;
+        E_AID0: state <= E_AID1;
+        E_AID1: state <= E_AID2;
+        E_AID2: state <= E_DIV_CODE;
+
+        E_DIV_CODE: begin
+          if (div_done) begin
+            state <= (job == JOB_START) ? E_BLOCK0 : E_DLL0;
+          end
+        end
+
+        E_DLL0: begin
+          if (chain_done) begin
+            state <= E_DLL1;
+          end
+        end
+
+        E_DLL1: state <= E_DLL2;
+
+        E_DLL2: begin
+          if ((dll_den == '0) || (dll_abs >= dll_den)) begin
+            state <= E_DLL3;
+          end else begin
+            state <= E_DLL_DIV;
+          end
+        end
+
+        E_DLL_DIV: begin
+          if (div_done) begin
+            state <= E_DLL3;
+          end
+        end
+
+        E_DLL3:   state <= E_DLL4;
+        E_DLL4:   state <= E_DLL5;
+        E_DLL5:   state <= E_DLL6;
+        E_DLL6:   state <= E_BLOCK0;
+        E_BLOCK0: state <= E_BLOCK1;
+        E_BLOCK1: state <= E_BLOCK2;
+
+        E_BLOCK2: begin
+          if (div_done) begin
+            state <= E_BLOCK3;
+          end
+        end
+
+        E_BLOCK3: state <= E_SHADOW;
+
+        E_SHADOW: begin
+          if ((job == JOB_DUMP) && late_now) begin
+            state <= E_COMMIT;
+          end else if (shadow_ready) begin
+            state <= E_COMMIT;
+          end
+        end
+
+        E_COMMIT: begin
+          if (job == JOB_STOP) begin
+            state <= E_IDLE;
+          end else if (job == JOB_DUMP) begin
+            state <= E_RECORD;
+          end else begin
+            state <= E_LOCK;
+          end
+        end
+
+        E_LOCK: begin
+          if (lock_ready) begin
+            state <= E_IDLE;
+          end
+        end
+
+        E_RECORD: begin
+          if (!chan_rec_en[channel_index] || !record_busy) begin
+            state <= flagged_dump ? E_IDLE : E_LOCK;
+          end
+        end
+
+        default: state <= E_IDLE;
+      endcase
+    end
+  end
+
+  // Latch the job
+  always_ff @(posedge clk) begin
+    if (state == E_IDLE) begin
+      late <= 1'b0;
+      cmd_serve <= 1'b0;
+      flagged_dump <= 1'b0;
+      if (imm_ok) begin
+        channel <= imm_channel;
+      end
+    end
+    if (state == E_DUMP_WAIT) begin
+      dump <= queue_dump;
+      tag <= queue_tag;
+      channel <= queue_dump.channel;
+    end
+    if ((state == E_STATE_WAIT) || (state == E_STOP_WAIT)) begin
+      chan_loop <= ram_state;
+      prof <= profile[ram_state.profile];
+      cmd_serve <= (state == E_STATE_WAIT) && deferred_op;
+      flagged_dump <= (state == E_STATE_WAIT) && flagged;
+      cmd_op <= chan_op[channel_index];
+      late <= 1'b0;
+    end
+    if ((state == E_SHADOW) && (job == JOB_DUMP)) begin
+      late <= late_now;
+    end
+    if (state == E_START_CHECK) begin
+      chan_loop.band <= arg_band;
+      chan_loop.div  <= arg_div;
+    end
+  end
+
+  // Read arguments
+  assign arg_req  = (state == E_ARG) || ((state == E_CORDIC_P) && cmd_serve && (arg_index != 3'd7));
+  assign arg_addr = {channel_index, arg_index};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arg_capture <= 1'b0;
+      arg_capture_index <= '0;
+    end else begin
+      arg_capture <= arg_req;
+      arg_capture_index <= arg_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arg_capture) begin
+      unique case (arg_capture_index)
+        3'd0: arg_start_block <= arg_rdata;
+        3'd1: begin
+          arg_chip <= arg_rdata[CHIP_W-1:0];
+          arg_ovl  <= arg_rdata[16+:OVL_W];
+        end
+        3'd2: arg_frac[31:0] <= arg_rdata;
+        3'd3: arg_frac[CODE_FRAC_W-1:32] <= arg_rdata[CODE_FRAC_W-33:0];
+        3'd4: arg_fcw[31:0] <= arg_rdata;
+        3'd5: arg_fcw[FCW_W-1:32] <= arg_rdata[FCW_W-33:0];
+        3'd6: begin
+          arg_div <= arg_rdata[CODE_DIV_W-1:0];
+          arg_band <= arg_rdata[16+:BAND_W];
+          arg_profile <= arg_rdata[24+:LOOP_PROFILE_W];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Run the CORDIC over P, E, L and N
+  bbp_loop_disc u_disc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       ((state == E_STATE_WAIT) && !stale && !flagged),
+      .sum_prompt  (dump.sums[CORR_P]),
+      .sum_early   (dump.sums[CORR_E]),
+      .sum_late    (dump.sums[CORR_L]),
+      .sum_noise   (dump.sums[CORR_N]),
+      .arctan      (prof.arctan),
+      .prev_phase  (chan_loop.prev_phase),
+      .have_prev   (chan_loop.have_prev),
+      .prompt_done (prompt_done),
+      .chain_done  (chain_done),
+      .phase_prompt(phase_prompt),
+      .phase_next  (phase_next),
+      .freq_next   (freq_next),
+      .mag_prompt  (mag_prompt),
+      .mag_early   (mag_early),
+      .mag_late    (mag_late),
+      .mag_noise   (mag_noise)
+  );
+
+  // Multiply and scale, one product per cycle
+  always_ff @(posedge clk) begin
+    product <= mul_a * mul_b;
+    product_shift <= mul_shift;
+    scaled <= scale_term(product, product_shift);
+  end
+
+  always_ff @(posedge clk) begin
+    mul_a <= '0;
+    mul_b <= '0;
+    mul_shift <= '0;
+    unique case (state)
+      E_FILTER0: begin
+        mul_a <= phase_disc;
+        mul_b <= prof.pll_i.coef;
+        mul_shift <= prof.pll_i.shift;
+      end
+      E_FILTER1: begin
+        mul_a <= freq_disc;
+        mul_b <= prof.fll.coef;
+        mul_shift <= prof.fll.shift;
+      end
+      E_FILTER2: begin
+        mul_a <= phase_disc;
+        mul_b <= prof.pll_p.coef;
+        mul_shift <= prof.pll_p.shift;
+      end
+      E_FILTER3: begin
+        mul_a <= phase_disc;
+        mul_b <= prof.pll_a.coef;
+        mul_shift <= prof.pll_a.shift;
+      end
+      E_DLL3: begin
+        mul_a <= dll_error;
+        mul_b <= prof.dll.coef;
+        mul_shift <= prof.dll.shift;
+      end
+      default: ;
+    endcase
+  end
+
+  // Filter the carrier
+  always_ff @(posedge clk) begin
+    unique case (state)
+      E_CORDIC_P: begin
+        phase_disc <= phase_next;
+        freq_disc  <= freq_next;
+      end
+      E_FILTER3: accum <= chan_loop.w + scaled;
+      E_FILTER4: accum <= accum + scaled;
+      E_FILTER5: proportional <= scaled;
+      E_FILTER6: rate_next <= chan_loop.rate + scaled;
+      E_FILTER7: w_next <= accum + rate_next;
+      E_FILTER8: fcw <= w_next + proportional;
+      E_FILTER9: begin
+        if (cmd_serve && (cmd_op == OP_RETUNE)) begin
+          w_next <= arg_fcw;
+          fcw <= arg_fcw;
+          rate_next <= '0;
+        end
+      end
+      E_START_CHECK: begin
+        w_next <= arg_fcw;
+        fcw <= arg_fcw;
+        dll_term <= '0;
+      end
+      E_DLL6: dll_term <= scaled;
+      default: ;
+    endcase
+  end
+
+  // Form the normalized early-minus-late error
+  always_ff @(posedge clk) begin
+    unique case (state)
+      E_DLL0: begin
+        dll_num <= SUM_W'(mag_early) - SUM_W'(mag_late);
+        dll_den <= SUM_W'(mag_early) + SUM_W'(mag_late);
+      end
+      E_DLL1: begin
+        dll_neg <= dll_num < 0;
+        dll_abs <= (dll_num < 0) ? SUM_W'(-dll_num) : SUM_W'(dll_num);
+      end
+      E_DLL2: begin
+        if (dll_den == '0) begin
+          dll_error <= '0;
+        end else if (dll_abs >= dll_den) begin
+          dll_error <= dll_neg ? -16'sd32767 : 16'sd32767;
+        end
+      end
+      E_DLL_DIV: begin
+        if (div_done) begin
+          dll_error <= dll_neg ? -$signed(div_quotient[LOOP_PHASE_W-1:0]) :
+              $signed(div_quotient[LOOP_PHASE_W-1:0]);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Aid the code rate with the carrier
+  always_ff @(posedge clk) begin
+    unique case (state)
+      E_AID0: aid_diff <= {fcw[FCW_W-1], fcw} - {band_fcw_if[FCW_W-1], band_fcw_if};
+      E_AID1: aid_dividend <= {band_k, 46'd0} + {{(AID_W - FCW_W - 1) {aid_diff[FCW_W]}}, aid_diff};
+      E_DIV_CODE: begin
+        if (div_done) begin
+          rate_q <= div_quotient[CODE_FRAC_W-1:0];
+          rate_r <= div_remainder[CODE_DIV_W-1:0];
+        end
+      end
+      E_BLOCK0: begin
+        rate_int <= rate_q + dll_term;
+        block_product <= {rate_r, 12'd0} - {10'd0, rate_r, 2'd0};
+      end
+      E_BLOCK1: block_base <= {rate_int, 12'd0} - {10'd0, rate_int, 2'd0};
+      E_BLOCK2: begin
+        if (div_done) begin
+          block_rem <= div_remainder[CODE_DIV_W-1:0];
+          block_int <= CODE_BLOCK_W'(div_quotient[BLOCK_PRODUCT_W-1:0]);
+        end
+      end
+      E_BLOCK3: block_int <= block_base + block_int;
+      default: ;
+    endcase
+  end
+
+  // Share the divider
+  always_comb begin
+    div_start = 1'b0;
+    div_rem_init = '0;
+    div_dividend = aid_dividend;
+    div_divisor = DIVISOR_W'(chan_loop.div);
+    div_count = DIV_COUNT_W'(AID_W);
+    unique case (state)
+      E_AID2:  div_start = 1'b1;
+      E_DLL2: begin
+        div_start = (dll_den != '0) && (dll_abs < dll_den);
+        div_rem_init = DIVISOR_W'(dll_abs);
+        div_dividend = '0;
+        div_divisor = DIVISOR_W'(dll_den);
+        div_count = DIV_COUNT_W'(DLL_BITS);
+      end
+      E_BLOCK1: begin
+        div_start = 1'b1;
+        div_dividend = {block_product, (AID_W - BLOCK_PRODUCT_W)'(0)};
+        div_count = DIV_COUNT_W'(BLOCK_PRODUCT_W);
+      end
+      default: ;
+    endcase
+  end
+
+  bbp_loop_div #(
+      .DIVIDEND_W(AID_W),
+      .DIVISOR_W (DIVISOR_W),
+      .COUNT_W   (DIV_COUNT_W)
+  ) u_div (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (div_start),
+      .remainder_init(div_rem_init),
+      .dividend      (div_dividend),
+      .divisor       (div_divisor),
+      .count         (div_count),
+      .done          (div_done),
+      .quotient      (div_quotient),
+      .remainder     (div_remainder)
+  );
+
+  // Write the shadow entry
+  always_comb begin
+    shadow_entry = '0;
+    shadow_entry.gen = chan_gen[channel_index];
+    shadow_entry.seq = chan_loop.seq + 1'b1;
+    if ((job == JOB_STOP) || (cmd_serve && (cmd_op == OP_STOP))) begin
+      shadow_entry.kind = SH_STOP;
+    end else begin
+      shadow_entry.kind = SH_UPDATE;
+      shadow_entry.carr_fcw = fcw;
+      shadow_entry.code_rate_int = rate_int;
+      shadow_entry.code_rate_rem = rate_r;
+      shadow_entry.code_block_int = block_int;
+      shadow_entry.code_block_rem = block_rem;
+    end
+    if (job == JOB_START) begin
+      shadow_entry.kind = SH_START;
+      shadow_entry.gen = chan_gen[channel_index] + 1'b1;
+      shadow_entry.seq = '0;
+      shadow_entry.start_block = arg_start_block;
+      shadow_entry.code_chip = arg_chip;
+      shadow_entry.code_frac = arg_frac;
+      shadow_entry.ovl_index = arg_ovl;
+    end
+  end
+
+  assign shadow_valid   = (state == E_SHADOW) && !((job == JOB_DUMP) && late_now);
+  assign shadow_channel = channel;
+
+  // Read and write the loop state
+  always_comb begin
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = channel_index;
+    ram_wdata = chan_loop;
+    ram_wdata.seq = chan_loop.seq + 1'b1;
+    if ((state == E_IDLE) && imm_ok) begin
+      ram_en   = 1'b1;
+      ram_addr = imm_index;
+    end else if (state == E_DUMP_WAIT) begin
+      ram_en   = 1'b1;
+      ram_addr = head_index;
+    end else if ((state == E_COMMIT) && !late) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+      if (job == JOB_START) begin
+        ram_wdata.w = arg_fcw;
+        ram_wdata.rate = '0;
+        ram_wdata.prev_phase = '0;
+        ram_wdata.have_prev = 1'b0;
+        ram_wdata.seq = '0;
+        ram_wdata.profile = arg_profile;
+        ram_wdata.band = arg_band;
+        ram_wdata.div = arg_div;
+      end else if (job == JOB_DUMP) begin
+        ram_wdata.w = w_next;
+        ram_wdata.rate = rate_next;
+        ram_wdata.prev_phase = phase_prompt;
+        ram_wdata.have_prev = !(cmd_serve && (cmd_op == OP_RETUNE));
+        if (cmd_serve && (cmd_op == OP_PROFILE)) begin
+          ram_wdata.profile = arg_profile;
+        end
+      end
+    end
+  end
+
+  bbp_ram_sp #(
+      .DEPTH(NUM_CH),
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  assign ram_state = loop_state_t'(ram_rdata);
+  assign queue_pop = (state == E_IDLE) && !imm_ok && queue_not_empty;
+
+  // Report command events
+  always_comb begin
+    event_valid = 1'b0;
+    event_channel = channel_index;
+    event_state_we = 1'b0;
+    event_state = CH_RUNNING;
+    event_gen_inc = 1'b0;
+    event_complete = 1'b0;
+    event_result = RESULT_DONE;
+    if ((state == E_START_CHECK) && start_refused) begin
+      event_valid = 1'b1;
+      event_complete = 1'b1;
+      event_result = RESULT_REFUSED;
+    end else if ((state == E_COMMIT) && !late) begin
+      event_valid = 1'b1;
+      event_state_we = 1'b1;
+      unique case (job)
+        JOB_START: begin
+          event_state = CH_STARTING;
+          event_gen_inc = 1'b1;
+          event_complete = 1'b1;
+        end
+        JOB_STOP: begin
+          event_state = CH_STOPPED;
+          event_complete = 1'b1;
+        end
+        default: begin
+          event_complete = cmd_serve;
+          if (cmd_serve && (cmd_op == OP_STOP)) begin
+            event_state = CH_STOPPED;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Hand the update to the lock engine
+  assign lock_valid = (state == E_LOCK);
+  assign lock_clear = (job == JOB_START);
+  assign lock_channel = channel;
+  assign lock_time = dump.boundary_time;
+  assign lock_phase = phase_disc;
+  assign lock_dphase = freq_disc;
+  assign lock_dphase_valid = chan_loop.have_prev;
+  assign lock_mag_prompt = mag_prompt;
+  assign lock_mag_noise = mag_noise;
+  assign lock_late = late;
+  assign lock_avg_shift = prof.avg_shift;
+  assign lock_cn0_offset = prof.cn0_offset;
+  assign lock_cn0_threshold = prof.cn0_threshold;
+  assign lock_pli_threshold = prof.pli_threshold;
+  assign lock_slip_threshold = prof.slip_threshold;
+
+  // Offer the correlation record
+  assign record_push = chan_rec_en[channel_index] && (state == E_RECORD) && !record_busy;
+  assign record_flags = {
+    1'b0,
+    flagged_dump,
+    cmd_serve && !late && !flagged_dump,
+    late && !flagged_dump,
+    dump.flags.late_code,
+    dump.flags.discontinuity,
+    dump.flags.overrun,
+    dump.flags.start
+  };
+  assign record_channel = channel;
+  assign record_epoch = dump.epoch;
+  assign record_time = dump.boundary_time;
+  assign record_sums = dump.sums;
+
+  // Count and report
+  assign count_update = (state == E_COMMIT) && (job == JOB_DUMP);
+  assign count_stale = (state == E_STATE_WAIT) && stale;
+  assign count_late = (state == E_COMMIT) && (job == JOB_DUMP) && late;
+  assign cycles_valid = count_update;
+  assign cycles = cycle_count;
+  assign idle = (state == E_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_loop_late <= 1'b0;
+    end else begin
+      irq_loop_late <= count_late;
+    end
+  end
+
+endmodule

@@ -1,0 +1,128 @@
+// Loop dump queue and arbiter
+
+module bbp_loop_queue
+  import bbp_pkg::*;
+#(
+    parameter  int unsigned NUM_SLICES = 16,
+    parameter  int unsigned DEPTH      = 32,
+    parameter  int unsigned TAG_W      = 4,
+    localparam int unsigned COUNT_W    = $clog2(DEPTH + 1)
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+           bbp_dump_if.loop                          dump,
+    input  logic            [ ROUNDS-1:0][TAG_W-1:0] restore_count,
+    input  logic                                     pop,
+    output dump_t                                    head_dump,
+    output logic            [  TAG_W-1:0]            head_tag,
+    output logic                                     not_empty,
+    output logic                                     inflight,
+    output logic            [COUNT_W-1:0]            count,
+    output logic            [COUNT_W-1:0]            peak
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned SLICE_IDX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+  localparam int unsigned ENTRY_W = $bits(dump_t) + TAG_W;
+
+  logic  [ NUM_SLICES-1:0] grant;
+  logic  [SLICE_IDX_W-1:0] grant_index;
+  logic                    grant_any;
+  logic  [SLICE_IDX_W-1:0] last_grant;
+  logic                    write_valid;
+  dump_t                   write_dump;
+  logic  [      TAG_W-1:0] write_tag;
+  logic  [      PTR_W-1:0] write_ptr;
+  logic  [      PTR_W-1:0] read_ptr;
+  logic  [    ENTRY_W-1:0] read_entry;
+  logic                    accept;
+  dump_t                   granted_dump;
+
+  // Pick the next slice after the last grant
+  always_comb begin
+    grant = '0;
+    grant_index = '0;
+    grant_any = 1'b0;
+    for (int step = 1; step <= NUM_SLICES; step++) begin
+      logic [SLICE_IDX_W:0] candidate;
+      candidate = {1'b0, last_grant} + (SLICE_IDX_W + 1)'(step);
+      if (candidate >= (SLICE_IDX_W + 1)'(NUM_SLICES)) begin
+        candidate = candidate - (SLICE_IDX_W + 1)'(NUM_SLICES);
+      end
+      if (!grant_any && dump.valid[candidate[SLICE_IDX_W-1:0]]) begin
+        grant_any   = 1'b1;
+        grant_index = candidate[SLICE_IDX_W-1:0];
+      end
+    end
+    if (rst_n && grant_any && (count < COUNT_W'(DEPTH))) begin
+      grant[grant_index] = 1'b1;
+    end
+  end
+
+  assign accept = |grant;
+  assign dump.ready = grant;
+  assign granted_dump = dump.dump[grant_index];
+
+  // Register the granted dump
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      last_grant  <= SLICE_IDX_W'(NUM_SLICES - 1);
+    end else begin
+      write_valid <= accept;
+      if (accept) begin
+        last_grant <= grant_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      write_dump <= granted_dump;
+      write_tag  <= restore_count[granted_dump.channel[ROUND_W-1:0]];
+    end
+  end
+
+  // Track pointers and occupancy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      count <= '0;
+      peak <= '0;
+    end else begin
+      if (write_valid) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      count <= count + COUNT_W'(accept) - COUNT_W'(pop);
+      if (count > peak) begin
+        peak <= count;
+      end
+    end
+  end
+
+  // Entries in the RAM
+  bbp_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_entries (
+      .clk  (clk),
+      .we   (write_valid),
+      .waddr(write_ptr),
+      .wdata({write_tag, write_dump}),
+      .re   (pop),
+      .raddr(read_ptr),
+      .rdata(read_entry)
+  );
+
+  // The engine pops only entries already written, so a grant still in its register stage counts
+  // toward the full check but not toward not_empty.
+  assign not_empty = (count > COUNT_W'(write_valid));
+  assign inflight  = write_valid;
+  assign head_dump = read_entry[$bits(dump_t)-1:0];
+  assign head_tag  = read_entry[ENTRY_W-1:$bits(dump_t)];
+
+endmodule

@@ -1,0 +1,456 @@
+// Loop registers and channel commands
+
+module bbp_loop_regs
+  import bbp_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16,
+    localparam int unsigned NUM_CH    = NUM_SLICES * CH_PER_SLICE,
+    localparam int unsigned CH_IDX_W = $clog2(NUM_CH),
+    localparam int unsigned ARG_ADDR_W = CH_IDX_W + 3
+) (
+    input logic              clk,
+    input logic              rst_n,
+          bbp_regbus_if.unit regs,
+
+    // profile and band tables
+    output loop_profile_t [LOOP_PROFILES-1:0]            profile,
+    output logic          [    MAX_BANDS-1:0][FCW_W-1:0] fcw_if,
+
+    // channel command state
+    output logic [NUM_CH-1:0][GEN_W-1:0] chan_gen,
+    output logic [NUM_CH-1:0][      1:0] chan_state,
+    output logic [NUM_CH-1:0]            chan_pending,
+    output logic [NUM_CH-1:0][      2:0] chan_op,
+    output logic [NUM_CH-1:0]            chan_rec_en,
+    output logic                         imm_valid,
+    output logic [CHAN_W-1:0]            imm_channel,
+
+    // engine events
+    input logic                event_valid,
+    input logic [CH_IDX_W-1:0] event_channel,
+    input logic                event_state_we,
+    input logic [         1:0] event_state,
+    input logic                event_gen_inc,
+    input logic                event_complete,
+    input logic [         1:0] event_result,
+
+    // argument RAM port of the engine
+    input  logic                  arg_req,
+    input  logic [ARG_ADDR_W-1:0] arg_addr,
+    output logic [REG_DATA_W-1:0] arg_rdata,
+
+    // counters
+    input logic count_update,
+    input logic count_stale,
+    input logic count_late,
+
+    input logic        cycles_valid,
+    input logic [15:0] cycles,
+    input logic [ 5:0] queue_peak,
+
+    output logic irq_cmd_done
+);
+
+  localparam logic [1:0] CH_STOPPED = 2'd0;
+  localparam logic [1:0] CH_STARTING = 2'd1;
+  localparam logic [2:0] OP_START = 3'd1;
+  localparam logic [2:0] OP_STOP = 3'd2;
+  localparam logic [2:0] OP_SECONDARY = 3'd4;
+  localparam logic [1:0] RESULT_REJECTED = 2'd2;
+  localparam logic [1:0] RESULT_REFUSED = 2'd3;
+  localparam int unsigned PROFILE_WORDS = 8;
+
+  typedef enum logic [2:0] {
+    BUS_IDLE,
+    BUS_DECODE,
+    BUS_ARG_READ,
+    BUS_ARG_MERGE,
+    BUS_ARG_WRITE,
+    BUS_ACK
+  } bus_state_e;
+
+  bus_state_e                                                         bus_state;
+  logic       [    REG_ADDR_W-1:0]                                    bus_addr;
+  logic       [    REG_DATA_W-1:0]                                    bus_wdata;
+  logic       [               3:0]                                    bus_wstrb;
+  logic                                                               bus_we;
+  logic                                                               bus_err;
+  logic       [    REG_DATA_W-1:0]                                    bus_rdata;
+  logic       [    REG_DATA_W-1:0]                                    strobe_mask;
+
+  logic       [ LOOP_PROFILES-1:0][PROFILE_WORDS-1:0][REG_DATA_W-1:0] profile_word;
+  logic       [     MAX_BANDS-1:0][              1:0][REG_DATA_W-1:0] fcw_if_word;
+
+  logic       [        NUM_CH-1:0][              2:0]                 last_op;
+  logic       [        NUM_CH-1:0][              1:0]                 last_result;
+
+  logic       [              31:0]                                    update_count;
+  logic       [              31:0]                                    stale_count;
+  logic       [              31:0]                                    late_count;
+
+  logic       [              15:0]                                    cycles_last;
+  logic       [              15:0]                                    cycles_max;
+
+  // Address decode
+  logic                                                               region_hit;
+  logic                                                               page_hit;
+  logic       [        CHAN_W-1:0]                                    page_channel;
+  logic       [               8:0]                                    page_offset;
+  logic       [      CH_IDX_W-1:0]                                    page_index;
+  logic       [      CH_IDX_W-1:0]                                    event_index;
+  logic       [              11:2]                                    region_offset;
+  logic                                                               arg_hit;
+  logic                                                               cmd_hit;
+  logic                                                               status_hit;
+  logic                                                               ctrl_hit;
+  logic                                                               profile_hit;
+  logic                                                               fcw_if_hit;
+  logic                                                               counter_hit;
+  logic       [LOOP_PROFILE_W-1:0]                                    profile_index;
+  logic       [               2:0]                                    profile_field;
+  logic       [               1:0]                                    fcw_if_band;
+  logic       [               2:0]                                    command;
+
+  // Argument RAM
+  logic                                                               ram_en;
+  logic                                                               ram_we;
+  logic       [    ARG_ADDR_W-1:0]                                    ram_addr;
+  logic       [    REG_DATA_W-1:0]                                    ram_wdata;
+  logic       [    REG_DATA_W-1:0]                                    ram_rdata;
+  logic       [    REG_DATA_W-1:0]                                    merge_data;
+  logic                                                               bus_port;
+
+  // Command issue
+  logic                                                               issue_valid;
+  logic                                                               issue_pending;
+  logic                                                               issue_complete;
+  logic       [               1:0]                                    issue_result;
+  logic                                                               issue_channel_pending;
+
+  function automatic logic [REG_DATA_W-1:0] profile_mask(input logic [2:0] field);
+    unique case (field)
+      3'd0: return 32'hFFFF_1F01;
+      3'd1, 3'd2, 3'd3, 3'd4: return 32'h001F_FFFF;
+      3'd5: return 32'hFFFF_000F;
+      3'd6: return 32'hFFFF_FFFF;
+      default: return 32'h0000_FFFF;
+    endcase
+  endfunction
+
+  assign region_offset = bus_addr[11:2];
+  assign region_hit = (bus_addr[REG_ADDR_W-1:12] == REG_LOOP_BASE[REG_ADDR_W-1:12]);
+  assign page_channel = bus_addr[15:9];
+  assign page_offset = bus_addr[8:0];
+  assign page_index = CH_IDX_W'(page_channel);
+  assign event_index = event_channel;
+  assign page_hit = (bus_addr[REG_ADDR_W-1:16] == REG_CHAN_BASE[REG_ADDR_W-1:16]) &&
+      (int'(page_channel) < NUM_CH) && (page_offset[8:7] == 2'b10);
+  assign arg_hit = page_hit && (page_offset[6:5] == 2'b00);
+  assign cmd_hit = page_hit && (page_offset[6:0] == 7'h40);
+  assign status_hit = page_hit && (page_offset[6:0] == 7'h44);
+  assign ctrl_hit = page_hit && (page_offset[6:0] == 7'h48);
+  assign profile_hit = region_hit && (region_offset[11:8] == 4'h1);
+  assign profile_index = region_offset[7:5];
+  assign profile_field = region_offset[4:2];
+  assign fcw_if_hit = region_hit && (region_offset[11:5] == 7'h00) && (region_offset[4:3] != 2'b11);
+  assign fcw_if_band = region_offset[4:3];
+  assign counter_hit = region_hit && (region_offset[11:5] == 7'h01) &&
+      (region_offset[4:2] < 3'd6) && (region_offset[4:2] != 3'd3);
+  assign strobe_mask = {{8{bus_wstrb[3]}}, {8{bus_wstrb[2]}}, {8{bus_wstrb[1]}}, {8{bus_wstrb[0]}}};
+  assign command = bus_wdata[2:0];
+
+  // Decode the command write
+  always_comb begin
+    issue_valid = 1'b0;
+    issue_pending = 1'b0;
+    issue_complete = 1'b0;
+    issue_result = '0;
+    issue_channel_pending = chan_pending[page_index];
+    if ((bus_state == BUS_DECODE) && bus_we && cmd_hit && bus_wstrb[0] &&
+        !issue_channel_pending && (command >= OP_START) && (command <= 3'd5)) begin
+      issue_valid = 1'b1;
+      if ((chan_state[page_index] == CH_STOPPED) && (command != OP_START)) begin
+        issue_complete = 1'b1;
+        issue_result   = RESULT_REJECTED;
+      end else if (command == OP_SECONDARY) begin
+        issue_complete = 1'b1;
+        issue_result   = RESULT_REFUSED;
+      end else begin
+        issue_pending = 1'b1;
+      end
+    end
+  end
+
+  // Serve register bus
+  assign bus_port = !arg_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_state <= BUS_IDLE;
+      regs.ack <= 1'b0;
+      regs.err <= 1'b0;
+      regs.rdata <= '0;
+      bus_err <= 1'b0;
+      bus_rdata <= '0;
+    end else begin
+      regs.ack   <= 1'b0;
+      regs.err   <= 1'b0;
+      regs.rdata <= '0;
+      unique case (bus_state)
+        BUS_IDLE: begin
+          if (regs.req) begin
+            bus_state <= BUS_DECODE;
+          end
+        end
+
+        BUS_DECODE: begin
+          bus_err   <= 1'b0;
+          bus_rdata <= '0;
+          if (arg_hit) begin
+            if (bus_we && chan_pending[page_index]) begin
+              bus_err   <= 1'b1;
+              bus_state <= BUS_ACK;
+            end else if (bus_we && (bus_wstrb == 4'hF)) begin
+              bus_state <= BUS_ARG_WRITE;
+            end else begin
+              bus_state <= BUS_ARG_READ;
+            end
+          end else begin
+            bus_state <= BUS_ACK;
+            if (cmd_hit) begin
+              bus_err <= bus_we && !issue_valid;
+            end else if (status_hit) begin
+              bus_err <= bus_we;
+              bus_rdata <= {
+                10'd0,
+                chan_state[page_index],
+                chan_gen[page_index],
+                6'd0,
+                last_result[page_index],
+                1'b0,
+                last_op[page_index],
+                chan_pending[page_index] ? chan_op[page_index] : 3'd0,
+                chan_pending[page_index]
+              };
+            end else if (ctrl_hit) begin
+              bus_rdata <= {31'd0, chan_rec_en[page_index]};
+            end else if (profile_hit) begin
+              bus_rdata <= profile_word[profile_index][profile_field];
+            end else if (fcw_if_hit) begin
+              bus_rdata <= fcw_if_word[fcw_if_band][region_offset[2]];
+            end else if (counter_hit) begin
+              bus_err <= bus_we;
+              unique case (region_offset[4:2])
+                3'd0: bus_rdata <= update_count;
+                3'd1: bus_rdata <= stale_count;
+                3'd2: bus_rdata <= late_count;
+
+                3'd4: bus_rdata <= {cycles_max, cycles_last};
+                default: bus_rdata <= {26'd0, queue_peak};
+              endcase
+            end else begin
+              bus_err <= 1'b1;
+            end
+          end
+        end
+
+        BUS_ARG_READ: begin
+          if (bus_port) begin
+            bus_state <= bus_we ? BUS_ARG_MERGE : BUS_ACK;
+          end
+        end
+
+        BUS_ARG_MERGE: begin
+          bus_state <= BUS_ARG_WRITE;
+        end
+
+        BUS_ARG_WRITE: begin
+          if (bus_port) begin
+            bus_state <= BUS_ACK;
+          end
+        end
+
+        BUS_ACK: begin
+          regs.ack   <= 1'b1;
+          regs.err   <= bus_err;
+          regs.rdata <= bus_err ? '0 : bus_rdata;
+          bus_state  <= BUS_IDLE;
+        end
+
+        default: bus_state <= BUS_IDLE;
+      endcase
+
+      // Capture argument read data
+      if ((bus_state == BUS_ACK) && arg_hit && !bus_we && !bus_err) begin
+        regs.rdata <= ram_rdata;
+      end
+    end
+  end
+
+  // Latch the request
+  always_ff @(posedge clk) begin
+    if ((bus_state == BUS_IDLE) && regs.req) begin
+      bus_addr <= regs.addr;
+      bus_wdata <= regs.wdata;
+      bus_wstrb <= regs.wstrb;
+      bus_we <= regs.we;
+    end
+    if (bus_state == BUS_ARG_MERGE) begin
+      merge_data <= (ram_rdata & ~strobe_mask) | (bus_wdata & strobe_mask);
+    end
+  end
+
+  // Share the argument RAM, engine first
+  always_comb begin
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = {page_index, page_offset[4:2]};
+    ram_wdata = (bus_wstrb == 4'hF) ? bus_wdata : merge_data;
+    if (arg_req) begin
+      ram_en   = 1'b1;
+      ram_addr = arg_addr;
+    end else if (bus_state == BUS_ARG_READ) begin
+      ram_en = 1'b1;
+    end else if (bus_state == BUS_ARG_WRITE) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+    end
+  end
+
+  bbp_ram_sp #(
+      .DEPTH(NUM_CH * 8),
+      .WIDTH(REG_DATA_W)
+  ) u_args (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  assign arg_rdata = ram_rdata;
+
+  // Write tables
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      profile_word <= '0;
+      fcw_if_word  <= '0;
+    end else if ((bus_state == BUS_DECODE) && bus_we) begin
+      if (profile_hit) begin
+        profile_word[profile_index][profile_field] <=
+            ((profile_word[profile_index][profile_field] & ~strobe_mask) |
+             (bus_wdata & strobe_mask)) & profile_mask(profile_field);
+      end
+      if (fcw_if_hit) begin
+        fcw_if_word[fcw_if_band][region_offset[2]] <=
+            ((fcw_if_word[fcw_if_band][region_offset[2]] & ~strobe_mask) |
+             (bus_wdata & strobe_mask)) & (region_offset[2] ? 32'h0000_FFFF : 32'hFFFF_FFFF);
+      end
+    end
+  end
+
+  // Unpack tables
+  for (genvar p = 0; p < LOOP_PROFILES; p++) begin : g_profile
+    assign profile[p].arctan = profile_word[p][0][0];
+    assign profile[p].pll_p = {profile_word[p][1][15:0], profile_word[p][1][20:16]};
+    assign profile[p].pll_i = {profile_word[p][2][15:0], profile_word[p][2][20:16]};
+    assign profile[p].pll_a = {profile_word[p][0][31:16], profile_word[p][0][12:8]};
+    assign profile[p].fll = {profile_word[p][3][15:0], profile_word[p][3][20:16]};
+    assign profile[p].dll = {profile_word[p][4][15:0], profile_word[p][4][20:16]};
+    assign profile[p].avg_shift = profile_word[p][5][3:0];
+    assign profile[p].cn0_offset = profile_word[p][5][31:16];
+    assign profile[p].cn0_threshold = profile_word[p][6][15:0];
+    assign profile[p].pli_threshold = profile_word[p][6][31:16];
+    assign profile[p].slip_threshold = profile_word[p][7][15:0];
+  end
+
+  for (genvar b = 0; b < MAX_BANDS; b++) begin : g_fcw_if
+    assign fcw_if[b] = {fcw_if_word[b][1][15:0], fcw_if_word[b][0]};
+  end
+
+  // Update channel command state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chan_gen <= '0;
+      chan_state <= '0;
+      chan_pending <= '0;
+      chan_op <= '0;
+      chan_rec_en <= '0;
+      last_op <= '0;
+      last_result <= '0;
+      irq_cmd_done <= 1'b0;
+    end else begin
+      irq_cmd_done <= (event_valid && event_complete) || issue_complete;
+
+      if (issue_valid) begin
+        if (issue_pending) begin
+          chan_pending[page_index] <= 1'b1;
+          chan_op[page_index] <= command;
+        end else begin
+          last_op[page_index] <= command;
+          last_result[page_index] <= issue_result;
+        end
+      end
+
+      if ((bus_state == BUS_DECODE) && bus_we && ctrl_hit && bus_wstrb[0]) begin
+        chan_rec_en[page_index] <= bus_wdata[0];
+      end
+
+      if (event_valid) begin
+        if (event_state_we) begin
+          chan_state[event_index] <= event_state;
+        end
+        if (event_gen_inc) begin
+          chan_gen[event_index] <= chan_gen[event_index] + 1'b1;
+        end
+        if (event_complete) begin
+          chan_pending[event_index] <= 1'b0;
+          last_op[event_index] <= chan_op[event_index];
+          last_result[event_index] <= event_result;
+        end
+      end
+    end
+  end
+
+  // Pick one command to serve at once
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      imm_valid   <= 1'b0;
+      imm_channel <= '0;
+    end else begin
+      imm_valid <= 1'b0;
+      for (int c = NUM_CH - 1; c >= 0; c--) begin
+        if (chan_pending[c] && ((chan_op[c] == OP_START) ||
+            ((chan_op[c] == OP_STOP) && (chan_state[c] == CH_STARTING)))) begin
+          imm_valid   <= 1'b1;
+          imm_channel <= CHAN_W'(c);
+        end
+      end
+    end
+  end
+
+  // Count events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_count <= '0;
+      stale_count  <= '0;
+      late_count   <= '0;
+
+      cycles_last  <= '0;
+      cycles_max   <= '0;
+    end else begin
+      update_count <= update_count + 32'(count_update);
+      stale_count  <= stale_count + 32'(count_stale);
+      late_count   <= late_count + 32'(count_late);
+
+      if (cycles_valid) begin
+        cycles_last <= cycles;
+        if (cycles > cycles_max) begin
+          cycles_max <= cycles;
+        end
+      end
+    end
+  end
+
+endmodule

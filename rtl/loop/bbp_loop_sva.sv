@@ -1,0 +1,104 @@
+// Loop engine checks
+
+module bbp_loop_sva
+  import bbp_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned QUEUE_DEPTH = 32,
+    localparam int unsigned NUM_CH = NUM_SLICES * CH_PER_SLICE,
+    localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic         [NUM_SLICES-1:0]            dump_valid,
+    input logic         [NUM_SLICES-1:0]            dump_ready,
+    input logic         [   COUNT_W-1:0]            queue_count,
+    input logic                                     queue_pop,
+    input logic                                     queue_not_empty,
+    input logic                                     shadow_valid,
+    input logic                                     shadow_ready,
+    input logic         [    CHAN_W-1:0]            shadow_channel,
+    input shadow_kind_e                             shadow_kind,
+    input logic         [     GEN_W-1:0]            shadow_gen,
+    input logic         [     GEN_W-1:0]            engine_dump_gen,
+    input logic                                     engine_dump_job,
+    input logic         [    NUM_CH-1:0][GEN_W-1:0] chan_gen,
+    input logic                                     lock_valid,
+    input logic                                     lock_ready,
+    input logic                                     record_valid,
+    input logic                                     record_ready,
+    input logic                                     record_last,
+    input logic                                     regs_ack
+);
+
+  // Queue never overflows
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= COUNT_W'(QUEUE_DEPTH));
+
+  a_accept_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|(dump_valid & dump_ready)) |-> (queue_count < COUNT_W'(QUEUE_DEPTH)));
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dump_ready));
+
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (dump_ready & ~dump_valid) == '0);
+
+  a_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_not_empty);
+
+  // Stale generations never reach the shadow
+  a_update_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (shadow_valid && (shadow_kind == SH_UPDATE)) |->
+      (engine_dump_job && (shadow_gen == engine_dump_gen) &&
+       (shadow_gen == chan_gen[shadow_channel])));
+
+  a_stop_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (shadow_valid && (shadow_kind == SH_STOP)) |->
+      (shadow_gen == chan_gen[shadow_channel]));
+
+  // Handshakes hold
+  a_lock_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (lock_valid && !lock_ready) |=> lock_valid);
+
+  a_shadow_hold_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (shadow_valid && !shadow_ready && (shadow_kind == SH_START)) |=> shadow_valid);
+
+  a_record_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (record_valid && !(record_ready && record_last)) |=> record_valid);
+
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ack |=> !regs_ack);
+
+endmodule
+
+bind bbp_loop bbp_loop_sva #(
+    .NUM_SLICES(NUM_SLICES)
+) u_loop_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dump_valid     (dump.valid),
+    .dump_ready     (dump.ready),
+    .queue_count    (u_queue.count),
+    .queue_pop      (queue_pop),
+    .queue_not_empty(queue_not_empty),
+    .shadow_valid   (shadow.valid),
+    .shadow_ready   (shadow.ready),
+    .shadow_channel (shadow.channel),
+    .shadow_kind    (shadow.entry.kind),
+    .shadow_gen     (shadow.entry.gen),
+    .engine_dump_gen(u_engine.dump.gen),
+    .engine_dump_job(u_engine.job == 2'd0),
+    .chan_gen       (chan_gen),
+    .lock_valid     (lock.valid),
+    .lock_ready     (lock.ready),
+    .record_valid   (records.valid[PROD_INDEX]),
+    .record_ready   (records.ready[PROD_INDEX]),
+    .record_last    (records.last[PROD_INDEX]),
+    .regs_ack       (regs.ack)
+);
