@@ -28,7 +28,11 @@ lint:
 	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) -f rtl/bbp_$$b.f -f rtl/bbp_sva.f; \
 	  echo "lint: slang $$b"; \
 	  $(SLANG) --top bbp_top -f rtl/bbp_$$b.f -f rtl/bbp_sva.f --quiet; \
-	done; echo "lint: clean"
+	done
+	@echo "lint: register header"
+	@mkdir -p $(BUILD)/lint
+	@cc -std=c99 -Wall -Wextra -Werror -pedantic -c include/check_regs.c -o $(BUILD)/lint/check_regs.o
+	@echo "lint: clean"
 
 # Elaborate every build in Yosys and check for latches, loops and bad drivers
 elab:
@@ -53,7 +57,7 @@ test-top:
 	@bash dv/run_top.sh $(BUILD)/top
 
 test-long:
-	@bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
+	@UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
 
 mutants:
 	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants

@@ -16,15 +16,16 @@ run_one() {
   local name
   name=$(basename "$list" .f)
   local dir=$out/$name
+  local top=${name/#long_/tb_}
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wall -Wno-fatal \
       --x-assign unique --x-initial unique -O2 -CFLAGS -O2 -j 2 \
-      --top-module "$name" -Mdir "$dir/obj" -o "$name" -f "$list" \
+      --top-module "$top" -Mdir "$dir/obj" -o "$name" -f "$list" \
       >"$dir/build.log" 2>&1; then
     echo "build failed" >"$dir/result"
     return
   fi
-  (cd "$dir" && timeout 900 "./obj/$name" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+  (cd "$dir" && timeout "${UNIT_TIMEOUT:-900}" "./obj/$name" +verilator+rand+reset+2 "+verilator+seed+$seed" \
       >run.log 2>&1)
   echo "exit $?" >"$dir/result"
 }

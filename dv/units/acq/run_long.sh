@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Acquisition hit count over seeds 1001 to 1050 at 40 dB-Hz, split across parallel jobs
+set -euo pipefail
+
+jobs=${JOBS:-5}
+build=${BUILD:-build/acq/long}
+first=1001
+seeds=50
+target=48
+per_job=$(( (seeds + jobs - 1) / jobs ))
+
+echo "building long_acq into ${build}"
+mkdir -p "${build}"
+verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -j 4 \
+  --top-module tb_acq -f dv/units/acq/long_acq.f --Mdir "${build}/obj" -o tb_acq_long \
+  > "${build}/build.log" 2>&1
+
+for (( j = 0; j < jobs; j++ )); do
+  start=$(( first + j * per_job ))
+  count=$(( per_job < first + seeds - start ? per_job : first + seeds - start ))
+  (( count > 0 )) || continue
+  echo "job ${j}: seeds ${start} to $(( start + count - 1 ))"
+  "${build}/obj/tb_acq_long" +verilator+rand+reset+2 +verilator+seed+1 \
+    +acq_first_seed=${start} +acq_seeds=${count} +acq_work="${build}/job${j}" \
+    > "${build}/job${j}.log" 2>&1 &
+done
+wait || true
+
+hits=0
+runs=0
+checks_passed=0
+checks_failed=0
+for log in "${build}"/job*.log; do
+  line=$(grep -E '^hits [0-9]+ of [0-9]+' "${log}" | tail -1 || true)
+  if [[ -z "${line}" ]]; then
+    echo "no result in ${log}"
+    checks_failed=$(( checks_failed + 1 ))
+    continue
+  fi
+  hits=$(( hits + $(echo "${line}" | awk '{print $2}') ))
+  runs=$(( runs + $(echo "${line}" | awk '{print $4}') ))
+  checks_passed=$(( checks_passed + $(grep -c '^PASS' "${log}" || true) ))
+  checks_failed=$(( checks_failed + $(grep -c '^FAIL' "${log}" || true) ))
+  grep -E ': miss$' "${log}" || true
+done
+
+echo "hits ${hits} of ${runs} at 40 dB-Hz (target ${target} of ${seeds})"
+passed=${checks_passed}
+failed=${checks_failed}
+if (( runs == seeds && hits >= target )); then
+  passed=$(( passed + 1 ))
+else
+  echo "FAIL hit count below the target"
+  failed=$(( failed + 1 ))
+fi
+echo "${passed} passed, ${failed} failed"
+(( failed == 0 ))

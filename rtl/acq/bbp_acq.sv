@@ -1,0 +1,596 @@
+// Acquisition engine
+
+module bbp_acq
+  import bbp_pkg::*;
+#(
+    parameter int unsigned FFT_PATHS  = 2,
+    parameter int unsigned NUM_BANDS  = 3,
+    parameter int unsigned PROD_INDEX = 2,
+    parameter int unsigned NUM_PROD   = 3,
+    parameter int unsigned NUM_REQ    = 17
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+           bbp_regbus_if.unit     regs,
+           bbp_fe_if.sink         fe_in,
+           bbp_code_if.requester  code,
+           bbp_record_if.producer records,
+    output logic                  irq_acq_done
+);
+
+  localparam int unsigned POS_W = 14;
+  localparam int unsigned IN_W = 18;
+  localparam int unsigned DATA_W = 18;
+  localparam int unsigned VALUE_W = 32;
+  localparam int unsigned SUM_W = 48;
+  localparam int unsigned WORD_W = 256;
+  localparam int unsigned FRAME = 1 << (POS_W + 1 - FFT_PATHS);
+  localparam int unsigned REQ_INDEX = NUM_REQ - 1;
+  localparam int unsigned MAX_BINS = 81;
+  localparam int unsigned RECORD_BEATS = 3;
+  localparam logic [3:0] REQUANT_RESET = 4'd6;
+  localparam logic [1:0] MODE_CAPTURE = 2'd1;
+  localparam logic [1:0] MODE_REPLICA = 2'd2;
+  localparam logic [1:0] MODE_SEARCH = 2'd3;
+
+  // Register offsets
+  localparam logic [11:0] OFS_CONTROL = 12'h000;
+  localparam logic [11:0] OFS_STATUS = 12'h004;
+  localparam logic [11:0] OFS_CONFIG = 12'h008;
+  localparam logic [11:0] OFS_CENTER = 12'h00C;
+  localparam logic [11:0] OFS_SEARCH = 12'h010;
+  localparam logic [11:0] OFS_SNAP_INDEX_LO = 12'h014;
+  localparam logic [11:0] OFS_SNAP_INDEX_HI = 12'h018;
+  localparam logic [11:0] OFS_SNAP_PHASE = 12'h01C;
+  localparam logic [11:0] OFS_RESULT_POSITION = 12'h020;
+  localparam logic [11:0] OFS_RESULT_PEAK = 12'h024;
+  localparam logic [11:0] OFS_RESULT_PREVIOUS = 12'h028;
+  localparam logic [11:0] OFS_RESULT_NEXT = 12'h02C;
+  localparam logic [11:0] OFS_RESULT_SECOND = 12'h030;
+  localparam logic [11:0] OFS_RESULT_SECOND_PHASE = 12'h034;
+  localparam logic [11:0] OFS_RESULT_SUM_LO = 12'h038;
+  localparam logic [11:0] OFS_RESULT_SUM_HI = 12'h03C;
+  localparam logic [11:0] OFS_RESULT_CYCLES = 12'h040;
+
+  // Configuration
+  logic [BAND_W-1:0] band;
+  logic [3:0] requant_shift;
+  logic [31:0] center_fcw;
+
+  // Register bus
+  logic [11:0] offset;
+  logic capture_cmd;
+  logic search_push;
+  logic queue_full;
+  logic [2:0] queue_level;
+  logic capturing;
+  logic snapshot_held;
+  logic searching;
+  logic [15:0] search_total;
+  logic discontinuity_seen;
+
+  // Front and capture
+  logic arm;
+  logic started;
+  logic [TIME_W-1:0] start_index;
+  logic [12:0] start_phase;
+  logic [TIME_W-1:0] snap_index;
+  logic [12:0] snap_phase;
+  logic front_valid;
+  logic signed [3:0] front_re;
+  logic signed [3:0] front_im;
+  logic capture_restart;
+  logic [2:0] blocks_written;
+
+  // Frames
+  logic [1:0] mode;
+  logic [POS_W-1:0] position;
+  logic frame_active;
+  logic frame_first;
+  logic frame_last;
+  logic [2:0] frame_block;
+  logic signed [7:0] frame_bin;
+  logic [3:0] frame_shift;
+
+  // Feeders
+  logic [2:0] capture_tag;
+  logic [POS_W-1:0] capture_position;
+  logic signed [FFT_PATHS-1:0][IN_W-1:0] capture_re;
+  logic signed [FFT_PATHS-1:0][IN_W-1:0] capture_im;
+  logic [2:0] replica_tag;
+  logic [POS_W-1:0] replica_position;
+  logic signed [FFT_PATHS-1:0][IN_W-1:0] replica_re;
+  logic signed [FFT_PATHS-1:0][IN_W-1:0] replica_im;
+  logic [2:0] search_tag;
+  logic [POS_W-1:0] search_position;
+  logic signed [FFT_PATHS-1:0][IN_W-1:0] search_re;
+  logic signed [FFT_PATHS-1:0][IN_W-1:0] search_im;
+
+  // FFT
+  logic fft_ready;
+  logic [2:0] fft_in_tag;
+  logic [POS_W-1:0] fft_in_position;
+  logic signed [FFT_PATHS-1:0][IN_W-1:0] fft_in_re;
+  logic signed [FFT_PATHS-1:0][IN_W-1:0] fft_in_im;
+  logic [2:0] fft_out_tag;
+  logic [POS_W-1:0] fft_out_position;
+  logic signed [FFT_PATHS-1:0][DATA_W-1:0] fft_out_re;
+  logic signed [FFT_PATHS-1:0][DATA_W-1:0] fft_out_im;
+  logic fft_frame_out;
+
+  // Copies, replica and accumulator
+  logic copy_valid;
+  logic [9:0] copy_addr;
+  logic [WORD_W-1:0] copy_word;
+  logic copy_done;
+  logic [3:0] copy_exponent;
+  logic [2:0] copy_block;
+  logic fetch_start;
+  logic fetch_done;
+  logic [SLOT_W-1:0] slot;
+  logic boc;
+  logic short_code;
+  logic flip;
+  logic [POS_W-1:0] flip_below;
+  logic frame_done;
+  logic [VALUE_W-1:0] frame_probe;
+  logic result_moved;
+  logic fetch_req;
+  logic [CODE_ADDR_W-1:0] fetch_addr;
+  logic accum_clear;
+  logic [POS_W-1:0] probe_phase;
+  logic bin_done;
+  logic [VALUE_W-1:0] bin_peak_value;
+  logic [POS_W-1:0] bin_peak_phase;
+  logic [VALUE_W-1:0] bin_probe_value;
+  logic [VALUE_W-1:0] bin_second_value;
+  logic [POS_W-1:0] bin_second_phase;
+  logic [SUM_W-1:0] bin_surface_sum;
+  logic saturated;
+
+  // Result
+  logic result_valid;
+  logic result_taken;
+  logic signed [7:0] result_bin;
+  logic [POS_W-1:0] result_phase;
+  logic [VALUE_W-1:0] result_peak;
+  logic [VALUE_W-1:0] result_previous;
+  logic [VALUE_W-1:0] result_next;
+  logic [VALUE_W-1:0] result_second;
+  logic [POS_W-1:0] result_second_phase;
+  logic [SUM_W-1:0] result_sum;
+  logic [7:0] result_exponent;
+  logic [31:0] result_cycles;
+  logic done_pulse;
+  logic [1:0] beat;
+  logic [RECORD_BEATS-1:0][REC_W-1:0] record_beats;
+  logic [7:0] record_flags;
+
+  // Latched result for the registers
+  logic [REG_DATA_W-1:0] last_position;
+  logic [VALUE_W-1:0] last_peak;
+  logic [VALUE_W-1:0] last_previous;
+  logic [VALUE_W-1:0] last_next;
+  logic [VALUE_W-1:0] last_second;
+  logic [REG_DATA_W-1:0] last_second_phase;
+  logic [SUM_W-1:0] last_sum;
+  logic [31:0] last_cycles;
+  logic last_saturated;
+
+  if (PROD_INDEX >= NUM_PROD) begin : g_bad_producer
+    $error("PROD_INDEX must be below NUM_PROD");
+  end
+
+  // Decode register accesses
+  assign offset = regs.addr[11:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.ack <= 1'b0;
+      regs.err <= 1'b0;
+      regs.rdata <= '0;
+      capture_cmd <= 1'b0;
+      search_push <= 1'b0;
+      band <= '0;
+      requant_shift <= REQUANT_RESET;
+      center_fcw <= '0;
+    end else begin
+      regs.ack <= regs.req;
+      regs.err <= 1'b0;
+      regs.rdata <= '0;
+      capture_cmd <= 1'b0;
+      search_push <= 1'b0;
+      if (regs.req && regs.we) begin
+        unique case (offset)
+          OFS_CONTROL: begin
+            if (regs.wdata[0]) begin
+              if (capturing || searching) begin
+                regs.err <= 1'b1;
+              end else begin
+                capture_cmd <= 1'b1;
+              end
+            end
+          end
+          OFS_CONFIG: begin
+            if (regs.wstrb[0] && (32'(regs.wdata[BAND_W-1:0]) >= NUM_BANDS)) begin
+              regs.err <= 1'b1;
+            end else if (regs.wstrb[0]) begin
+              band <= regs.wdata[BAND_W-1:0];
+              requant_shift <= regs.wdata[7:4];
+            end
+          end
+          OFS_CENTER: begin
+            for (int i = 0; i < 4; i++) begin
+              if (regs.wstrb[i]) center_fcw[i*8+:8] <= regs.wdata[i*8+:8];
+            end
+          end
+          OFS_SEARCH: begin
+            if (queue_full || (regs.wdata[22:16] == '0) || (regs.wdata[22:16] > 7'(MAX_BINS))) begin
+              regs.err <= 1'b1;
+            end else begin
+              search_push <= 1'b1;
+            end
+          end
+          default: regs.err <= 1'b1;
+        endcase
+      end else if (regs.req) begin
+        unique case (offset)
+          OFS_CONTROL: regs.rdata <= '0;
+          OFS_STATUS: begin
+            regs.rdata <= {
+              search_total,
+              7'd0,
+              last_saturated,
+              discontinuity_seen,
+              queue_level,
+              queue_full,
+              searching,
+              snapshot_held,
+              capturing
+            };
+          end
+          OFS_CONFIG: regs.rdata <= {24'd0, requant_shift, 2'd0, band};
+          OFS_CENTER: regs.rdata <= center_fcw;
+          OFS_SNAP_INDEX_LO: regs.rdata <= snap_index[31:0];
+          OFS_SNAP_INDEX_HI: regs.rdata <= snap_index[63:32];
+          OFS_SNAP_PHASE: regs.rdata <= {19'd0, snap_phase};
+          OFS_RESULT_POSITION: regs.rdata <= last_position;
+          OFS_RESULT_PEAK: regs.rdata <= last_peak;
+          OFS_RESULT_PREVIOUS: regs.rdata <= last_previous;
+          OFS_RESULT_NEXT: regs.rdata <= last_next;
+          OFS_RESULT_SECOND: regs.rdata <= last_second;
+          OFS_RESULT_SECOND_PHASE: regs.rdata <= last_second_phase;
+          OFS_RESULT_SUM_LO: regs.rdata <= last_sum[31:0];
+          OFS_RESULT_SUM_HI: regs.rdata <= {16'd0, last_sum[47:32]};
+          OFS_RESULT_CYCLES: regs.rdata <= last_cycles;
+          default: regs.err <= 1'b1;
+        endcase
+      end
+    end
+  end
+
+  // Note the snapshot start and any input discontinuity
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_index <= '0;
+      snap_phase <= '0;
+      discontinuity_seen <= 1'b0;
+    end else begin
+      if (started) begin
+        snap_index <= start_index;
+        snap_phase <= start_phase;
+      end
+      if (capture_cmd) begin
+        discontinuity_seen <= 1'b0;
+      end else if (capturing && fe_in.valid && fe_in.discontinuity) begin
+        discontinuity_seen <= 1'b1;
+      end
+    end
+  end
+
+  bbp_acq_front #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_front (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .band         (band),
+      .center_fcw   (center_fcw),
+      .requant_shift(requant_shift),
+      .arm          (arm),
+      .fe_valid     (fe_in.valid),
+      .fe_sample    (fe_in.sample),
+      .started      (started),
+      .start_index  (start_index),
+      .start_phase  (start_phase),
+      .out_valid    (front_valid),
+      .out_re       (front_re),
+      .out_im       (front_im)
+  );
+
+  bbp_acq_capture #(
+      .PATHS(FFT_PATHS)
+  ) u_capture (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .restart       (capture_restart),
+      .in_valid      (front_valid),
+      .in_re         (front_re),
+      .in_im         (front_im),
+      .blocks_written(blocks_written),
+      .feed_active   (frame_active && (mode == MODE_CAPTURE)),
+      .position      (position),
+      .feed_tag      (capture_tag),
+      .feed_position (capture_position),
+      .feed_re       (capture_re),
+      .feed_im       (capture_im)
+  );
+
+  bbp_acq_replica #(
+      .PATHS(FFT_PATHS)
+  ) u_replica (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fetch_start  (fetch_start),
+      .slot         (slot),
+      .short_code   (short_code),
+      .boc          (boc),
+      .flip         (flip),
+      .flip_below   (flip_below),
+      .fetch_done   (fetch_done),
+      .code_req     (fetch_req),
+      .code_addr    (fetch_addr),
+      .code_gnt     (code.gnt[REQ_INDEX]),
+      .code_rvalid  (code.rvalid[REQ_INDEX]),
+      .code_rdata   (code.rdata),
+      .feed_active  (frame_active && (mode == MODE_REPLICA)),
+      .position     (position),
+      .feed_tag     (replica_tag),
+      .feed_position(replica_position),
+      .feed_re      (replica_re),
+      .feed_im      (replica_im)
+  );
+  assign code.req[REQ_INDEX]  = fetch_req;
+  assign code.addr[REQ_INDEX] = fetch_addr;
+
+  bbp_acq_spectra #(
+      .PATHS(FFT_PATHS)
+  ) u_spectra (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .copy_valid   (copy_valid),
+      .copy_replica (mode == MODE_REPLICA),
+      .copy_block   (copy_block),
+      .copy_addr    (copy_addr),
+      .copy_word    (copy_word),
+      .feed_active  (frame_active && (mode == MODE_SEARCH)),
+      .feed_first   (frame_first),
+      .feed_last    (frame_last),
+      .position     (position),
+      .block        (frame_block),
+      .bin          (frame_bin),
+      .shift        (frame_shift),
+      .feed_tag     (search_tag),
+      .feed_position(search_position),
+      .feed_re      (search_re),
+      .feed_im      (search_im)
+  );
+
+  // Select the FFT input
+  always_comb begin
+    unique case (mode)
+      MODE_REPLICA: begin
+        fft_in_tag = replica_tag;
+        fft_in_position = replica_position;
+        fft_in_re = replica_re;
+        fft_in_im = replica_im;
+      end
+      MODE_SEARCH: begin
+        fft_in_tag = search_tag;
+        fft_in_position = search_position;
+        fft_in_re = search_re;
+        fft_in_im = search_im;
+      end
+      default: begin
+        fft_in_tag = capture_tag;
+        fft_in_position = capture_position;
+        fft_in_re = capture_re;
+        fft_in_im = capture_im;
+      end
+    endcase
+  end
+
+  bbp_acq_fft #(
+      .PATHS (FFT_PATHS),
+      .IN_W  (IN_W),
+      .DATA_W(DATA_W)
+  ) u_fft (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ready       (fft_ready),
+      .in_tag      (fft_in_tag),
+      .in_position (fft_in_position),
+      .in_re       (fft_in_re),
+      .in_im       (fft_in_im),
+      .out_tag     (fft_out_tag),
+      .out_position(fft_out_position),
+      .out_re      (fft_out_re),
+      .out_im      (fft_out_im)
+  );
+  assign fft_frame_out = fft_out_tag[0] && (fft_out_position == POS_W'(FRAME - 1));
+
+  bbp_acq_reorder #(
+      .PATHS (FFT_PATHS),
+      .DATA_W(DATA_W)
+  ) u_reorder (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     ((mode == MODE_CAPTURE) || (mode == MODE_REPLICA)),
+      .in_valid   (fft_out_tag[0]),
+      .in_position(fft_out_position),
+      .in_re      (fft_out_re),
+      .in_im      (fft_out_im),
+      .copy_valid (copy_valid),
+      .copy_addr  (copy_addr),
+      .copy_word  (copy_word),
+      .copy_done  (copy_done),
+      .exponent   (copy_exponent)
+  );
+
+  bbp_acq_accum #(
+      .PATHS (FFT_PATHS),
+      .DATA_W(DATA_W)
+  ) u_accum (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (mode == MODE_SEARCH),
+      .clear       (accum_clear),
+      .in_valid    (fft_out_tag[0]),
+      .in_first    (fft_out_tag[1]),
+      .in_last     (fft_out_tag[2]),
+      .in_position (fft_out_position),
+      .in_re       (fft_out_re),
+      .in_im       (fft_out_im),
+      .probe_phase (probe_phase),
+      .frame_done  (frame_done),
+      .frame_probe (frame_probe),
+      .bin_done    (bin_done),
+      .peak_value  (bin_peak_value),
+      .peak_phase  (bin_peak_phase),
+      .probe_value (bin_probe_value),
+      .second_value(bin_second_value),
+      .second_phase(bin_second_phase),
+      .surface_sum (bin_surface_sum),
+      .saturated   (saturated)
+  );
+
+  bbp_acq_ctrl #(
+      .PATHS(FFT_PATHS)
+  ) u_ctrl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .capture_cmd        (capture_cmd),
+      .search_push        (search_push),
+      .search_slot        (regs.wdata[SLOT_W-1:0]),
+      .search_boc         (regs.wdata[6]),
+      .search_short       (regs.wdata[7]),
+      .search_first_bin   (regs.wdata[15:8]),
+      .search_bins        (regs.wdata[22:16]),
+      .queue_full         (queue_full),
+      .queue_level        (queue_level),
+      .capturing          (capturing),
+      .snapshot_held      (snapshot_held),
+      .searching          (searching),
+      .fft_ready          (fft_ready),
+      .fft_frame_out      (fft_frame_out),
+      .mode               (mode),
+      .position           (position),
+      .frame_active       (frame_active),
+      .frame_first        (frame_first),
+      .frame_last         (frame_last),
+      .frame_block        (frame_block),
+      .frame_bin          (frame_bin),
+      .frame_shift        (frame_shift),
+      .arm                (arm),
+      .capture_restart    (capture_restart),
+      .blocks_written     (blocks_written),
+      .copy_done          (copy_done),
+      .copy_exponent      (copy_exponent),
+      .copy_block         (copy_block),
+      .fetch_start        (fetch_start),
+      .fetch_done         (fetch_done),
+      .slot               (slot),
+      .boc                (boc),
+      .short_code         (short_code),
+      .flip               (flip),
+      .flip_below         (flip_below),
+      .accum_clear        (accum_clear),
+      .probe_phase        (probe_phase),
+      .frame_done         (frame_done),
+      .frame_probe        (frame_probe),
+      .bin_done           (bin_done),
+      .bin_peak_value     (bin_peak_value),
+      .bin_peak_phase     (bin_peak_phase),
+      .bin_probe_value    (bin_probe_value),
+      .bin_second_value   (bin_second_value),
+      .bin_second_phase   (bin_second_phase),
+      .bin_surface_sum    (bin_surface_sum),
+      .result_valid       (result_valid),
+      .result_taken       (result_taken),
+      .result_bin         (result_bin),
+      .result_phase       (result_phase),
+      .result_peak        (result_peak),
+      .result_previous    (result_previous),
+      .result_next        (result_next),
+      .result_second      (result_second),
+      .result_second_phase(result_second_phase),
+      .result_sum         (result_sum),
+      .result_exponent    (result_exponent),
+      .result_cycles      (result_cycles),
+      .result_moved       (result_moved),
+      .done_pulse         (done_pulse)
+  );
+
+  // Form the result record
+  assign record_flags = {5'd0, result_moved, discontinuity_seen, saturated};
+  assign record_beats[0] = {
+    snap_index,
+    result_exponent,
+    result_bin,
+    2'b00,
+    result_phase,
+    record_flags,
+    2'b00,
+    slot,
+    8'(RECORD_BEATS),
+    REC_ACQ_RESULT
+  };
+  assign record_beats[1] = {result_second, result_next, result_previous, result_peak};
+  assign record_beats[2] = {
+    result_cycles, 19'd0, snap_phase, 2'b00, result_second_phase, result_sum
+  };
+
+  // Present the record beat by beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat <= '0;
+    end else if (result_valid && records.ready[PROD_INDEX]) begin
+      beat <= (beat == 2'(RECORD_BEATS - 1)) ? '0 : beat + 1'b1;
+    end
+  end
+  assign records.valid[PROD_INDEX] = result_valid;
+  assign records.data[PROD_INDEX] = record_beats[beat];
+  assign records.last[PROD_INDEX] = (beat == 2'(RECORD_BEATS - 1));
+  assign result_taken = result_valid && records.ready[PROD_INDEX] && (beat == 2'(RECORD_BEATS - 1));
+
+  // Keep the last result for the registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      search_total <= '0;
+      last_position <= '0;
+      last_peak <= '0;
+      last_previous <= '0;
+      last_next <= '0;
+      last_second <= '0;
+      last_second_phase <= '0;
+      last_sum <= '0;
+      last_cycles <= '0;
+      last_saturated <= 1'b0;
+      irq_acq_done <= 1'b0;
+    end else begin
+      irq_acq_done <= done_pulse;
+      if (result_taken) begin
+        search_total <= search_total + 1'b1;
+        last_position <= {2'b00, slot, result_bin, 2'b00, result_phase};
+        last_peak <= result_peak;
+        last_previous <= result_previous;
+        last_next <= result_next;
+        last_second <= result_second;
+        last_second_phase <= {8'd0, result_exponent, 2'b00, result_second_phase};
+        last_sum <= result_sum;
+        last_cycles <= result_cycles;
+        last_saturated <= saturated;
+      end
+    end
+  end
+
+endmodule

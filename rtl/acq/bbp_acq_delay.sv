@@ -1,0 +1,103 @@
+// Fixed delay line
+
+// Long lines sit in a one-port RAM that holds two entries a word, so a read and a write take
+// alternate cycles. The read-first RAM updates rdata on the write cycle too, so the second
+// entry of a read word is held in its own register.
+module bbp_acq_delay #(
+    parameter int unsigned LENGTH = 127,
+    parameter int unsigned WIDTH  = 39
+) (
+    // A zero-length line is a wire and leaves the clock and reset unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             clk,
+    input  logic             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [WIDTH-1:0] din,
+    output logic [WIDTH-1:0] dout
+);
+
+  localparam int unsigned FLOP_BITS = 4096;
+
+  if (LENGTH == 0) begin : g_wire
+    assign dout = din;
+
+  end else if ((LENGTH * WIDTH <= FLOP_BITS) || (LENGTH < 5)) begin : g_flops
+    logic [LENGTH-1:0][WIDTH-1:0] line;
+
+    // Shift the line
+    always_ff @(posedge clk) begin
+      line[0] <= din;
+      for (int i = 1; i < LENGTH; i++) begin
+        line[i] <= line[i-1];
+      end
+    end
+    assign dout = line[LENGTH-1];
+
+  end else begin : g_ram
+    localparam int unsigned RAM_LENGTH = (LENGTH % 2 == 1) ? LENGTH : LENGTH - 1;
+    localparam int unsigned SPAN = (RAM_LENGTH - 1) / 2;
+    localparam int unsigned ADDR_W = $clog2(SPAN);
+    localparam int unsigned WORDS = 1 << ADDR_W;
+    localparam int unsigned MACRO_DEPTH = (WORDS >= 512) ? 2048 : (WORDS >= 128) ? WORDS : 64;
+    localparam int unsigned MACRO_WIDTH = (WORDS >= 512) ? 39 : (WORDS == 256) ? 128 :
+        (WORDS == 128) ? 64 : 28;
+
+    logic [WIDTH-1:0] ram_din;
+    logic [WIDTH-1:0] low_hold;
+    logic [WIDTH-1:0] high_hold;
+    logic [2*WIDTH-1:0] ram_rdata;
+    logic write_phase;
+    logic [ADDR_W-1:0] write_addr;
+    logic [ADDR_W-1:0] read_addr;
+
+    // Pad an even length with one register
+    if (RAM_LENGTH != LENGTH) begin : g_pad
+      always_ff @(posedge clk) begin
+        ram_din <= din;
+      end
+    end else begin : g_no_pad
+      assign ram_din = din;
+    end
+
+    // Alternate read and write
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_phase <= 1'b0;
+        write_addr  <= '0;
+      end else begin
+        write_phase <= !write_phase;
+        if (write_phase) begin
+          write_addr <= write_addr + 1'b1;
+        end
+      end
+    end
+    assign read_addr = write_addr - ADDR_W'(SPAN);
+
+    // Pair the entries
+    always_ff @(posedge clk) begin
+      if (!write_phase) begin
+        low_hold <= ram_din;
+      end
+      if (write_phase) begin
+        high_hold <= ram_rdata[2*WIDTH-1:WIDTH];
+      end
+    end
+
+    bbp_acq_ram #(
+        .DEPTH      (WORDS),
+        .WIDTH      (2 * WIDTH),
+        .MACRO_DEPTH(MACRO_DEPTH),
+        .MACRO_WIDTH(MACRO_WIDTH)
+    ) u_ram (
+        .clk  (clk),
+        .en   (1'b1),
+        .we   (write_phase),
+        .addr (write_phase ? write_addr : read_addr),
+        .wdata({ram_din, low_hold}),
+        .rdata(ram_rdata)
+    );
+
+    assign dout = write_phase ? ram_rdata[WIDTH-1:0] : high_hold;
+  end
+
+endmodule
