@@ -1,0 +1,228 @@
+// Host checker
+
+module bbp_host_sva
+  import bbp_pkg::*;
+#(
+    parameter int unsigned NUM_PROD = 3,
+    parameter int unsigned NUM_BUS  = 7
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             s_axil_awready,
+    input logic                             s_axil_wready,
+    input logic                             s_axil_arready,
+    input logic [           1:0]            s_axil_bresp,
+    input logic                             s_axil_bvalid,
+    input logic                             s_axil_bready,
+    input logic [REG_DATA_W-1:0]            s_axil_rdata,
+    input logic [           1:0]            s_axil_rresp,
+    input logic                             s_axil_rvalid,
+    input logic                             s_axil_rready,
+    input logic [AXI_ADDR_W-1:0]            m_axi_awaddr,
+    input logic [           7:0]            m_axi_awlen,
+    input logic [           3:0]            m_axi_awcache,
+    input logic [           2:0]            m_axi_awprot,
+    input logic                             m_axi_awvalid,
+    input logic                             m_axi_awready,
+    input logic [AXI_DATA_W-1:0]            m_axi_wdata,
+    input logic                             m_axi_wlast,
+    input logic                             m_axi_wvalid,
+    input logic                             m_axi_wready,
+    input logic [           1:0]            m_axi_bresp,
+    input logic                             m_axi_bvalid,
+    input logic                             m_axi_bready,
+    input logic [   NUM_BUS-1:0]            bus_req,
+    input logic [   NUM_BUS-1:0]            bus_ack,
+    input logic [   NUM_BUS-1:0]            bus_q,
+    input logic [  NUM_PROD-1:0]            rec_valid,
+    input logic [  NUM_PROD-1:0][REC_W-1:0] rec_data,
+    input logic [  NUM_PROD-1:0]            rec_last,
+    input logic [  NUM_PROD-1:0]            rec_ready,
+    input logic [           9:0]            fifo_level,
+    input logic                             publish,
+    input logic                             rewind,
+    input logic [          27:0]            write_index,
+    input logic                             write_index_we
+);
+
+  logic        bus_pending_q;
+  logic        error_seen_q;
+  logic [31:0] okay_total_q;
+  logic [31:0] published_total_q;
+  logic [ 8:0] beats_left_q;
+  logic        in_record_q;
+
+  // Track the register bus request in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_pending_q <= 1'b0;
+    end else if (|bus_req) begin
+      bus_pending_q <= 1'b1;
+    end else if ((|(bus_ack & bus_q)) || s_axil_bvalid || s_axil_rvalid) begin
+      bus_pending_q <= 1'b0;
+    end
+  end
+
+  // Count responses and publications
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_seen_q      <= 1'b0;
+      okay_total_q      <= '0;
+      published_total_q <= '0;
+    end else begin
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp != AXI_RESP_OKAY) begin
+        error_seen_q <= 1'b1;
+      end else if (rewind) begin
+        error_seen_q <= 1'b0;
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp == AXI_RESP_OKAY) begin
+        okay_total_q <= okay_total_q + 32'd1;
+      end
+      if (publish) begin
+        published_total_q <= published_total_q + 32'd1;
+      end
+    end
+  end
+
+  // Follow record lengths as producers offer them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_record_q  <= 1'b0;
+      beats_left_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PROD; p++) begin
+        if (rec_valid[p] && rec_ready[p]) begin
+          if (!in_record_q) begin
+            in_record_q  <= !rec_last[p];
+            beats_left_q <= 9'(rec_data[p][15:8]) - 9'd1;
+          end else begin
+            in_record_q  <= !rec_last[p];
+            beats_left_q <= beats_left_q - 9'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // Ready low in reset
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  // Hold slave responses until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_rvalid && !s_axil_rready |=>
+                   s_axil_rvalid && $stable(
+      s_axil_rresp
+  ) && $stable(
+      s_axil_rdata
+  ));
+
+  // Hold master requests until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_awvalid && !m_axi_awready |=>
+                   m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awcache
+  ) && $stable(
+      m_axi_awprot
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_wvalid && !m_axi_wready |=>
+                   m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // Keep bursts short and inside one 4 KB page
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_awvalid |-> m_axi_awlen <= 8'd15 &&
+                   (13'(m_axi_awaddr[11:0]) + ((13'(m_axi_awlen) + 13'd1) << 4)) <= 13'd4096);
+
+  // Serve one register bus request at a time
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bus_req));
+  assert property (@(posedge clk) disable iff (!rst_n) (|bus_req) |-> !bus_pending_q);
+
+  // Units acknowledge within the timeout
+  for (genvar b = 0; b < NUM_BUS; b++) begin : g_bus
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bus_req[b] |-> ##[1:REGBUS_TIMEOUT-1] bus_ack[b]);
+  end
+
+  // Never overfill the record FIFO
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_level <= 10'd512);
+
+  // Grant one producer and finish its record
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rec_ready));
+  for (genvar p = 0; p < NUM_PROD; p++) begin : g_prod
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rec_valid[p] && rec_ready[p] && !rec_last[p] |=> rec_ready[p]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rec_valid[p] && rec_ready[p] && !in_record_q |->
+                     (rec_last[p] == (rec_data[p][15:8] == 8'd1)));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rec_valid[p] && rec_ready[p] && in_record_q |->
+                     (rec_last[p] == (beats_left_q == 9'd1)));
+  end
+
+  // Publish only after good responses
+  assert property (@(posedge clk) disable iff (!rst_n) publish |-> !error_seen_q);
+  assert property (@(posedge clk) disable iff (!rst_n) publish |-> okay_total_q > published_total_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      write_index
+  ) |-> $past(
+      publish
+  ) || $past(
+      write_index_we
+  ));
+
+endmodule
+
+bind bbp_host bbp_host_sva #(
+    .NUM_PROD(NUM_PROD),
+    .NUM_BUS (NUM_BUS)
+) u_host_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awcache (m_axi_awcache),
+    .m_axi_awprot  (m_axi_awprot),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_bresp   (m_axi_bresp),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .bus_req       (bus_req),
+    .bus_ack       (bus_ack),
+    .bus_q         (bus_q),
+    .rec_valid     (records.valid),
+    .rec_data      (records.data),
+    .rec_last      (records.last),
+    .rec_ready     (records.ready),
+    .fifo_level    (fifo_level),
+    .publish       (publish),
+    .rewind        (rewind),
+    .write_index   (write_index),
+    .write_index_we(write_index_we)
+);
