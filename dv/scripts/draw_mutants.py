@@ -30,16 +30,27 @@ CONTROL_WORDS = re.compile(
     r"enable|pending|count|next)\b")
 
 
+def applicable(code, old):
+    """Return the index where an operator may change the code, or -1."""
+    start = code.find(old)
+    while start >= 0:
+        # A non-blocking assignment is no comparison, so <= only counts inside parentheses
+        if old != "<=" or code[:start].count("(") > code[:start].count(")"):
+            return start
+        start = code.find(old, start + 1)
+    return -1
+
+
 def candidate_lines(unit_dir):
     """Yield (path, line number, text) of lines that one operator can change."""
     for path in sorted(unit_dir.glob("*.sv")):
-        if path.name.endswith("_sva.sv"):
+        if path.name.endswith("_sva.sv") or path.name.endswith("_rom.sv"):
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             code = text.split("//")[0]
             if not code.strip() or "localparam" in code or "parameter" in code:
                 continue
-            if any(old in code for old, _ in OPERATORS):
+            if any(applicable(code, old) >= 0 for old, _ in OPERATORS):
                 yield path, number, text
 
 
@@ -57,11 +68,13 @@ def shuffled(items):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--units", nargs="+", required=True, help="unit folder and its test, unit=test")
+    parser.add_argument("--units", nargs="+", required=True,
+                        help="unit folder or unit/file and the test that covers it, unit=test")
     parser.add_argument("--count", type=int, default=30)
     args = parser.parse_args()
 
     tests = dict(item.split("=", 1) for item in args.units)
+    units = sorted({key.split("/")[0] for key in tests})
     table = pathlib.Path(args.table)
     taken = set()
     rows = []
@@ -73,7 +86,7 @@ def main():
 
     # Draw control and data lines apart so each half is filled
     pool = {"control": [], "data": []}
-    for unit in sorted(tests):
+    for unit in units:
         for path, number, text in candidate_lines(pathlib.Path("rtl") / unit):
             kind = "control" if CONTROL_WORDS.search(text) else "data"
             pool[kind].append(f"{unit}\t{path}\t{number}")
@@ -93,10 +106,12 @@ def main():
                 continue
             text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
             for old, new in OPERATORS:
-                if old in text.split("//")[0]:
-                    mutated = text.replace(old, new, 1)
+                where = applicable(text.split("//")[0], old)
+                if where >= 0:
+                    mutated = text[:where] + new + text[where + len(old):]
+                    test = tests.get(f"{unit}/{pathlib.Path(path).name}", tests.get(unit))
                     rows.append([f"M{next_id:02d}", unit, path, number, kind, text.strip(),
-                                 mutated.strip(), tests[unit]])
+                                 mutated.strip(), test])
                     taken.add((path, number))
                     next_id += 1
                     wanted[kind] -= 1

@@ -18,20 +18,24 @@ run_mutant() {
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy" 2>/dev/null
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    echo "line gone" >"$copy/verdict"
-    return
-  fi
-  python3 - "$copy/$file" "$line" "$new" <<'PY'
+  # Find the drawn line by its number, or by its text where edits have moved it
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
-path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
+if line > len(lines) or lines[line - 1].strip() != old:
+    matches = [n for n, text in enumerate(lines, start=1) if text.strip() == old]
+    if len(matches) != 1:
+        sys.exit(1)
+    line = matches[0]
 indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
+  then
+    echo "line gone" >"$copy/verdict"
+    return
+  fi
   local list
   list=$(ls "$copy"/dv/units/*/"$test".f 2>/dev/null | head -n 1)
   if [ -z "$list" ]; then
