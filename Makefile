@@ -17,7 +17,7 @@ UNIT_LISTS  = $(sort $(wildcard dv/units/*/tb_*.f))
 UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
 LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
 
-.PHONY: all lint elab test test-units test-top test-long mutants synth pnr clean
+.PHONY: all lint elab test test-model test-units test-top test-capacity test-long mutants synth pnr clean
 
 all: lint elab test
 
@@ -46,15 +46,27 @@ elab:
 	    || { echo "elab: $$b FAILED (see $(BUILD)/elab/$$b.log)"; exit 1; }; \
 	done; echo "elab: clean"
 
-test: test-units test-top
+test: test-model test-units test-top
+
+# Build and run the reference model's own checks
+test-model:
+	@mkdir -p $(BUILD)/model
+	@echo "model: building self-test"
+	@cc -std=c11 -O2 -Wall -Idv/model -o $(BUILD)/model/selftest dv/model/*.c -lm
+	@$(BUILD)/model/selftest
 
 # Build and run every unit testbench
 test-units:
 	@bash dv/scripts/run_units.sh $(BUILD)/units $(SEED) $(UNIT_LISTS)
 
-# Run the top-level cases on the one-band, one-slice build
+# Run the top-level cases of the one-band and small builds
 test-top:
-	@bash dv/run_top.sh $(BUILD)/top
+	@bash dv/run_top.sh $(BUILD)/top rtl/bbp_one.f
+	@bash dv/run_top.sh $(BUILD)/top rtl/bbp_small.f
+
+# Run the full-load case on the large build
+test-capacity:
+	@bash dv/run_top.sh $(BUILD)/top rtl/bbp_large.f
 
 test-long:
 	@UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)

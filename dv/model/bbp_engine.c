@@ -370,6 +370,29 @@ static const int8_t *tap_value_at(const bbp_channel *ch, long long step) {
 
 /* Dumps */
 
+/* Return the time index at which the loop engine takes the dump of a boundary. Block k is
+ * replayed while block k + 1 is written, round r starts about 472 samples of time after the
+ * block, a round reads nine samples per sample period, and the update itself takes a few. */
+static long long loop_time(int channel, long long boundary) {
+  long long block = boundary / BBP_BLOCK_SAMPLES;
+  long long position = boundary % BBP_BLOCK_SAMPLES;
+  return BBP_BLOCK_SAMPLES * (block + 1) + 472 * (channel % 8) + position / 9 + 20;
+}
+
+/* Run the loop engine on the dumps of a channel that it has taken by time now. */
+static void loop_catch_up(bbp_engine *engine, int channel, long long now) {
+  bbp_channel *ch = &engine->channels[channel];
+  while (ch->loop_count > 0 && ch->loop_due[0] <= now) {
+    bbp_dump dump = ch->loop_queue[0];
+    for (int k = 1; k < ch->loop_count; k++) {
+      ch->loop_queue[k - 1] = ch->loop_queue[k];
+      ch->loop_due[k - 1] = ch->loop_due[k];
+    }
+    ch->loop_count--;
+    bbp_loop_dump(engine, channel, &dump);
+  }
+}
+
 static void emit_dump(bbp_engine *engine, int channel, int overrun) {
   bbp_channel *ch = &engine->channels[channel];
   bbp_dump dump;
@@ -402,7 +425,12 @@ static void emit_dump(bbp_engine *engine, int channel, int overrun) {
   ch->dumps[slot] = dump;
   ch->dump_count++;
 
-  bbp_loop_dump(engine, channel, &dump);
+  /* Hand it to the loop engine when replay has produced it */
+  if (ch->loop_count < BBP_LOOP_QUEUE) {
+    ch->loop_queue[ch->loop_count] = dump;
+    ch->loop_due[ch->loop_count] = loop_time(channel, dump.boundary_time);
+    ch->loop_count++;
+  }
 }
 
 int bbp_engine_dump_next(bbp_engine *engine, int channel) {
@@ -660,7 +688,6 @@ static void take_snapshot(bbp_engine *engine, int channel) {
 
   snap->active = 1;
   snap->gen = ch->slice_gen;
-  snap->lock = bbp_lock_query(engine, channel, latch);
   if (ch->coast_end > latch) {
     snap->overrun = 1;
     return;
@@ -739,6 +766,7 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
 
     /* Skip ahead while the channel does not run */
     if (!ch->active) {
+      loop_catch_up(engine, channel, n);
       long long next = (n / BBP_BLOCK_SAMPLES + 1) * BBP_BLOCK_SAMPLES;
       long long latch = channel_latch(engine, ch);
       if (latch == n) {
@@ -746,6 +774,8 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
         continue;
       }
       if (latch > n && latch < next) next = latch;
+      long long due = ch->loop_count > 0 ? ch->loop_due[0] : -1;
+      if (due > n && due < next) next = due;
       if (next > target) next = target;
       if (next == n) next = n + 1;
       ch->time = next;
@@ -762,6 +792,7 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
     const uint8_t *samples = engine->fe_buf[band];
     long long latch = channel_latch(engine, ch);
     for (long long m = n; m < end; m++) {
+      if (ch->loop_count > 0 && ch->loop_due[0] <= m) loop_catch_up(engine, channel, m);
       uint8_t packed = samples[m & (BBP_HIST_SIZE - 1)];
       int si = (packed & 4) ? (packed & 7) - 8 : (packed & 7);
       int sq = (packed & 0x20) ? ((packed >> 3) & 7) - 8 : ((packed >> 3) & 7);
@@ -803,7 +834,7 @@ static void emit_meas_set(bbp_engine *engine, long long index) {
   for (int c = 0; c < BBP_CHANNELS; c++) {
     const bbp_snapshot *snap = &engine->channels[c].snaps[index % BBP_SNAP_KEEP];
     if (!snap->valid || snap->latch != latch || !snap->active) continue;
-    bbp_lock_result lock = snap->lock;
+    bbp_lock_result lock = bbp_lock_query(engine, c, latch);
     bbp_record *rec = (bbp_record *)calloc(1, sizeof(*rec));
     if (rec == NULL) continue;
     rec->type = BBP_REC_MEAS_CHANNEL;
@@ -852,15 +883,20 @@ static void emit_meas_set(bbp_engine *engine, long long index) {
 }
 
 /* Emit the armed set once every channel has passed its latch sample. */
+/* Return the time by which the loop engine has taken every dump up to the latch block. */
+static long long meas_done_time(long long latch) {
+  return BBP_BLOCK_SAMPLES * (latch / BBP_BLOCK_SAMPLES + 2);
+}
+
 static void meas_poll(bbp_engine *engine) {
   while (engine->meas_enable) {
     if (engine->meas_last >= 0 && engine->meas_emitted > engine->meas_last) {
       engine->meas_enable = 0;
       return;
     }
-    long long latch = latch_time(engine, engine->meas_emitted);
+    long long done = meas_done_time(latch_time(engine, engine->meas_emitted));
     for (int c = 0; c < BBP_CHANNELS; c++) {
-      if (engine->channels[c].time <= latch) return;
+      if (engine->channels[c].time <= done) return;
     }
     emit_meas_set(engine, engine->meas_emitted);
     engine->meas_emitted++;
@@ -945,7 +981,8 @@ int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long samp
   if (type == BBP_REC_CORR && channel >= 0 && channel < BBP_CHANNELS) {
     bbp_channel *ch = &engine->channels[channel];
     if (pull_others(engine, sample_time) < 0) return -1;
-    while (bbp_engine_pending(engine, type, channel) == 0 && ch->time <= sample_time) {
+    long long limit = loop_time(channel, sample_time);
+    while (bbp_engine_pending(engine, type, channel) == 0 && ch->time <= limit) {
       long long next = ch->time + 1;
       if (advance_channel(engine, channel, next) < 0) return -1;
     }
@@ -953,7 +990,7 @@ int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long samp
     return 0;
   }
   if (bbp_engine_pending(engine, type, channel) > 0) return 0;
-  return bbp_engine_run_to(engine, sample_time + 1);
+  return bbp_engine_run_to(engine, meas_done_time(sample_time) + 1);
 }
 
 /* Commands */

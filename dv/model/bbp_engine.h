@@ -17,6 +17,7 @@ extern "C" {
 #define BBP_RUN_LIMIT (1ll << 25)
 #define BBP_SNAP_KEEP 64
 #define BBP_TRAIL_SAMPLES (3 * 4092)
+#define BBP_LOOP_QUEUE 4
 
 /* Shadow entry kinds */
 enum { BBP_SH_NONE = 0, BBP_SH_START = 1, BBP_SH_UPDATE = 2, BBP_SH_STOP = 3 };
@@ -194,6 +195,11 @@ typedef struct {
   uint32_t boundary_epoch;
   int boundary_ovl;
   int boundary_seq;
+
+  /* Dumps waiting for the loop engine, with the time it takes them */
+  bbp_dump loop_queue[BBP_LOOP_QUEUE];
+  long long loop_due[BBP_LOOP_QUEUE];
+  int loop_count;
 
   /* Dumps kept for the API */
   bbp_dump dumps[BBP_DUMP_KEEP];

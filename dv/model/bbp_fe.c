@@ -103,6 +103,13 @@ static int32_t saturate(int64_t v, int bits) {
 
 static int sign(int64_t v) { return (v > 0) - (v < 0); }
 
+/* Return n for a field named notchn_..., else -1. */
+static int notch_index(const char *field) {
+  if (strncmp(field, "notch", 5) != 0) return -1;
+  if ((field[5] != '0' && field[5] != '1') || field[6] != '_') return -1;
+  return field[5] - '0';
+}
+
 static int notch_set(bbp_notch *n, const char *field, long long value) {
   if (same_name(field, "ctrl")) {
     int enable = (int)(value & 1);
@@ -179,8 +186,8 @@ int bbp_fe_set(void *handle, int band, const char *field, long long value) {
     b->blank_hold = (int)(value & 0xff);
   } else if (same_name(field, "band_agc_ctrl") || same_name(field, "window_log2")) {
     b->window_log2 = (int)(value & 31);
-  } else if (!strncmp(field, "notch", 5) && (field[5] == '0' || field[5] == '1') && field[6] == '_') {
-    return notch_set(&b->notch[field[5] - '0'], field + 7, value);
+  } else if (notch_index(field) >= 0) {
+    return notch_set(&b->notch[notch_index(field)], field + 7, value);
   } else if (same_name(field, "enable")) {
     b->enable = value != 0;
   } else if (same_name(field, "dc_shift")) {
@@ -287,8 +294,8 @@ long long bbp_fe_get(void *handle, int band, const char *field) {
   bbp_fe *fe = (bbp_fe *)handle;
   if (fe == NULL || band < 0 || band >= fe->num_bands) return -1;
   const bbp_fe_band *b = &fe->bands[band];
-  if (!strncmp(field, "notch", 5) && (field[5] == '0' || field[5] == '1') && field[6] == '_') {
-    const bbp_notch *n = &b->notch[field[5] - '0'];
+  if (notch_index(field) >= 0) {
+    const bbp_notch *n = &b->notch[notch_index(field)];
     if (same_name(field + 7, "zre")) return n->zre;
     if (same_name(field + 7, "zim")) return n->zim;
     if (same_name(field + 7, "lock")) return n->lock;

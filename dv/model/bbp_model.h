@@ -121,7 +121,9 @@ int bbp_model_channel_start(void *model, int channel, long long time_index, long
  * tell the model that the scheduler coasts the channel over block value (kind coast, before any
  * record of that block is checked).
  * Returns 0 if it is pending, 1 if done at once, 2 if rejected, 3 if refused, -2 if the model has
- * already run past time_index and -4 if a command is pending. */
+ * already run past time_index and -4 if a command is pending. The model lets the loop take the
+ * dump of boundary b at 4092 (k + 1) + 472 r + (b mod 4092) / 9 + 20, with k the block of b and r
+ * the channel's round, so a command is served by the first update taken after time_index. */
 int bbp_model_command(void *model, int channel, long long time_index, const char *kind,
                       long long value, long long value2);
 

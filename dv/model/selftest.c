@@ -629,7 +629,8 @@ static void test_coast(void) {
     bbp_model_meas_set(model, "offset_sample", 1234);
     bbp_model_meas_set(model, "enable_time", 200);
     bbp_model_meas_set(model, "enable", 1);
-    check(bbp_model_run_to(model, latch + 1) == 0, "model runs");
+    /* Run past the end of the next block, when the set is assembled */
+    check(bbp_model_run_to(model, 4092 * (latch / 4092 + 2) + 1) == 0, "model runs");
   }
 
   /* Same phases after the coasts */
@@ -751,7 +752,8 @@ static void test_notch(void) {
   double zre = (double)bbp_fe_get(fe[1], 0, "notch0_zre");
   double zim = (double)bbp_fe_get(fe[1], 0, "notch0_zim");
   double f_zero = atan2(zim, zre) / (2.0 * M_PI) * BBP_SAMPLE_RATE;
-  printf("  tone at the output %.3f off, %.3f on (%.1f dB), zero at %.3f MHz, |z| %.3f, lock %lld\n",
+  printf("  tone at the output %.3f off, %.3f on (%.1f dB), zero at %.3f MHz, |z| %.3f, "
+         "lock %lld\n",
          off_level, on_level, 20 * log10(on_level / off_level), f_zero / 1e6,
          hypot(zre, zim) / 16384.0, bbp_fe_get(fe[1], 0, "notch0_lock"));
   check(on_level < 0.1 * off_level, "notch removes the jammer by more than 20 dB");
@@ -809,7 +811,7 @@ static void test_ratio(void) {
   bbp_model_meas_set(model, "enable_time", 0);
   bbp_model_meas_set(model, "enable", 1);
   long long latch = 4092 * latch_block + 1234;
-  check(bbp_model_run_to(model, latch + 1) == 0, "model runs");
+  check(bbp_model_run_to(model, 4092 * (latch / 4092 + 2) + 1) == 0, "model runs");
   uint32_t beat1[4], beat2[4];
   check(bbp_model_expect_beat(model, BBP_REC_MEAS_CHANNEL, channel, 1, beat1) == 3,
         "channel entry");
@@ -1264,7 +1266,7 @@ static void test_closed_loop(void) {
   int sets = 0, locked = 0, cn0_ok = 1;
   for (int k = 0; k < 8; k++) {
     long long latch = 4092LL * (10 + 300 * k);
-    bbp_model_run_to(model, latch + 1);
+    bbp_model_run_to(model, 4092 * (latch / 4092 + 2) + 1);
     uint32_t b0[4], b1[4];
     if (bbp_model_expect_beat(model, BBP_REC_MEAS_CHANNEL, ch, 0, b0) != 3) break;
     bbp_model_expect_beat(model, BBP_REC_MEAS_CHANNEL, ch, 1, b1);
@@ -1433,6 +1435,36 @@ static void test_cancel_start(void) {
   bbp_model_destroy(model);
 }
 
+/* A stop written after the first boundary but before the loop engine takes its dump */
+
+static void test_stop_before_update(void) {
+  printf("stop before the first update: served at once although the first boundary has passed\n");
+  const int ch = 4;
+  const long long start_block = 6;
+  const long long t1 = 4092 * (start_block + 3) + 2000;
+  void *model = bbp_model_create((long long)SEED_NOISE + 15, 1);
+  bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
+  bbp_model_time_map(model, 0, 0);
+  bbp_model_profile_set(model, 0, "tap_prompt", 2);
+  bbp_model_profile_set(model, 0, "tap_late", 4);
+  bbp_model_profile_set(model, 0, "tap_very_late", 6);
+  bbp_model_channel_set(model, ch, "code_len", 4092);
+  bbp_model_channel_set(model, ch, "code_div", 1540);
+  bbp_model_channel_set(model, ch, "corr_rec_en", 1);
+
+  /* Place the first prompt epoch at t1: 356.9 chips of 40 samples after the start */
+  long long frac = (long long)(0.1 * 281474976710656.0);
+  check(bbp_model_channel_start(model, ch, 100, start_block, 3735, frac, 0, 0) == 0, "start");
+  int stop = bbp_model_command(model, ch, t1 + 30, "stop", 0, 0);
+  printf("  stop at the boundary plus 30 samples: result %d\n", stop);
+  check(stop == 1, "stop served at once while the channel is still starting");
+  check(bbp_model_channel_start(model, ch, t1 + 40, t1 / 4092 + 3, 0, 0, 0, 0) == 0,
+        "restart accepted right after");
+  bbp_model_run_to(model, t1 + 4092);
+  check(bbp_model_pending(model, BBP_REC_CORR, ch) == 0, "the old first dump is stale");
+  bbp_model_destroy(model);
+}
+
 int main(void) {
   test_spectrum();
   test_peak();
@@ -1452,6 +1484,7 @@ int main(void) {
   test_closed_loop();
   test_commands();
   test_cancel_start();
+  test_stop_before_update();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
