@@ -74,6 +74,9 @@ test-long:
 mutants:
 	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants
 
+coverage:
+	@bash dv/scripts/run_coverage.sh $(BUILD)/coverage
+
 synth:
 	@bash syn/run_synth.sh $(BUILD)/synth
 
