@@ -17,7 +17,7 @@ UNIT_LISTS  = $(sort $(wildcard dv/units/*/tb_*.f))
 UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
 LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
 
-.PHONY: all lint elab test test-model test-units test-top test-capacity test-long mutants synth pnr clean
+.PHONY: all lint elab test test-model test-units test-top test-capacity test-long mutants coverage formal synth pnr clean
 
 all: lint elab test
 

@@ -132,7 +132,8 @@ layout.
    * - 15:8
      - length in beats, header included
    * - 23:16
-     - channel number, or 0 where the type has none
+     - channel number in correlation and measurement channel records, code slot in acquisition
+       records, 0 in a measurement set header
    * - 31:24
      - flags, defined per type
    * - 63:32

@@ -158,14 +158,16 @@ Reset
 
 ``rst_n`` clears the sequencer, the counters, the profiles and the state of every channel, so no
 channel runs after a core reset until it is started again. The configuration and shadow RAMs keep
-their contents. ``shadow.ready`` is low while the scheduler is in reset and in the first cycle
+their contents and have no reset value, so a channel's configuration reads back undefined until
+you write it. Write every configuration register of a channel before you start it. ``shadow.ready`` is low while the scheduler is in reset and in the first cycle
 after it, and the register bus is not acknowledged during reset.
 
 Registers
 ---------
 
 Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as
-does any offset not listed below.
+does any offset not listed below. A write to a read-only register is ignored and answered
+without error. Registers without a reset value in the tables below are reset to 0.
 
 .. list-table:: Scheduler region (``REG_SCHED_BASE`` = 0x03000)
    :header-rows: 1

@@ -612,6 +612,10 @@ The slice relies on these rules. A configuration outside them gives undefined su
      - Reason
    * - ``tap_early <= tap_prompt <= tap_late <= tap_very_late <= 127``
      - the tap line holds 128 steps
+   * - ``1 <= code_len <= 10,230``
+     - a slot holds 320 words of each primary code
+   * - ``ovl_pilot_len <= 2,048`` and ``ovl_data_len <= 2,048``
+     - the overlay area of a slot holds 2,048 bits
    * - the code period is at least 8,192 samples
      - at most one epoch falls in a block and its tap span
    * - the code rate is below 0.3 chip per sample

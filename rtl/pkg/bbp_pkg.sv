@@ -272,6 +272,7 @@ package bbp_pkg;
     logic                           arctan;
     loop_coef_t                     pll_p;
     loop_coef_t                     pll_i;
+    loop_coef_t                     pll_a;
     loop_coef_t                     fll;
     loop_coef_t                     dll;
     logic [3:0]                     avg_shift;
