@@ -1,0 +1,84 @@
+#!/usr/bin/env bash
+# Unit synthesis and timing on ASAP7
+set -euo pipefail
+
+unit=${1:?usage: run_unit_timing.sh <unit|top> [out] [build]}
+out=${2:-build/timing/$unit}
+build=${3:-large}
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+
+# Map the unit to its module in the elaborated top
+case $unit in
+  slice) name=bbp_slice module='bbp_slice$bbp_top.g_slice[0].u_slice' ;;
+  fe | frontend) name=bbp_frontend module='bbp_frontend$bbp_top.u_frontend' ;;
+  ring) name=bbp_ring_bank module='bbp_ring_bank$bbp_top.u_ring' ;;
+  sched | code | loop | lock | meas | host | acq) name=bbp_$unit module="$name\$bbp_top.u_$unit" ;;
+  acq_fft_path) name=bbp_acq_fft_path module='bbp_acq_fft_path$bbp_top.u_acq.u_fft.g_path[0].u_path' ;;
+  acq_*) name=bbp_$unit module="$name\$bbp_top.u_acq.u_${unit#acq_}" ;;
+  top) name=bbp_top module=bbp_top ;;
+  *)
+    echo "timing: unknown unit $unit" >&2
+    exit 2
+    ;;
+esac
+
+# Unpack the slow-corner RVT libraries once
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+lib_cache=/tmp/bbp_asap7_lib
+mkdir -p "$lib_cache" "$out"
+libs=""
+for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
+  lib=$lib_cache/asap7sc7p5t_$group.lib
+  if [ ! -s "$lib" ]; then
+    if [ -f "$lib_dir/asap7sc7p5t_$group.lib.gz" ]; then
+      zcat "$lib_dir/asap7sc7p5t_$group.lib.gz" >"$lib.tmp"
+    else
+      cp "$lib_dir/asap7sc7p5t_$group.lib" "$lib.tmp"
+    fi
+    mv "$lib.tmp" "$lib"
+  fi
+  libs="$libs $lib"
+done
+
+# Swap the RAM models for the macro wrappers
+file_list=$(realpath "$out")/files.f
+{
+  grep '^-G' "rtl/bbp_$build.f"
+  sed 's|^rtl/lib/bbp_ram_|syn/lib/bbp_ram_|' "${BBP_FILES:-rtl/bbp_files.f}"
+} >"$file_list"
+
+export SYNTH_OUT=$out SYNTH_MODULE=$module SYNTH_FILE_LIST=$file_list STA_OUT=$out
+export SYNTH_NAME=$name
+export SYNTH_PERIOD=2715 SAMPLE_PERIOD=24438
+export SYNTH_LIBS=${libs# }
+export SYNTH_MACRO_LIBS="$(ls "$lib_dir"/fake*.lib | tr '\n' ' ')"
+
+# Synthesize, unless only the timing is asked for again
+if [ -n "${STA_ONLY:-}" ] && [ -s "$out/netlist.v" ]; then
+  echo "timing: $unit reusing $out/netlist.v"
+else
+  echo "timing: $unit synthesis, log in $out/synth.log"
+  start=$(date +%s)
+  TMPDIR=/tmp timeout "${SYNTH_TIMEOUT:-3600}" yosys -q -l "$out/synth.log" -c syn/synth.tcl \
+    >/dev/null || {
+    echo "timing: $unit synthesis FAILED after $(($(date +%s) - start)) s"
+    exit 1
+  }
+  echo "timing: $unit synthesized in $(($(date +%s) - start)) s"
+fi
+cells=$(awk '$NF == "cells" {print $1; exit}' "$out/stat.txt")
+
+# Time the netlist
+echo "timing: $unit static timing, log in $out/sta.log"
+TMPDIR=/tmp timeout 1800 openroad -no_init -threads 1 -exit syn/sta.tcl >"$out/sta.log" 2>&1 ||
+  {
+    echo "timing: $unit static timing FAILED"
+    exit 1
+  }
+slack=$(awk '/^worst slack/ {print $NF; exit}' "$out/sta.log")
+reg_slack=$(awk '/^register slack/ {print $NF; exit}' "$out/sta.log")
+raw_slack=$(awk '/^synthesized slack/ {print $NF; exit}' "$out/sta.log")
+grep -E '^(sta:|path|worst slack|tns|synthesized slack)' "$out/sta.log"
+echo "timing: $unit worst setup slack $slack ps (register to register ${reg_slack:-none} ps," \
+  "unbuffered ${raw_slack:-none} ps) at $SYNTH_PERIOD ps, $cells cells"
