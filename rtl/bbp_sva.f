@@ -9,3 +9,4 @@ rtl/meas/bbp_meas_sva.sv
 rtl/host/bbp_host_sva.sv
 rtl/lock/bbp_lock_sva.sv
 rtl/acq/bbp_acq_sva.sv
+rtl/acq/bbp_acq_reorder_sva.sv

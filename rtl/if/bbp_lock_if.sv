@@ -7,7 +7,10 @@ interface bbp_lock_if;
   logic                           valid;
   logic                           ready;
   logic                           clear;
+  // Builds with fewer than 16 slices leave the upper channel bits unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [      CHAN_W-1:0] channel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [      TIME_W-1:0] boundary_time;
   logic signed [LOOP_PHASE_W-1:0] phase;
   logic signed [LOOP_PHASE_W-1:0] dphase;

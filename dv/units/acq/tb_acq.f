@@ -21,5 +21,6 @@ rtl/acq/bbp_acq_accum.sv
 rtl/acq/bbp_acq_ctrl.sv
 rtl/acq/bbp_acq.sv
 rtl/acq/bbp_acq_sva.sv
+rtl/acq/bbp_acq_reorder_sva.sv
 dv/units/acq/tb_acq_bench.sv
 dv/units/acq/tb_acq.sv
