@@ -22,13 +22,17 @@ module bbp_afifo_sva #(
   localparam logic [PTR_W-1:0] DEPTH = PTR_W'(1) << DEPTH_LOG2;
 
   logic [PTR_W-1:0] fill;
+  logic settled;
 
   // Compare the true pointers of both sides
+  // The pointers only mean a fill level once both sides are out of reset and no restart
+  // handshake runs, because the write pointer is zeroed by that handshake and not by reset.
   assign fill = write_bin - read_bin;
+  assign settled = wrst_n && rrst_n && !flush && !wbusy;
 
   // Check writes and reads
   a_write_not_full :
-  assert property (@(posedge wclk) disable iff (!wrst_n) write_accept |-> (fill < DEPTH))
+  assert property (@(posedge wclk) disable iff (!settled) write_accept |-> (fill < DEPTH))
   else $error("afifo: write into a full FIFO");
 
   a_write_only_when_free :
@@ -36,11 +40,11 @@ module bbp_afifo_sva #(
   else $error("afifo: write accepted while full or busy");
 
   a_read_not_empty :
-  assert property (@(posedge rclk) disable iff (!rrst_n) (rinc && !rempty) |-> (fill != '0))
+  assert property (@(posedge rclk) disable iff (!settled) (rinc && !rempty) |-> (fill != '0))
   else $error("afifo: read from an empty FIFO");
 
   a_fill_in_range :
-  assert property (@(posedge rclk) disable iff (!rrst_n) !flush |-> (fill <= DEPTH))
+  assert property (@(posedge rclk) disable iff (!settled) fill <= DEPTH)
   else $error("afifo: pointers out of range");
 
 endmodule

@@ -1,0 +1,290 @@
+// Testbench environment
+
+class tb_env;
+  virtual bbp_tb_pins_if pins;
+  axil_master axil;
+  axi_mem mem;
+  rf_driver rf;
+  pin_monitor monitor;
+  record_board board;
+  chandle model;
+
+  int unsigned num_bands;
+  int unsigned num_slices;
+  int unsigned fft_paths;
+  int unsigned num_channels;
+
+  string scenario;
+  int unsigned seed;
+  int unsigned duration_ms;
+  longint unsigned watchdog_cycles;
+
+  // Time index of generator sample 0 and the samples held in the sample path
+  longint time_of_gen0;
+  int unsigned path_latency = 4;
+
+  // Sample numbers count rising clk_sample edges from the sample-domain reset release, behind
+  // the top's reset synchronizer
+  int unsigned sample_sync_edges = 2;
+  longint unsigned release_edge;
+
+  // Time indices of the first samples after each break
+  longint breaks[$];
+  longint break_estimate;
+
+  // Record service, and a count of core resets so that a service cut by one is discarded
+  bit dma_polling;
+  int unsigned core_resets;
+  int unsigned poll_interval = 3000;
+  longint unsigned dma_size = 64 * 1024;
+
+  function new(virtual bbp_tb_pins_if pins_vif, virtual bbp_tb_axil_if axil_vif,
+               virtual bbp_tb_axi_if axi_vif, int unsigned bands, int unsigned slices,
+               int unsigned paths);
+    pins = pins_vif;
+    num_bands = bands;
+    num_slices = slices;
+    fft_paths = paths;
+    num_channels = num_slices * CH_PER_SLICE;
+
+    // Take the case settings
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("duration_ms=%d", duration_ms)) duration_ms = 1;
+    if (!$value$plusargs("watchdog_cycles=%d", watchdog_cycles)) begin
+      watchdog_cycles = longint'(duration_ms + 20) * 368_280;
+    end
+    tb_log::test_name = scenario;
+
+    if (!$value$plusargs("sample_sync_edges=%d", sample_sync_edges)) sample_sync_edges = 2;
+    model = bbp_model_create(longint'(seed), int'(num_bands));
+    axil = new(axil_vif);
+    mem = new(axi_vif);
+    rf = new(pins, model, num_bands);
+    monitor = new(pins);
+    board = new(mem, model);
+  endfunction
+
+  // Fail the test if it runs past its cycle budget
+  task watchdog();
+    forever begin
+      @(posedge pins.clk);
+      if (pins.cycle >= watchdog_cycles) begin
+        tb_log::fail($sformatf("watchdog fired after %0d core cycles", pins.cycle));
+        tb_log::finish();
+      end
+    end
+  endtask
+
+  // Check that no ready output is high while the core has been in reset for a few cycles
+  task reset_port_check();
+    int unsigned low_cycles = 0;
+    forever begin
+      @(negedge pins.clk);
+      low_cycles = pins.rst_n === 1'b0 ? low_cycles + 1 : 0;
+      if (low_cycles > 3) begin
+        tb_log::check(
+            axil.vif.awready !== 1'b1 && axil.vif.wready !== 1'b1 &&
+                      axil.vif.arready !== 1'b1 && axil.vif.bvalid !== 1'b1 &&
+                      axil.vif.rvalid !== 1'b1,
+            "AXI-Lite ready or valid high during core reset");
+        tb_log::check(mem.vif.awvalid !== 1'b1 && mem.vif.wvalid !== 1'b1,
+                      "DMA AWVALID or WVALID high during core reset");
+      end
+    end
+  endtask
+
+  task cycles(int unsigned count);
+    repeat (count) @(negedge pins.clk);
+  endtask
+
+  // Estimate of the time index being popped now
+  function longint time_now();
+    return time_of_gen0 + rf.gen_next() - longint'(path_latency);
+  endfunction
+
+  // Wait until the time base has passed a time index
+  task wait_time(longint time_index);
+    while (time_now() < time_index) cycles(90);
+  endtask
+
+  // Generator index of a sample number
+  function longint gen_of_sample(longint unsigned sample_number);
+    return rf.gen_at_edge(release_edge + sample_sync_edges + sample_number);
+  endfunction
+
+  // Pair time index 0 with the first sample delivered after a core reset
+  task align_time();
+    logic [31:0] sample_number;
+    longint gen_first;
+    cycles(400);
+    rd(R_SP_RESTART_SAMPLE, sample_number);
+    tb_log::check(sample_number >= 1 && sample_number <= 64, $sformatf(
+                  "SP_RESTART_SAMPLE %0d after a reset", sample_number));
+    gen_first = gen_of_sample(longint'(sample_number));
+    time_of_gen0 = -gen_first;
+    breaks.delete();
+    tb_log::check(bbp_model_time_map(model, 0, gen_first) >= 0, "model refused the time map");
+    tb_log::note($sformatf(
+                 "time index 0 is sample %0d, generator sample %0d", sample_number, gen_first));
+  endtask
+
+  // Reset the sample domain alone and tell the model where the stream resumes
+  task sample_break(int unsigned phase, int unsigned hold_edges);
+    @(posedge pins.clk_sample);
+    repeat (phase) @(posedge pins.clk);
+    #1ps;
+    pins.rst_sample_n = 1'b0;
+    break_estimate = time_now() + longint'(path_latency);
+    repeat (hold_edges) @(posedge pins.clk_sample);
+    @(negedge pins.clk_sample);
+    pins.rst_sample_n = 1'b1;
+    release_edge = pins.sample_edge;
+  endtask
+
+  // Read where the stream resumed once its first sample is through
+  task resync_after_break();
+    longint estimate = break_estimate;
+    longint time_first;
+    longint gen_first;
+    logic [31:0] sample_number;
+    logic [31:0] index_low;
+
+    cycles(400);
+    rd(R_SP_RESTART_SAMPLE, sample_number);
+    rd(R_SP_RESTART_INDEX, index_low);
+    time_first = (estimate & ~64'hFFFF_FFFF) | longint'(index_low);
+    if (time_first < estimate - longint'(64'h8000_0000)) time_first += longint'(64'h1_0000_0000);
+    if (time_first > estimate + longint'(64'h8000_0000)) time_first -= longint'(64'h1_0000_0000);
+    tb_log::check(time_first >= estimate - 16 && time_first <= estimate + 16, $sformatf(
+                  "SP_RESTART_INDEX %0d after a break, expected near %0d", time_first, estimate));
+    tb_log::check(
+        sample_number >= 3 && sample_number <= 7, $sformatf(
+        "SP_RESTART_SAMPLE %0d after a sample-domain reset, expected 5 or one off", sample_number));
+    gen_first = gen_of_sample(longint'(sample_number));
+    time_of_gen0 = time_first - gen_first;
+    breaks.push_back(time_first);
+    tb_log::check(bbp_model_time_map(model, time_first, gen_first) >= 0,
+                  "model refused the time map after a break");
+    tb_log::note($sformatf(
+                 "break: time index %0d is sample %0d, generator sample %0d",
+                 time_first,
+                 sample_number,
+                 gen_first
+                 ));
+  endtask
+
+  // Clear the model as a core reset clears the block, keeping the generator stream
+  task model_core_reset();
+    logic [31:0] sample_number;
+    longint gen_first;
+    cycles(400);
+    rd(R_SP_RESTART_SAMPLE, sample_number);
+    gen_first = gen_of_sample(longint'(sample_number));
+    time_of_gen0 = -gen_first;
+    breaks.delete();
+    tb_log::check(bbp_model_core_reset(model, gen_first) >= 0, "model refused the core reset");
+    tb_log::note($sformatf(
+                 "after the core reset, time index 0 is sample %0d, generator sample %0d",
+                 sample_number,
+                 gen_first
+                 ));
+  endtask
+
+  // Assert both resets, then release the core first and the sample domain after it. The pins
+  // fall from high so that flops with an asynchronous reset see an edge even when their random
+  // initial value already matched.
+  task reset_all(int unsigned core_cycles = 20);
+    pins.rst_n = 1'b1;
+    pins.rst_sample_n = 1'b1;
+    #1ps;
+    pins.rst_n = 1'b0;
+    pins.rst_sample_n = 1'b0;
+    pins.time_mark_in = 1'b0;
+    mem.reset_hold = 1'b1;
+    axil.idle_pins();
+    cycles(core_cycles);
+    pins.rst_n = 1'b1;
+    mem.reset_hold = 1'b0;
+    cycles(60);
+    @(negedge pins.clk_sample);
+    pins.rst_sample_n = 1'b1;
+    release_edge = pins.sample_edge;
+  endtask
+
+  // Assert the core reset at an arbitrary point inside a cycle
+  task core_reset_assert();
+    dma_polling = 1'b0;
+    core_resets++;
+    @(negedge pins.clk);
+    #($urandom_range(2000) * 1ps);
+    pins.rst_n = 1'b0;
+    mem.reset_hold = 1'b1;
+  endtask
+
+  // Release the core reset on a falling edge, with the register port idle
+  task core_reset_release(int unsigned hold_cycles);
+    axil.idle_pins();
+    axil.release_locks();
+    cycles(hold_cycles);
+    pins.rst_n = 1'b1;
+    mem.reset_hold = 1'b0;
+  endtask
+
+  // Read a register and return its value
+  task automatic rd(input logic [19:0] addr, output logic [31:0] data);
+    axil.read_expect(addr, data);
+  endtask
+
+  task automatic wr(input logic [19:0] addr, input logic [31:0] data);
+    axil.write_expect(addr, data);
+  endtask
+
+  // Program the record buffer and start the DMA
+  task dma_start(logic [39:0] base, longint unsigned size, logic [3:0] awcache = 4'h3);
+    dma_size = size;
+    mem.window_base = base;
+    mem.window_bytes = size;
+    mem.clear(base, size);
+    board.set_buffer(base, size);
+    wr(R_DMA_CTRL, 32'h0);
+    wr(R_DMA_BASE_LO, base[31:0]);
+    wr(R_DMA_BASE_HI, {24'd0, base[39:32]});
+    wr(R_DMA_SIZE, 32'(size));
+    wr(R_DMA_RD_INDEX, 32'd0);
+    wr(R_DMA_CTRL, {24'd0, awcache, 4'd1});
+  endtask
+
+  // Check the records published so far and hand the space back to the DMA
+  task dma_service();
+    logic [31:0] write_index;
+    int unsigned resets_before = core_resets;
+    rd(R_DMA_WR_INDEX, write_index);
+    if (core_resets != resets_before) return;
+    if ($isunknown(write_index) || write_index >= dma_size || write_index[3:0] != 0) begin
+      tb_log::fail($sformatf("DMA_WR_INDEX 0x%08h outside the buffer", write_index));
+      return;
+    end
+    if (write_index == board.read_index) return;
+    void'(board.consume(longint'(write_index)));
+    wr(R_DMA_RD_INDEX, 32'(board.read_index));
+  endtask
+
+  task dma_poll();
+    forever begin
+      cycles(poll_interval);
+      if (dma_polling && pins.rst_n === 1'b1) dma_service();
+    end
+  endtask
+
+  task start_processes();
+    fork
+      watchdog();
+      reset_port_check();
+      mem.run();
+      rf.run();
+      monitor.run();
+      dma_poll();
+    join_none
+  endtask
+endclass

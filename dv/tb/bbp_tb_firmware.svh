@@ -1,0 +1,499 @@
+// Firmware tasks on the register port, mirrored into the model
+
+class firmware;
+  tb_env env;
+
+  // Loop profile as the loop section names its fields
+  typedef struct {
+    int unsigned mode;
+    int          c_pll_a;
+    int unsigned s_pll_a;
+    int          c_pll_p;
+    int unsigned s_pll_p;
+    int          c_pll_i;
+    int unsigned s_pll_i;
+    int          c_fll;
+    int unsigned s_fll;
+    int          c_dll;
+    int unsigned s_dll;
+    int unsigned cn0_shift;
+    int          cn0_offset;
+    int unsigned cn0_threshold;
+    int unsigned pli_threshold;
+    int unsigned slip_threshold;
+  } loop_profile_t;
+
+  // What the testbench knows of each channel
+  typedef struct {
+    bit          configured;
+    int unsigned band;
+    int unsigned slot;
+    int unsigned code_len;
+    int unsigned code_div;
+    int unsigned rep_profile;
+    int unsigned loop_profile;
+    int unsigned int_periods;
+    int unsigned tap_prompt;
+    int          sat;
+    longint      start_block;
+    longint      carr_fcw;
+    real         chips_per_sample;
+    int          kind;
+    real         doppler_hz;
+    real         code_phase;
+  } channel_t;
+
+  channel_t channels[MAX_CHANNELS];
+  int unsigned tap_prompt_of[REP_PROFILES];
+  longint fcw_if[MAX_BANDS];
+  real band_if_hz[MAX_BANDS];
+  real noise_rms = 2.0;
+
+  function new(tb_env environment);
+    env = environment;
+  endfunction
+
+  // Model settings, each checked so that a field the model does not know cannot pass silently
+  function void model_loop_profile_set(int profile, string field, longint value);
+    tb_log::check(bbp_model_loop_profile_set(env.model, profile, field, value) >= 0, $sformatf(
+                  "model refused loop profile field %s", field));
+  endfunction
+
+  function void model_profile_set(int profile, string field, longint value);
+    tb_log::check(bbp_model_profile_set(env.model, profile, field, value) >= 0, $sformatf(
+                  "model refused replica profile field %s", field));
+  endfunction
+
+  function void model_channel_set(int channel, string field, longint value);
+    tb_log::check(bbp_model_channel_set(env.model, channel, field, value) >= 0, $sformatf(
+                  "model refused channel field %s", field));
+  endfunction
+
+  function void model_fe_set(int band, string field, longint value);
+    tb_log::check(bbp_model_fe_set(env.model, band, field, value) >= 0, $sformatf(
+                  "model refused front-end field %s", field));
+  endfunction
+
+  function void model_band_set(int band, string field, real value);
+    tb_log::check(bbp_model_band_set(env.model, band, field, value) >= 0, $sformatf(
+                  "model refused generator field %s", field));
+  endfunction
+
+  function logic [19:0] page(int unsigned channel);
+    return 20'(R_CHAN + CHAN_PAGE * channel);
+  endfunction
+
+  // Carrier word for a frequency in Hz at the sample rate
+  static function longint fcw_of(real hz);
+    return longint'(hz / 40.92e6 * 281474976710656.0);
+  endfunction
+
+  // Set a band's IF word in the loop engine and the model
+  task set_fcw_if(int unsigned band, longint fcw);
+    logic [47:0] word = 48'(fcw);
+    fcw_if[band] = fcw;
+    env.wr(20'(20'h04000 + 8 * band), word[31:0]);
+    env.wr(20'(20'h04004 + 8 * band), {16'd0, word[47:32]});
+    model_fe_set(int'(band), "fcw_if", fcw);
+  endtask
+
+  // Write a loop profile and give it to the model
+  task set_loop_profile(int unsigned profile, loop_profile_t lp);
+    logic [19:0] base = 20'(20'h04100 + 20'h20 * profile);
+    env.wr(base + 20'h00, {16'(lp.c_pll_a), 3'd0, 5'(lp.s_pll_a), 7'd0, 1'(lp.mode)});
+    env.wr(base + 20'h04, {11'd0, 5'(lp.s_pll_p), 16'(lp.c_pll_p)});
+    env.wr(base + 20'h08, {11'd0, 5'(lp.s_pll_i), 16'(lp.c_pll_i)});
+    env.wr(base + 20'h0C, {11'd0, 5'(lp.s_fll), 16'(lp.c_fll)});
+    env.wr(base + 20'h10, {11'd0, 5'(lp.s_dll), 16'(lp.c_dll)});
+    env.wr(base + 20'h14, {16'(lp.cn0_offset), 12'd0, 4'(lp.cn0_shift)});
+    env.wr(base + 20'h18, {16'(lp.pli_threshold), 16'(lp.cn0_threshold)});
+    env.wr(base + 20'h1C, {16'd0, 16'(lp.slip_threshold)});
+    model_loop_profile_set(int'(profile), "mode", lp.mode);
+    if (lp.c_pll_a != 0) begin
+      model_loop_profile_set(int'(profile), "c_pll_a", lp.c_pll_a);
+      model_loop_profile_set(int'(profile), "s_pll_a", lp.s_pll_a);
+    end
+    model_loop_profile_set(int'(profile), "c_pll_p", lp.c_pll_p);
+    model_loop_profile_set(int'(profile), "s_pll_p", lp.s_pll_p);
+    model_loop_profile_set(int'(profile), "c_pll_i", lp.c_pll_i);
+    model_loop_profile_set(int'(profile), "s_pll_i", lp.s_pll_i);
+    model_loop_profile_set(int'(profile), "c_fll", lp.c_fll);
+    model_loop_profile_set(int'(profile), "s_fll", lp.s_fll);
+    model_loop_profile_set(int'(profile), "c_dll", lp.c_dll);
+    model_loop_profile_set(int'(profile), "s_dll", lp.s_dll);
+    model_loop_profile_set(int'(profile), "cn0_shift", lp.cn0_shift);
+    model_loop_profile_set(int'(profile), "cn0_offset", lp.cn0_offset);
+    model_loop_profile_set(int'(profile), "cn0_threshold", lp.cn0_threshold);
+    model_loop_profile_set(int'(profile), "pli_threshold", lp.pli_threshold);
+    model_loop_profile_set(int'(profile), "slip_threshold", lp.slip_threshold);
+  endtask
+
+  // A second-order PLL with FLL assist and a slow DLL for 1 ms to 4 ms integrations
+  static function loop_profile_t tracking_profile();
+    loop_profile_t lp;
+    lp.mode = 0;
+    lp.c_pll_a = 0;
+    lp.s_pll_a = 0;
+    lp.c_pll_p = 12000;
+    lp.s_pll_p = 20;
+    lp.c_pll_i = 1500;
+    lp.s_pll_i = 18;
+    lp.c_fll = 4000;
+    lp.s_fll = 18;
+    lp.c_dll = 3000;
+    lp.s_dll = 10;
+    lp.cn0_shift = 3;
+    lp.cn0_offset = 7680;
+    lp.cn0_threshold = 35 * 256;
+    lp.pli_threshold = 3000;
+    lp.slip_threshold = 8000;
+    return lp;
+  endfunction
+
+  // Write the loop engine's copy of corr_rec_en
+  task set_corr_records(int unsigned channel, bit enable);
+    env.wr(page(channel) + R_CHAN_CTRL, {31'd0, enable});
+  endtask
+
+  // Write a command word and return the response
+  task automatic command(input int unsigned channel, input int unsigned opcode,
+                         output logic [1:0] resp);
+    bit ok;
+    env.axil.write(page(channel) + R_CMD, 32'(opcode), resp, ok);
+  endtask
+
+  // Wait for a channel's command to complete and return its result. Polls are quick at first,
+  // for commands served at once, and slower later, for those that wait for the next update.
+  task automatic wait_command(input int unsigned channel, input int unsigned max_polls,
+                              output int result, output logic [31:0] status);
+    result = -1;
+    for (int unsigned poll = 0; poll < max_polls; poll++) begin
+      env.rd(page(channel) + R_CMD_STATUS, status);
+      if (!status[0]) begin
+        result = int'(status[9:8]);
+        return;
+      end
+      env.cycles(poll < 20 ? 200 : 2000);
+    end
+  endtask
+
+  // Start a channel at a block, mirrored into the model at the time of the command write
+  task automatic start(input int unsigned channel, input longint start_block,
+                       input int unsigned code_chip, input longint code_frac,
+                       input int unsigned ovl_index, input longint carr_fcw,
+                       output logic [1:0] resp);
+    logic [19:0] base = page(channel);
+    logic [47:0] frac = 48'(code_frac);
+    logic [47:0] fcw = 48'(carr_fcw);
+    channel_t ch = channels[channel];
+    env.wr(base + 20'h100, 32'(start_block));
+    env.wr(base + 20'h104, {5'd0, 11'(ovl_index), 2'd0, 14'(code_chip)});
+    env.wr(base + 20'h108, frac[31:0]);
+    env.wr(base + 20'h10C, {16'd0, frac[47:32]});
+    env.wr(base + 20'h110, fcw[31:0]);
+    env.wr(base + 20'h114, {16'd0, fcw[47:32]});
+    env.wr(base + 20'h118, {5'd0, 3'(ch.loop_profile), 6'd0, 2'(ch.band), 4'd0, 12'(ch.code_div)});
+    command(channel, 1, resp);
+    if (resp == AXI_RESP_OKAY) begin
+      tb_log::check(bbp_model_channel_start(
+                    env.model,
+                    int'(channel),
+                    env.time_now(),
+                    start_block,
+                    int'(code_chip),
+                    code_frac,
+                    int'(ovl_index),
+                    carr_fcw
+                    ) >= 0, "model refused a start");
+      channels[channel].start_block = start_block;
+      channels[channel].carr_fcw = carr_fcw;
+    end
+  endtask
+
+  task automatic stop(input int unsigned channel, output logic [1:0] resp);
+    command(channel, 2, resp);
+    if (resp == AXI_RESP_OKAY) begin
+      tb_log::check(bbp_model_command(env.model, int'(channel), env.time_now(), "stop", 0, 0) >= 0,
+                    "model refused a stop");
+    end
+  endtask
+
+  task automatic retune(input int unsigned channel, input longint carr_fcw,
+                        output logic [1:0] resp);
+    logic [47:0] fcw = 48'(carr_fcw);
+    env.wr(page(channel) + 20'h110, fcw[31:0]);
+    env.wr(page(channel) + 20'h114, {16'd0, fcw[47:32]});
+    command(channel, 3, resp);
+    if (resp == AXI_RESP_OKAY) begin
+      tb_log::check(bbp_model_command(
+                    env.model, int'(channel), env.time_now(), "retune", carr_fcw, 0) >= 0,
+                    "model refused a retune");
+    end
+  endtask
+
+  // Program the measurement grid and enable the latch
+  task measure(int unsigned period_ms, int unsigned offset_blocks, int unsigned offset_sample);
+    env.wr(R_MEAS_CTRL, 32'd0);
+    env.wr(R_MEAS_PERIOD, 32'(period_ms));
+    env.wr(R_MEAS_OFFSET, {16'(offset_blocks), 4'd0, 12'(offset_sample)});
+    tb_log::check(bbp_model_meas_set(env.model, "period_ms", period_ms) >= 0,
+                  "model refused a measurement setting");
+    tb_log::check(bbp_model_meas_set(env.model, "offset_blocks", offset_blocks) >= 0,
+                  "model refused a measurement setting");
+    tb_log::check(bbp_model_meas_set(env.model, "offset_sample", offset_sample) >= 0,
+                  "model refused a measurement setting");
+    tb_log::check(bbp_model_meas_set(env.model, "enable_time", env.time_now()) >= 0,
+                  "model refused a measurement setting");
+    env.wr(R_MEAS_CTRL, 32'd1);
+    tb_log::check(bbp_model_meas_set(env.model, "enable", 1) >= 0,
+                  "model refused a measurement setting");
+  endtask
+
+  // Program the bands, the loop profiles, the replica profiles and the scheduler
+  task bring_up(int unsigned band_mask);
+    for (int unsigned band = 0; band < env.num_bands; band++) begin
+      setup_band(band);
+      if (!band_mask[band]) park_band(band);
+    end
+    set_loop_profile(0, tracking_profile());
+    begin
+      loop_profile_t costas = tracking_profile();
+      costas.mode = 1;
+      set_loop_profile(1, costas);
+    end
+    setup_replica_profiles();
+    env.wr(R_SCHED_CTRL, 32'd1);
+  endtask
+
+  // Give a band its IF and noise and tell the model the front end's reset settings. The
+  // registers are left at their reset values, which apply from time index 0.
+  task setup_band(int unsigned band);
+    band_if_hz[band] = 2.5e6 - 1.0e6 * real'(band);
+    model_band_set(int'(band), "noise_rms", noise_rms);
+    model_band_set(int'(band), "if_hz", band_if_hz[band]);
+    model_fe_set(int'(band), "enable", 1);
+    model_fe_set(int'(band), "dc_shift", 10);
+    model_fe_set(int'(band), "t1", 8);
+    model_fe_set(int'(band), "t2", 24);
+    model_fe_set(int'(band), "t3", 40);
+    model_fe_set(int'(band), "blank_thresh", 0);
+    model_fe_set(int'(band), "blank_hold", 0);
+    model_fe_set(int'(band), "window_log2", 12);
+    set_fcw_if(band, fcw_of(band_if_hz[band]));
+  endtask
+
+  // Disable a band with its DC removal off, so that enabling it later needs no exact timing
+  task park_band(int unsigned band);
+    logic [19:0] ctrl = 20'(R_BAND_CTRL + 'h100 * band);
+    env.wr(ctrl, 32'h0000_0001);
+    env.cycles(40);
+    env.wr(ctrl, 32'h0000_0000);
+    model_fe_set(int'(band), "dc_shift", 0);
+  endtask
+
+  task enable_band(int unsigned band);
+    env.wr(20'(R_BAND_CTRL + 'h100 * band), 32'h0000_0001);
+  endtask
+
+  // Set replica profiles 0 for BPSK(1), 1 for BOC(1,1) and 2 for BPSK(10)
+  task setup_replica_profiles();
+    rep_profile_t profile;
+    profile = '0;
+    profile.early_late.mode = SC_NONE;
+    profile.prompt.mode = SC_NONE;
+    profile.data.mode = SC_NONE;
+    profile.tm_period = 6'd1;
+    profile.tap_early = 7'd10;
+    profile.tap_prompt = 7'd20;
+    profile.tap_late = 7'd30;
+    profile.tap_very_late = 7'd40;
+    write_replica_profile(0, profile);
+
+    profile.early_late.mode = SC_BOC11;
+    profile.prompt.mode = SC_BOC11;
+    profile.data.mode = SC_BOC11;
+    profile.tap_early = 7'd8;
+    profile.tap_prompt = 7'd12;
+    profile.tap_late = 7'd16;
+    profile.tap_very_late = 7'd24;
+    write_replica_profile(1, profile);
+
+    profile.early_late.mode = SC_NONE;
+    profile.prompt.mode = SC_NONE;
+    profile.data.mode = SC_NONE;
+    profile.tap_early = 7'd1;
+    profile.tap_prompt = 7'd2;
+    profile.tap_late = 7'd3;
+    profile.tap_very_late = 7'd4;
+    write_replica_profile(2, profile);
+  endtask
+
+  task write_replica_profile(int unsigned index, rep_profile_t profile);
+    logic [19:0] base = 20'(R_SCHED_PROFILE + 16 * index);
+    env.wr(base + 20'h0, {
+           12'd0,
+           profile.data.boc61_neg,
+           profile.data.mode,
+           4'd0,
+           profile.prompt.boc61_neg,
+           profile.prompt.mode,
+           4'd0,
+           profile.early_late.boc61_neg,
+           profile.early_late.mode
+           });
+    env.wr(base + 20'h4, profile.tm_mask[31:0]);
+    env.wr(base + 20'h8, {
+           8'd0, profile.cboc_w, profile.cboc_v, 2'd0, profile.tm_period, 7'd0, profile.tm_mask[32]
+           });
+    env.wr(base + 20'hC, {
+           1'b0,
+           profile.tap_very_late,
+           1'b0,
+           profile.tap_late,
+           1'b0,
+           profile.tap_prompt,
+           1'b0,
+           profile.tap_early
+           });
+
+    tap_prompt_of[index] = profile.tap_prompt;
+    model_profile_set(int'(index), "early_late_mode", longint'(profile.early_late.mode));
+    model_profile_set(int'(index), "early_late_neg", longint'(profile.early_late.boc61_neg));
+    model_profile_set(int'(index), "prompt_mode", longint'(profile.prompt.mode));
+    model_profile_set(int'(index), "prompt_neg", longint'(profile.prompt.boc61_neg));
+    model_profile_set(int'(index), "data_mode", longint'(profile.data.mode));
+    model_profile_set(int'(index), "data_neg", longint'(profile.data.boc61_neg));
+    model_profile_set(int'(index), "tm_mask", longint'(profile.tm_mask));
+    model_profile_set(int'(index), "tm_period", longint'(profile.tm_period));
+    model_profile_set(int'(index), "cboc_v", longint'(profile.cboc_v));
+    model_profile_set(int'(index), "cboc_w", longint'(profile.cboc_w));
+    model_profile_set(int'(index), "tap_early", longint'(profile.tap_early));
+    model_profile_set(int'(index), "tap_prompt", longint'(profile.tap_prompt));
+    model_profile_set(int'(index), "tap_late", longint'(profile.tap_late));
+    model_profile_set(int'(index), "tap_very_late", longint'(profile.tap_very_late));
+  endtask
+
+  // Copy a slot's stored words from the model into the code store window
+  task load_codes(int unsigned slot);
+    for (int unsigned word = 0; word < CODE_USED_WORDS; word++) begin
+      env.wr(20'(R_CODE_WIN + 'h1000 * slot + 4 * word), bbp_model_code_word(
+             env.model, int'(slot), int'(word)));
+    end
+  endtask
+
+  // Overlay settings that go with a code length
+  static function int unsigned ovl_pilot_len(int unsigned code_len);
+    return code_len == 4092 ? 25 : code_len == 10230 ? 20 : 0;
+  endfunction
+
+  static function int unsigned ovl_data_len(int unsigned code_len);
+    return code_len == 10230 ? 20 : 0;
+  endfunction
+
+  static function int unsigned ovl_data_base(int unsigned code_len);
+    return code_len == 10230 ? 1024 : 0;
+  endfunction
+
+  // Write a channel's configuration to the scheduler and the model
+  task configure_channel(int unsigned channel);
+    channel_t ch = channels[channel];
+    logic [19:0] base = page(channel);
+    bit data_en = ch.kind != SIG_BPSK1;
+
+    env.wr(base + 20'h000, {
+           6'd0,
+           1'b1,
+           data_en,
+           1'b0,
+           3'(ch.loop_profile),
+           1'b0,
+           3'(ch.rep_profile),
+           2'd0,
+           6'(ch.slot),
+           6'd0,
+           2'(ch.band)
+           });
+    env.wr(base + 20'h004, {4'd0, 12'(ch.code_div), 2'd0, 14'(ch.code_len)});
+    env.wr(base + 20'h008, {
+           4'd0, 12'(ovl_data_len(ch.code_len)), 4'd0, 12'(ovl_pilot_len(ch.code_len))});
+    env.wr(base + 20'h00C, {8'd0, 8'(ch.int_periods), 5'd0, 11'(ovl_data_base(ch.code_len))});
+
+    model_channel_set(int'(channel), "band", ch.band);
+    model_channel_set(int'(channel), "slot", ch.slot);
+    model_channel_set(int'(channel), "code_len", ch.code_len);
+    model_channel_set(int'(channel), "data_en", data_en);
+    model_channel_set(int'(channel), "ovl_pilot_len", ovl_pilot_len(ch.code_len));
+    model_channel_set(int'(channel), "ovl_data_len", ovl_data_len(ch.code_len));
+    model_channel_set(int'(channel), "ovl_data_base", ovl_data_base(ch.code_len));
+    model_channel_set(int'(channel), "code_div", ch.code_div);
+    model_channel_set(int'(channel), "rep_profile", ch.rep_profile);
+    model_channel_set(int'(channel), "loop_profile", ch.loop_profile);
+    model_channel_set(int'(channel), "int_periods", ch.int_periods);
+    model_channel_set(int'(channel), "corr_rec_en", 1);
+  endtask
+
+  // Registers of the band, scheduler, code store and channel configuration regions
+  task region_checks();
+    logic [31:0] data;
+    logic [19:0] window;
+
+    // Band pages and the sample-path page
+    for (int unsigned band = 0; band < env.num_bands; band++) begin
+      check_read(20'(R_BAND_CTRL + 'h100 * band), 32'h0000_0A01, "BAND_CTRL after reset");
+      check_read(20'(R_BAND_THRESH + 'h100 * band), 32'h0028_1808, "BAND_THRESH after reset");
+    end
+    check_read(R_SP_CONFIG, 32'(env.num_bands), "SP_CONFIG");
+    check_read(20'h01010, 32'd0, "BAND_BLANK after reset");
+    check_read(20'h01018, 32'h0000_000C, "BAND_AGC_CTRL after reset");
+    if (env.num_bands < MAX_BANDS) check_error(20'(R_BAND_CTRL + 'h100 * env.num_bands));
+    check_error(20'h01034);
+    check_error(20'h010FC);
+    env.axil.write_expect(R_BAND_THRESH, 32'h0030_2010);
+    check_read(R_BAND_THRESH, 32'h0030_2010, "BAND_THRESH after a write");
+    env.axil.write_expect(R_BAND_THRESH, 32'h0028_1808);
+
+    // Scheduler
+    check_read(R_SCHED_BUILD, {16'd0, 8'(env.num_bands), 8'(env.num_slices)}, "scheduler BUILD");
+    env.axil.write_expect(20'(R_SCHED_PROFILE + 16 * 7 + 'hC), 32'h2818_100A);
+    check_read(20'(R_SCHED_PROFILE + 16 * 7 + 'hC), 32'h2818_100A, "PROFILE_TAPS of profile 7");
+    env.axil.write_expect(20'(R_SCHED_PROFILE + 16 * 7 + 'hC), 32'h1, AXI_RESP_SLVERR, 4'b0001);
+    check_read(20'(R_SCHED_PROFILE + 16 * 7 + 'hC), 32'h2818_100A,
+               "PROFILE_TAPS after a partial write");
+    check_error(20'h03FFC);
+
+    // Code store control and window
+    env.rd(R_CODE_STATUS, data);
+    tb_log::check(data[15:8] == 8'(env.num_slices + 1) && data[23:16] == 8'd48, $sformatf(
+                  "code store STATUS 0x%08h", data));
+    window = 20'(R_CODE_WIN + 'h1000 * 47 + 4 * 703);
+    env.axil.write_expect(window, 32'h1357_9BDF);
+    check_read(window, 32'h1357_9BDF, "last stored word of slot 47");
+    env.axil.write_expect(R_CODE_WIN, 32'hFEDC_BA98);
+    check_read(R_CODE_WIN, 32'hFEDC_BA98, "first word of slot 0");
+    check_error(20'(R_CODE_WIN + 4 * 704));
+    check_error(20'(R_CODE_WIN + 'h1000 * 48));
+    env.axil.write_expect(R_CODE_WIN, 32'h1, AXI_RESP_SLVERR, 4'b0011);
+    check_read(R_CODE_WIN, 32'hFEDC_BA98, "code word after a partial write");
+    check_error(20'h07FFC);
+
+    // Channel configuration of the last channel
+    env.axil.write_expect(page(env.num_channels - 1) + 20'h004, 32'h0604_03FF);
+    check_read(page(env.num_channels - 1) + 20'h004, 32'h0604_03FF, "CFG_CODE");
+    env.axil.write_expect(page(0), 32'h0000_0003, AXI_RESP_SLVERR);
+    check_read(page(0) + 20'h010, 32'd0, "CHAN_STATE after reset");
+  endtask
+
+  task automatic check_read(logic [19:0] addr, logic [31:0] value, string what);
+    logic [31:0] data;
+    env.rd(addr, data);
+    tb_log::check(data === value, $sformatf(
+                  "%s (0x%05h) read 0x%08h, expected 0x%08h", what, addr, data, value));
+  endtask
+
+  task automatic check_error(logic [19:0] addr);
+    logic [31:0] data;
+    env.axil.read_expect(addr, data, AXI_RESP_SLVERR);
+    tb_log::check(data === 32'd0, $sformatf("SLVERR read of 0x%05h returned 0x%08h", addr, data));
+    env.axil.write_expect(addr, 32'h0, AXI_RESP_SLVERR);
+  endtask
+endclass

@@ -1,0 +1,22 @@
+// Clocks, resets, RF and side pins seen by the testbench
+
+// The classes drive and read these signals through virtual interfaces, which lint cannot see.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+interface bbp_tb_pins_if;
+  import bbp_pkg::*;
+
+  logic                                      clk;
+  logic                                      clk_sample;
+  logic                                      rst_n;
+  logic                                      rst_sample_n;
+  logic            [MAX_BANDS-1:0][RF_W-1:0] rf_i;
+  logic            [MAX_BANDS-1:0][RF_W-1:0] rf_q;
+  logic                                      irq;
+  logic                                      pps_out;
+  logic                                      time_mark_in;
+  longint unsigned                           cycle;
+  longint unsigned                           sample_edge;
+endinterface
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */

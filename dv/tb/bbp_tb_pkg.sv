@@ -1,0 +1,36 @@
+// Top-level testbench classes
+
+package bbp_tb_pkg;
+  timeunit 1ps; timeprecision 1fs;
+  import bbp_pkg::*;
+
+  // The class files are included here and named after the package, not after their classes.
+  // Testbench arithmetic mixes int, longint and register fields, and every value that matters
+  // is range-checked where it is used. Class members set or read by other classes look undriven
+  // or unused to lint, tasks check only some bits of the registers they read, and delays drawn
+  // at run time are never zero.
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off ZERODLY */
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "bbp_model_dpi.svh"
+  `include "bbp_tb_regs.svh"
+  `include "bbp_tb_log.svh"
+  `include "bbp_tb_axil_master.svh"
+  `include "bbp_tb_axi_mem.svh"
+  `include "bbp_tb_rf_driver.svh"
+  `include "bbp_tb_pin_monitor.svh"
+  `include "bbp_tb_record_board.svh"
+  `include "bbp_tb_env.svh"
+  `include "bbp_tb_firmware.svh"
+  `include "bbp_tb_invariants.svh"
+  `include "bbp_tb_cases.svh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on ZERODLY */
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on DECLFILENAME */
+endpackage

@@ -1,0 +1,165 @@
+// Record buffer reader and scoreboard
+
+class record_board;
+  axi_mem mem;
+  chandle model;
+
+  logic [AXI_ADDR_W-1:0] base;
+  longint unsigned size;
+  longint unsigned read_index;
+
+  // Counts by record type
+  int unsigned seen[REC_TYPES+1];
+  int unsigned matched[REC_TYPES+1];
+  int unsigned skipped[REC_TYPES+1];
+
+  // Decoded correlation records for the invariant checks
+  typedef struct {
+    int unsigned           channel;
+    int unsigned           flags;
+    logic [31:0]           word1;
+    longint unsigned       time_stamp;
+    logic [AXI_DATA_W-1:0] beats[$];
+  } record_t;
+  record_t history[$];
+  bit keep_history = 1'b1;
+
+  // Set when the design may drop records, so that older expected records are skipped
+  bit allow_drops;
+
+  function new(axi_mem memory, chandle handle);
+    mem   = memory;
+    model = handle;
+  endfunction
+
+  function void set_buffer(logic [AXI_ADDR_W-1:0] buffer_base, longint unsigned buffer_bytes);
+    base = buffer_base;
+    size = buffer_bytes;
+    read_index = 0;
+  endfunction
+
+  function logic [AXI_DATA_W-1:0] beat_at(longint unsigned offset);
+    return mem.read_word(base + AXI_ADDR_W'(offset % size));
+  endfunction
+
+  // Consume the expected record at the head of a type and channel without a seen record
+  function void skip_expected(int unsigned rec_type, int unsigned channel);
+    bit [127:0] beat;
+    int length = bbp_model_expect_beat(model, int'(rec_type), int'(channel), 0, beat);
+    for (int k = 0; k < length; k++) begin
+      void'(bbp_model_expect_beat(model, int'(rec_type), int'(channel), k, beat));
+      void'(bbp_model_record_beat(model, beat));
+    end
+    void'(bbp_model_record_check(model));
+    skipped[rec_type]++;
+  endfunction
+
+  // Check one record at a buffer offset and return its length in bytes
+  function longint unsigned check_record(longint unsigned offset, longint unsigned available);
+    logic [AXI_DATA_W-1:0] header = beat_at(offset);
+    int unsigned rec_type = header[7:0];
+    int unsigned length = header[15:8];
+    int unsigned channel = header[23:16];
+    record_t record;
+    int result;
+
+    if ($isunknown(header) || length == 0 || 16 * length > available) begin
+      tb_log::fail($sformatf(
+                   "record at offset 0x%0h: bad header %032h with %0d bytes published",
+                   offset,
+                   header,
+                   available
+                   ));
+      return available;
+    end
+    if (rec_type < 1 || rec_type > REC_TYPES) begin
+      tb_log::fail($sformatf("record at offset 0x%0h: unknown type %0d", offset, rec_type));
+      return 16 * length;
+    end
+    seen[rec_type]++;
+
+    // Skip expected records that the design dropped before this one. The model queues records
+    // only as far as it has run, so run it up to this record first.
+    if (allow_drops) begin
+      void'(bbp_model_run_to(model, longint'(header[127:64]) + 1));
+      repeat (4096) begin
+        bit [127:0] want;
+        if (bbp_model_expect_beat(model, int'(rec_type), int'(channel), 0, want) < 0) break;
+        if (want[127:64] >= header[127:64]) break;
+        skip_expected(rec_type, channel);
+      end
+    end
+
+    // Compare bit for bit with the model
+    record.channel = channel;
+    record.flags = header[31:24];
+    record.word1 = header[63:32];
+    record.time_stamp = header[127:64];
+    for (int unsigned k = 0; k < length; k++) begin
+      bit [127:0] beat = beat_at(offset + 16 * k);
+      record.beats.push_back(beat);
+      void'(bbp_model_record_beat(model, beat));
+    end
+    result = bbp_model_record_check(model);
+    if (result == 1) matched[rec_type]++;
+    tb_log::check(result == 1, $sformatf(
+                  "record type %0d channel %0d time %0d: %s",
+                  rec_type,
+                  channel,
+                  header[127:64],
+                  bbp_model_diff(
+                      model
+                  )
+                  ));
+    if (keep_history) history.push_back(record);
+    return 16 * length;
+  endfunction
+
+  // Check every record between the read index and a newly published write index
+  function int unsigned consume(longint unsigned write_index);
+    int unsigned count = 0;
+    longint unsigned available = (write_index + size - read_index) % size;
+    while (available > 0) begin
+      longint unsigned used = check_record(read_index, available);
+      read_index = (read_index + used) % size;
+      available -= used;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Records checked since the counts were last cleared
+  function int unsigned total();
+    int unsigned sum = 0;
+    for (int t = 1; t <= REC_TYPES; t++) sum += seen[t];
+    return sum;
+  endfunction
+
+  function void clear_counts();
+    for (int t = 0; t <= REC_TYPES; t++) begin
+      seen[t] = 0;
+      matched[t] = 0;
+      skipped[t] = 0;
+    end
+    history.delete();
+  endfunction
+
+  function string summary();
+    return $sformatf(
+        "records seen %0d/%0d/%0d/%0d/%0d, matched %0d/%0d/%0d/%0d/%0d, skipped %0d/%0d/%0d",
+        seen[1],
+        seen[2],
+        seen[3],
+        seen[4],
+        seen[5],
+        matched[1],
+        matched[2],
+        matched[3],
+        matched[4],
+        matched[5],
+        skipped[1],
+        skipped[2],
+        skipped[3]
+    );
+  endfunction
+endclass

@@ -1,0 +1,93 @@
+// Register addresses used by the testbench
+
+// Global
+localparam logic [19:0] R_ID = 20'h00000;
+localparam logic [19:0] R_VERSION = 20'h00004;
+localparam logic [19:0] R_BUILD = 20'h00008;
+localparam logic [19:0] R_SCRATCH = 20'h0000C;
+localparam logic [31:0] ID_VALUE = 32'h424F_4252;
+localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+// Time base, measurements, PPS and time mark
+localparam logic [19:0] R_TIME_LO = 20'h02000;
+localparam logic [19:0] R_TIME_HI = 20'h02004;
+localparam logic [19:0] R_MEAS_STATUS = 20'h02008;
+localparam logic [19:0] R_MEAS_CTRL = 20'h02010;
+localparam logic [19:0] R_MEAS_PERIOD = 20'h02014;
+localparam logic [19:0] R_MEAS_OFFSET = 20'h02018;
+localparam logic [19:0] R_SETS = 20'h02024;
+localparam logic [19:0] R_PPS_CTRL = 20'h02030;
+localparam logic [19:0] R_PPS_START_LO = 20'h02034;
+localparam logic [19:0] R_PPS_START_HI = 20'h02038;
+localparam logic [19:0] R_PPS_PERIOD = 20'h0203C;
+localparam logic [19:0] R_PPS_WIDTH = 20'h02040;
+localparam logic [19:0] R_MARK_LO = 20'h02050;
+localparam logic [19:0] R_MARK_HI = 20'h02054;
+localparam logic [19:0] R_MARK_PHASE = 20'h02058;
+
+localparam int unsigned MEAS_DISC = 0;
+localparam int unsigned MEAS_PPS_LATE = 2;
+localparam int unsigned MEAS_MARK_VALID = 3;
+localparam int unsigned MEAS_MARK_MISSED = 4;
+
+// DMA and interrupts
+localparam logic [19:0] R_DMA_CTRL = 20'h06000;
+localparam logic [19:0] R_DMA_STATUS = 20'h06004;
+localparam logic [19:0] R_DMA_BASE_LO = 20'h06008;
+localparam logic [19:0] R_DMA_BASE_HI = 20'h0600C;
+localparam logic [19:0] R_DMA_SIZE = 20'h06010;
+localparam logic [19:0] R_DMA_RD_INDEX = 20'h06014;
+localparam logic [19:0] R_DMA_WR_INDEX = 20'h06018;
+localparam logic [19:0] R_FIFO_LEVEL = 20'h0601C;
+localparam logic [19:0] R_RECORDS = 20'h06020;
+localparam logic [19:0] R_DROP_FIFO = 20'h06040;
+localparam logic [19:0] R_DROP_BUFFER = 20'h06060;
+localparam logic [19:0] R_IRQ_STATUS = 20'h06080;
+localparam logic [19:0] R_IRQ_ENABLE = 20'h06084;
+localparam logic [19:0] R_IRQ_COAL_COUNT = 20'h06088;
+
+localparam int unsigned DMA_ERROR = 0;
+localparam int unsigned DMA_STOPPED = 1;
+
+// Channel pages
+localparam logic [19:0] R_CHAN = 20'h10000;
+localparam int unsigned CHAN_PAGE = 512;
+localparam int unsigned CHAN_STATUS = 'h180;
+
+// Code store window
+localparam logic [19:0] R_CODE_WIN = 20'h80000;
+
+// Signal kinds of the model's generator
+localparam int SIG_BPSK1 = 0;
+localparam int SIG_BPSK10 = 1;
+localparam int SIG_BOC11 = 2;
+
+// Loop engine counters and channel command page
+localparam logic [19:0] R_LOOP_UPDATE_COUNT = 20'h04020;
+localparam logic [19:0] R_LOOP_STALE_COUNT = 20'h04024;
+localparam logic [19:0] R_LOOP_LATE_COUNT = 20'h04028;
+localparam logic [19:0] R_LOOP_UPDATE_CYCLES = 20'h04030;
+localparam logic [19:0] R_LOOP_QUEUE_PEAK = 20'h04034;
+localparam logic [19:0] R_CMD = 20'h00140;
+localparam logic [19:0] R_CMD_STATUS = 20'h00144;
+localparam logic [19:0] R_CHAN_CTRL = 20'h00148;
+
+// Band, scheduler and code store registers
+localparam logic [19:0] R_BAND_CTRL = 20'h01000;
+localparam logic [19:0] R_BAND_THRESH = 20'h01004;
+localparam logic [19:0] R_SP_OVERFLOWS = 20'h01F04;
+localparam logic [19:0] R_SP_DISCONTINUITIES = 20'h01F08;
+localparam logic [19:0] R_SP_SAMPLES = 20'h01F0C;
+localparam logic [19:0] R_SP_CONFIG = 20'h01F10;
+localparam logic [19:0] R_SP_RESTART_SAMPLE = 20'h01F14;
+localparam logic [19:0] R_SP_RESTART_INDEX = 20'h01F18;
+localparam logic [19:0] R_SCHED_CTRL = 20'h03000;
+localparam logic [19:0] R_SCHED_BUILD = 20'h0300C;
+localparam logic [19:0] R_SCHED_OVERRUN_ROUNDS = 20'h03024;
+localparam logic [19:0] R_SCHED_MAX_OVERHEAD = 20'h0302C;
+localparam logic [19:0] R_SCHED_PROFILE = 20'h03100;
+localparam logic [19:0] R_CODE_STATUS = 20'h07000;
+localparam logic [19:0] R_CHAN_STATE = 20'h00010;
+localparam logic [19:0] R_SCHED_OVERHEAD_LO = 20'h03010;
+localparam logic [19:0] R_SCHED_IDLE_LO = 20'h03018;
+localparam logic [19:0] R_SCHED_ROUNDS = 20'h03020;

@@ -1,0 +1,109 @@
+// Bobr-BBP top-level testbench
+
+module bbp_tb_top
+  import bbp_pkg::*;
+  import bbp_tb_pkg::*;
+#(
+    parameter int unsigned NUM_BANDS  = 1,
+    parameter int unsigned NUM_SLICES = 1,
+    parameter int unsigned FFT_PATHS  = 1
+);
+  timeunit 1ps; timeprecision 1fs;
+
+  // Core clock 368.28 MHz, sample clock 40.92 MHz unless +sample_mhz says otherwise
+  localparam realtime CORE_HALF_PERIOD = 1357.6626;
+  realtime sample_half_period;
+  realtime sample_phase;
+
+  bbp_tb_pins_if pins ();
+  bbp_tb_axil_if axil (.clk(pins.clk));
+  bbp_tb_axi_if axi (.clk(pins.clk));
+
+  // Generate the clocks. The half periods are computed at run time and are never zero.
+  /* verilator lint_off ZERODLY */
+  initial begin
+    real sample_mhz;
+    if (!$value$plusargs("sample_mhz=%f", sample_mhz)) sample_mhz = 40.92;
+    sample_half_period = 1.0e6 / sample_mhz / 2.0;
+    sample_phase = real'($urandom_range(24437)) + 0.5;
+    pins.clk = 1'b0;
+    pins.clk_sample = 1'b0;
+    fork
+      forever #(CORE_HALF_PERIOD) pins.clk = ~pins.clk;
+      begin
+        #(sample_phase);
+        forever #(sample_half_period) pins.clk_sample = ~pins.clk_sample;
+      end
+    join_none
+  end
+
+  // Count cycles and sample edges
+  initial begin
+    pins.cycle = 0;
+    pins.sample_edge = 0;
+  end
+  always @(posedge pins.clk) pins.cycle <= pins.cycle + 1;
+  always @(posedge pins.clk_sample) pins.sample_edge <= pins.sample_edge + 1;
+
+  // Device under test
+  bbp_top #(
+      .NUM_BANDS (NUM_BANDS),
+      .NUM_SLICES(NUM_SLICES),
+      .FFT_PATHS (FFT_PATHS)
+  ) dut (
+      .clk           (pins.clk),
+      .rst_n         (pins.rst_n),
+      .clk_sample    (pins.clk_sample),
+      .rst_sample_n  (pins.rst_sample_n),
+      .rf_i          (pins.rf_i[NUM_BANDS-1:0]),
+      .rf_q          (pins.rf_q[NUM_BANDS-1:0]),
+      .s_axil_awaddr (axil.awaddr),
+      .s_axil_awprot (axil.awprot),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_wdata  (axil.wdata),
+      .s_axil_wstrb  (axil.wstrb),
+      .s_axil_wvalid (axil.wvalid),
+      .s_axil_wready (axil.wready),
+      .s_axil_bresp  (axil.bresp),
+      .s_axil_bvalid (axil.bvalid),
+      .s_axil_bready (axil.bready),
+      .s_axil_araddr (axil.araddr),
+      .s_axil_arprot (axil.arprot),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_rdata  (axil.rdata),
+      .s_axil_rresp  (axil.rresp),
+      .s_axil_rvalid (axil.rvalid),
+      .s_axil_rready (axil.rready),
+      .m_axi_awaddr  (axi.awaddr),
+      .m_axi_awlen   (axi.awlen),
+      .m_axi_awsize  (axi.awsize),
+      .m_axi_awburst (axi.awburst),
+      .m_axi_awcache (axi.awcache),
+      .m_axi_awprot  (axi.awprot),
+      .m_axi_awvalid (axi.awvalid),
+      .m_axi_awready (axi.awready),
+      .m_axi_wdata   (axi.wdata),
+      .m_axi_wstrb   (axi.wstrb),
+      .m_axi_wlast   (axi.wlast),
+      .m_axi_wvalid  (axi.wvalid),
+      .m_axi_wready  (axi.wready),
+      .m_axi_bresp   (axi.bresp),
+      .m_axi_bvalid  (axi.bvalid),
+      .m_axi_bready  (axi.bready),
+      .irq           (pins.irq),
+      .pps_out       (pins.pps_out),
+      .time_mark_in  (pins.time_mark_in)
+  );
+
+  // Run the scenario named on the command line
+  initial begin
+    tb_env   env;
+    tb_cases cases;
+    $timeformat(-6, 3, " us", 12);
+    env   = new(pins, axil, axi, NUM_BANDS, NUM_SLICES, FFT_PATHS);
+    cases = new(env);
+    cases.run();
+  end
+endmodule
