@@ -96,9 +96,9 @@ module bbp_code
 
   assign masked_req = port_req & priority_mask;
   assign pick_from  = (masked_req != '0) ? masked_req : port_req;
-  assign grant_any  = alive && (port_req != '0);
+  assign grant_any  = rst_n && alive && (port_req != '0);
 
-  // Grant nothing until the first cycle after reset
+  // Grant nothing in reset and in the first cycle after it
   always_ff @(posedge clk) begin
     alive <= rst_n;
   end

@@ -90,12 +90,14 @@ module bbp_afifo #(
       .q    (write_gray_r)
   );
 
+  // The request synchronizer keeps running through a read-side reset. Resetting it would hide a
+  // pending request for two edges after the release, and the acknowledge would then pulse twice.
   bbp_sync #(
       .WIDTH(1),
       .RESET(1'b0)
   ) u_req_sync (
       .clk  (rclk),
-      .rst_n(rrst_n),
+      .rst_n(1'b1),
       .d    (restart_req),
       .q    (restart_req_r)
   );
