@@ -17,7 +17,7 @@ UNIT_LISTS  = $(sort $(wildcard dv/units/*/tb_*.f))
 UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
 LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
 
-.PHONY: all lint elab test test-model test-units test-top test-capacity test-long mutants coverage formal synth pnr clean
+.PHONY: all lint elab test test-model test-units test-top test-long mutants coverage formal synth pnr clean
 
 all: lint elab test
 
@@ -59,14 +59,17 @@ test-model:
 test-units:
 	@bash dv/scripts/run_units.sh $(BUILD)/units $(SEED) $(UNIT_LISTS)
 
-# Run the top-level cases of the one-band and small builds
+# Run the top-level cases of every build, the three harnesses side by side
 test-top:
-	@bash dv/run_top.sh $(BUILD)/top rtl/bbp_one.f
-	@bash dv/run_top.sh $(BUILD)/top rtl/bbp_small.f
-
-# Run the full-load case on the large build
-test-capacity:
-	@bash dv/run_top.sh $(BUILD)/top rtl/bbp_large.f
+	@mkdir -p $(BUILD)/top; status=0; \
+	for b in one small large; do \
+	  ( bash dv/run_top.sh $(BUILD)/top rtl/bbp_$$b.f > $(BUILD)/top/$$b.log 2>&1; \
+	    echo $$? > $(BUILD)/top/$$b.exit ) & \
+	done; wait; \
+	for b in one small large; do \
+	  cat $(BUILD)/top/$$b.log; \
+	  [ "$$(cat $(BUILD)/top/$$b.exit)" = 0 ] || status=1; \
+	done; exit $$status
 
 test-long:
 	@UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
@@ -76,6 +79,9 @@ mutants:
 
 coverage:
 	@bash dv/scripts/run_coverage.sh $(BUILD)/coverage
+
+formal:
+	@bash dv/scripts/run_formal.sh $(abspath $(BUILD))/formal
 
 synth:
 	@bash syn/run_synth.sh $(BUILD)/synth

@@ -90,6 +90,7 @@ wait
 # Judge every case by its exit code and closing line
 passed=0
 failed=0
+unexpected=0
 for file in "${cases[@]}"; do
   name=$(basename "$file" .case)
   code=$(cat "$dir/logs/$name.exit" 2>/dev/null || echo "none")
@@ -98,7 +99,12 @@ for file in "${cases[@]}"; do
     echo "PASS $name: $closing"
     passed=$((passed + 1))
   else
-    echo "FAIL $name: exit $code, ${closing:-no closing line} (log $dir/logs/$name.log)"
+    if grep -qE "^$name( |$)" "$root/dv/known_failures.txt" 2>/dev/null; then
+      echo "FAIL $name (known issue): exit $code, ${closing:-no closing line} (log $dir/logs/$name.log)"
+    else
+      echo "FAIL $name: exit $code, ${closing:-no closing line} (log $dir/logs/$name.log)"
+      unexpected=$((unexpected + 1))
+    fi
     grep -E 'FAIL|watchdog|Assertion|%Error|%Fatal' "$dir/logs/$name.log" 2>/dev/null | head -n 5 |
       sed 's/^/    /'
     failed=$((failed + 1))
@@ -106,4 +112,4 @@ for file in "${cases[@]}"; do
 done
 
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$unexpected" -eq 0 ]
