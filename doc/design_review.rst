@@ -1,0 +1,154 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it. They worked
+concrete cases through the plan and recomputed its budgets, and every fault they could show is
+listed below with its fix. A second review of the plan added the cases S1 to S5. The last column
+names the test or run that covers each case. A test named there is in the repository. Where it
+does not yet pass, or a case is not yet covered, the row says so, and the README's known-issues
+list carries the same entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - The E1 pilot is V·BOC(1,1) − W·BOC(6,1), but the time-multiplexed replica could only place
+       +BOC(6,1). A TM6(0.5) early-late pair then has the wrong discriminator slope and the DLL
+       settles metres off the true peak.
+     - high
+     - Every replica group has its own BOC(6,1) sign bit, used in the BOC(6,1), time-multiplexed
+       and CBOC modes.
+     - ``tb_loop_targets`` (multipath bias on CBOC with TM6(0.5)); ``tb_slice`` (TM6 and CBOC
+       replicas against the reference)
+   * - R2
+     - A stopped channel restarted on a new satellite inherited the old shadow entry, the old loop
+       and lock state and a queued dump of the old satellite, and there was no way to load the
+       acquisition Doppler.
+     - high
+     - Start is a loop command served at once. It loads the Doppler, clears the loop and lock
+       state, writes a start shadow entry and increments the channel's generation number, which
+       tags dumps, commands and shadow entries. Older generations are dropped.
+     - top-level case ``restart``; ``tb_loop``
+   * - R3
+     - Overrun skipped whole blocks although replay runs in rounds. Channels of rounds already run
+       coasted twice, or the writer overwrote a block under a later round with no flag.
+     - high
+     - Overrun is decided per round. A round starts on a block only if the writer has not entered
+       its slot, otherwise that round's channels coast.
+     - ``tb_sched``, ``tb_ring``; the top-level overrun case with a fast sample clock is not built
+       yet
+   * - R4
+     - Two blocks skipped in a row, or a boundary or latch inside a skipped block, were not
+       covered by a one-block coast.
+     - high
+     - The slice coasts any number of blocks in closed form, and every boundary and latch inside a
+       coasted block gives a dump or snapshot flagged overrun.
+     - ``tb_slice`` (two coasted blocks with a boundary and a latch inside); not yet at top level
+   * - R5
+     - Each band FIFO was popped on its own, so a reset or overflow between two pops dropped a
+       sample on one band only and left a permanent inter-band skew.
+     - high
+     - All bands are popped in the same cycle and only when all are non-empty.
+     - ``tb_frontend`` (sample reset at every phase of the pop pattern); top-level case ``resets``
+   * - R6
+     - L2 had one code divisor only, so BPSK(10) on L2 ran ten times too slow and L2C CM had
+       neither its rate nor a way to blank the CL half-chips.
+     - high
+     - The divisor D is set per channel (120, 1,200 or 2,400 on L2), and a half-chip gate replica
+       mode blanks the CL chips.
+     - ``tb_slice`` (half-gate replica); a top-level L2 tracking case is not built yet
+   * - R7
+     - One loop engine drains sixteen slices. With dumps at the end of one round and the start of
+       the next, slice buffers overflowed and the update rate let the queue grow.
+     - high
+     - A central 32-entry dump queue, a separate snapshot path and one update per 255 cycles at
+       most.
+     - ``tb_loop`` (sixteen slices dumping in one round, cycles per update); top-level case
+       ``dump_pressure``
+   * - R8
+     - A secondary-index command applied at the next update lands one epoch early or late when
+       written near an update, so the overlay is off by one bit.
+     - medium
+     - The command names the epoch count at which the index applies, and a count already past is
+       refused.
+     - not built yet
+   * - R9
+     - Acquisition surfaces are far larger than the record FIFO, so the drop rule made the
+       diagnostic mode impossible.
+     - medium
+     - Acquisition waits for FIFO space rather than dropping, and only tracking producers drop.
+     - ``tb_host`` (admission rules); surface mode not built yet
+   * - R10
+     - A 250 Hz bin can leave the handed-over Doppler 125 Hz off, beyond the pull-in of a 4 ms E1
+       integration.
+     - medium
+     - The result carries both neighbouring bins at the peak code phase, the snapshot's start
+       sample and the resampler phase.
+     - ``tb_acq``; the top-level hand-over case is not built yet
+   * - R11
+     - The overhead cap was stated as 11.1% of slice time, which replay spends idle by
+       construction, and the prefetch cost was undercounted.
+     - medium
+     - Overhead counts only in-round restore, save, prefetch, priming, fill and drain cycles
+       (cap 506 per round), and idle is counted apart.
+     - top-level case ``capacity`` on the large build (3.81% overhead, worst round 207 cycles);
+       ``tb_sched`` counters
+   * - R12
+     - At exactly 40 samples per chip and zero code Doppler the replica's chip edges stay on the
+       same samples, so a sample-level DLL sees a staircase and cannot reach 2 cm.
+     - medium
+     - The multipath target is measured in a loop-level run fed by correlator values computed from
+       the band-limited correlation at the true code error. Sample-level tests use realistic
+       Doppler.
+     - ``tb_loop_targets``
+   * - R13
+     - Fifty 20 ms acquisition snapshots at the real sample rate exceed the test budget at top
+       level.
+     - medium
+     - The acquisition input takes one sample per cycle, so its unit testbench runs the seeds nine
+       times faster, split across jobs.
+     - ``tb_acq`` and its long run ``long_acq`` (46 of 50 seeds, below the required 48)
+   * - S1
+     - An overlay sign change inside a 4 ms acquisition block moves power into the neighbouring
+       Doppler bins, so about 6% of searches report a bin 250 Hz off.
+     - medium
+     - After the search, the peak bin and both neighbours are correlated again with the normal
+       replica and with one whose sign flips at the found epoch. The larger power of each block is
+       kept before the bin is chosen.
+     - ``tb_acq`` (overlay bits 010101 with the epoch at mid-block; failed before the fix)
+   * - S2
+     - A disabled band's FIFO fills while the others are popped. Enabling it later pairs old
+       samples with new ones, a skew of up to 16 samples.
+     - high
+     - Every built band is written and popped at all times, and the band enable is applied after
+       the pop.
+     - ``tb_frontend``; top-level case ``review_band_enable``
+   * - S3
+     - A command to a channel that is not running waits for an update that never comes, so every
+       later command, start included, is refused until a core reset.
+     - high
+     - A command other than start to a channel that is not running completes at once with a
+       rejected status, and a stop cancels a start still waiting for its block.
+     - ``tb_loop``, ``tb_sched``; top-level cases ``review_cmd_stopped`` and
+       ``review_cancel_start``
+   * - S4
+     - A sample discontinuity flagged the integration running when the break arrived, while replay
+       was a block behind, so the integration that holds the break went unflagged.
+     - high
+     - The ring stores the position of a break with its block and replays the discontinuity bit
+       on that sample, and the slice flags the integration that contains it.
+     - ``tb_ring``, ``tb_slice``; top-level case ``review_disc_flag``
+   * - S5
+     - The lock state joined to a measurement depended on the round number and on how deep the
+       loop queue was.
+     - medium
+     - The lock engine keeps the last two results of each channel tagged by boundary time, and the
+       measurement unit waits until every dump of the latch block is processed before it reads
+       the newest result at or before the latch.
+     - ``tb_meas``; top-level case ``review_latch_round``

@@ -1,0 +1,3574 @@
+=================================
+Bobr-BBP interface specification
+=================================
+
+Overview
+========
+
+Bobr-BBP takes complex 4-bit samples from up to three RF bands, replays them through time-shared
+correlator slices, closes the carrier and code loops in hardware and writes correlation and
+measurement records to memory. Firmware programs it through a 32-bit AXI4-Lite port and reads
+its records from a circular buffer written by a 128-bit AXI4 master.
+
+Builds
+------
+
+One top module, ``bbp_top``, is built with three parameter sets. Each has its own file list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - File list
+     - ``NUM_BANDS``
+     - ``NUM_SLICES``
+     - Channels
+     - ``FFT_PATHS``
+   * - Large
+     - ``rtl/bbp_large.f``
+     - 3 (L1/E1, L5/E5a, L2)
+     - 16
+     - 128
+     - 2
+   * - Small
+     - ``rtl/bbp_small.f``
+     - 2 (L1/E1, L5/E5a)
+     - 4
+     - 32
+     - 1
+   * - One band, one slice
+     - ``rtl/bbp_one.f``
+     - 1 (L1/E1)
+     - 1
+     - 8
+     - 1
+
+Band index 0 is L1/E1, 1 is L5/E5a and 2 is L2. Channel ``c`` runs on slice ``c / 8`` in replay
+round ``c % 8``. Every build holds 48 code slots.
+
+Clocks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Domain
+   * - ``clk``
+     - 368.28 MHz (36 x 10.23 MHz)
+     - every unit, both AXI ports, ``irq``, ``pps_out``
+   * - ``clk_sample``
+     - 40.92 MHz (4 x 10.23 MHz)
+     - ``rf_i``, ``rf_q`` and the write side of the band FIFOs
+
+The core clock runs exactly nine cycles per sample. The two clocks are unrelated in phase. A block
+is 4,092 samples (100 us), so 1 ms is exactly ten blocks and one block lasts 36,828 core cycles.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and its active-low reset
+   * - ``clk_sample``, ``rst_sample_n``
+     - in
+     - 1
+     - sample clock and its active-low reset
+   * - ``rf_i``, ``rf_q``
+     - in
+     - ``NUM_BANDS`` x 4
+     - two's complement I and Q per band, sampled on the rising edge of ``clk_sample``
+   * - ``s_axil_*``
+     - in/out
+     - 20-bit address, 32-bit data
+     - AXI4-Lite register port (AW, W, B, AR, R)
+   * - ``m_axi_*``
+     - in/out
+     - 40-bit address, 128-bit data
+     - AXI4 write master for records (AW, W, B only; the block never reads memory)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+   * - ``pps_out``
+     - out
+     - 1
+     - pulse per second
+   * - ``time_mark_in``
+     - in
+     - 1
+     - asynchronous time-mark input
+
+Both resets are asserted asynchronously and released synchronously by a synchronizer inside the
+block. Each reset may be asserted alone. What a reset of each domain does is given in the sample
+path and host sections. No port accepts a transfer while the logic behind it is in reset.
+
+Register space
+--------------
+
+The register space is 1 MiB of byte addresses, word aligned. The region map, the behaviour of the
+AXI4-Lite port and the common registers are given in the host section. Each unit's section lists
+its own registers.
+
+Records
+-------
+
+Records are whole sequences of 128-bit beats. Beat 0 of every record is a header with a common
+layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - record type (1 correlation, 2 measurement set header, 3 measurement channel entry,
+       4 acquisition result, 5 acquisition surface)
+   * - 15:8
+     - length in beats, header included
+   * - 23:16
+     - channel number in correlation and measurement channel records, code slot in acquisition
+       records, 0 in a measurement set header
+   * - 31:24
+     - flags, defined per type
+   * - 63:32
+     - defined per type
+   * - 127:64
+     - 64-bit sample time, defined per type
+
+A beat occupies 16 bytes in memory, little endian, so bit 0 of a beat is bit 0 of its lowest byte.
+
+Sample path
+===========
+
+The sample path carries the RF samples of every built band from the ``clk_sample`` domain into
+the core, removes their DC offset, suppresses up to two continuous-wave jammers per band,
+requantizes them to 3 bits and stores them in per-band rings from which the slices replay whole
+blocks. It is built from ``bbp_frontend`` (capture, band
+FIFOs and one ``bbp_fe`` per band) and ``bbp_ring_bank`` (one ``bbp_ring`` per band and a shared
+replay controller).
+
+Capture and band FIFOs
+----------------------
+
+On every rising edge of ``clk_sample`` the front end captures ``rf_i`` and ``rf_q`` of every band
+into a register. At the next edge that register is written into the band's asynchronous FIFO
+(``bbp_afifo``, 8 entries, Gray pointers). Every band is written at the same edge or none is, so
+the bands cannot slip against each other.
+
+The core pops all band FIFOs in the same cycle. A pop happens in a cycle in which every band
+FIFO holds a sample and at least 9 cycles have passed since the previous pop. With
+``clk_sample`` at exactly one ninth of ``clk`` the core pops once every 9 cycles. The band enable
+is applied after the pop, so a disabled band still pops its sample and delivers zero in its
+place.
+
+Each popped sample goes through its band's front end and appears on ``fe_out`` 4 cycles after
+the pop. One ``fe_out.valid`` strobe carries one sample of every band, and strobes are at least 9
+cycles apart. The time base counts these strobes, so the time index of a sample is the number of
+strobes before it since the last core reset.
+
+Samples are numbered in the ``clk_sample`` domain. Sample *n* is the one captured at the *n*-th
+rising edge of ``clk_sample`` at which the front end sees ``rst_sample_n`` high, counted from 1
+after the last sample-domain reset. A core reset does not restart this count. Use
+``SP_RESTART_SAMPLE`` and ``SP_RESTART_INDEX`` to pair a time index with a sample number.
+
+Front-end arithmetic
+--------------------
+
+Each band has one DC estimate per component, kept in a signed 22-bit accumulator *D* with 16
+fractional bits (units of 2\ :sup:`-16` input LSB). Both are zero after a core reset. For every
+popped sample of an enabled band, the I and Q components are processed alike. With *x* the 4-bit
+two's complement input (-8 to 7), *k* the band's ``DC_SHIFT``, *T1*, *T2* and *T3* its
+thresholds, and ``>>`` an arithmetic shift right (rounding toward minus infinity):
+
+.. code-block:: text
+
+   y = 16*x - ((D + 2048) >> 12)
+   if k == 0:  D = 0
+   else:       D = D + ((65536*x - D) >> k)
+   v = output of the notch filters for the input y
+   L = (|v| >= T1) + (|v| >= T2) + (|v| >= T3)
+   out = -L if v < 0 else L
+
+The DC-free value *y* has 4 fractional bits and uses the estimate from before the update. Its
+magnitude never exceeds 240. The notch filters (next section) take *y* of I and Q as one complex
+value, and *v* is their output in the same units. With both filters disabled, *v* = *y*. The
+output is a 3-bit two's complement value from -3 to +3, and the thresholds are unsigned 8-bit
+values in units of 1/16 LSB. The levels simply count the
+thresholds reached, so thresholds out of order still give a defined result. The time constant
+of the DC estimate is about 2\ :sup:`k` samples, and ``DC_SHIFT`` = 0 turns DC removal off.
+
+A disabled band delivers 0 for I and Q and leaves its DC estimate unchanged.
+
+Notch filters
+-------------
+
+Each band has two adaptive complex notch filters in cascade between DC removal and
+requantization. Notch 0 filters the DC-free value *y* = *y*\ :sub:`I` + j\ *y*\ :sub:`Q`, notch 1
+filters the output of notch 0, and the output of notch 1 is requantized. Both filters are
+disabled after reset, and a disabled filter passes its input unchanged.
+
+A filter places a zero *z* at the estimated jammer frequency and a pole at (1 - 2\ :sup:`-s`)\ *z*
+just inside it, where *s* is ``POLE_SHIFT``. Without rounding, input *X* and output *Y* are
+related by
+
+.. code-block:: text
+
+   Y[n] = X[n] - 2^-s * z * F[n-1]
+   F[n] = Y[n] + z * F[n-1]
+
+The zero follows the jammer by a sign-sign gradient step that reduces \|\ *Y*\ \|\ :sup:`2`.
+Once it has settled, its angle gives the jammer frequency relative to the band centre as
+*f* = 40.92 MHz · atan2(*z*\ :sub:`im`, *z*\ :sub:`re`) / 2π. The rejected band is about
+40.92 MHz · 2\ :sup:`-s` / π wide (407 kHz at the reset value *s* = 5).
+
+Arithmetic
+~~~~~~~~~~
+
+Every value is an integer. *X* and *Y* are in units of 1/16 LSB like *y*, and *m* is
+``STEP_SHIFT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - State
+     - Format
+     - Reset
+   * - Zero *z*\ :sub:`re`, *z*\ :sub:`im`
+     - Signed 16 bits each, 14 fractional bits (16384 is 1.0)
+     - 0
+   * - Pole state *F*\ :sub:`I`, *F*\ :sub:`Q`
+     - Signed 16 bits each, units of 1/16 LSB
+     - 0
+   * - Lock count *N*
+     - Unsigned 12 bits
+     - 0
+   * - Lock sums *S*\ :sub:`in`, *S*\ :sub:`out`
+     - Unsigned 23 bits each
+     - 0
+   * - ``LOCK``
+     - 1 bit
+     - 0
+
+For every sample of an enabled band that is not blanked, an enabled filter takes *X* and
+computes, in this order:
+
+.. code-block:: text
+
+   A   = zre*FI - zim*FQ
+   B   = zre*FQ + zim*FI
+   PI  = (A + 2^13) >> 14                   PQ  = (B + 2^13) >> 14
+   CI  = (A + 2^(13+s)) >> (14+s)           CQ  = (B + 2^(13+s)) >> (14+s)
+   YI  = sat(XI - CI, 10)                   YQ  = sat(XQ - CQ, 10)
+   if m <= 13:
+       dre = sgn(YI)*sgn(FI) + sgn(YQ)*sgn(FQ)
+       dim = sgn(YQ)*sgn(FI) - sgn(YI)*sgn(FQ)
+       zre = sat(zre + dre * 2^(13-m), 16)
+       zim = sat(zim + dim * 2^(13-m), 16)
+   FI  = sat(YI + PI, 16)                   FQ  = sat(YQ + PQ, 16)
+   Sin = Sin + |XI| + |XQ|
+   Sout = Sout + |YI| + |YQ|
+   N   = N + 1
+   if N == 4096:
+       LOCK = Sout < Sin - (Sin >> 2)
+       N = 0, Sin = 0, Sout = 0
+
+Here ``>>`` is an arithmetic shift right, *A*, *B* and the intermediate sums are exact,
+sat(*v*, *w*) clamps *v* to the *w*-bit two's complement range (-512 to 511 for 10 bits), and
+sgn returns -1, 0 or +1. The zero update uses the pole state from before the sample, the same
+one that forms *A* and *B*. The input of notch 1 is the output *Y* of notch 0, whether notch 0
+is enabled or not.
+
+Note that the sums compare amplitudes, not powers. ``LOCK`` is set for the next 4,096 updates
+when the filter removed more than a quarter of the input amplitude in the last 4,096, which
+takes a tone that dominates the input. With wideband input alone the zero shrinks toward
+the origin, the filter output equals its input almost everywhere, and ``LOCK`` stays clear.
+
+Control
+~~~~~~~
+
+The step moves each part of *z* by at most 2\ :sup:`14-m` per sample, so a part needs at least
+2\ :sup:`m` samples to change by 1.0 (25 µs at the reset value *m* = 10). A smaller *m* follows
+a moving jammer faster but leaves more jitter on the zero, and *m* of 14 or 15 freezes it. A
+larger *s* gives a narrower notch that removes less of the wanted signal, but *F* grows by up to
+2\ :sup:`s` at the jammer frequency and saturates beyond 16 bits.
+Keep \|\ *z*\ \| at or below 1 when you write it, because the pole lies outside the unit circle
+once (1 - 2\ :sup:`-s`)\ \|\ *z*\ \| exceeds 1.
+
+Writing ``BAND_NOTCHn_ZERO`` replaces the zero, byte by byte under the strobes, and the zero then
+adapts from the written value. Use it to seed a filter with a known jammer frequency, or, with
+*m* of 14 or more, to hold a fixed notch. A read returns the current zero.
+
+A disabled filter holds *F*, *N*, both sums and ``LOCK`` at 0 and keeps its zero, which you can
+still read and write. After it is enabled, it starts from *F* = 0 with the zero it holds. A
+blanked sample and every sample of a disabled band leave both filters unchanged. The filters add
+no latency to the path.
+
+Pulse blanking
+--------------
+
+Blanking acts on the raw input of an enabled band. A sample is a hit when ``BLANK_THRESH`` is not
+zero and the magnitude of its I or Q input is at least ``BLANK_THRESH``. A hit sample and the
+``BLANK_HOLD`` samples that follow it are blanked, and a new hit inside the hold restarts it. A
+blanked sample is delivered as 0 for I and Q and keeps its place in the stream, so every channel
+still integrates it exactly once. It leaves the DC estimate and both notch filters unchanged
+and counts up ``BAND_BLANKED``. The hold count is cleared by a core reset and does not advance while the band
+is disabled.
+
+AGC statistics
+--------------
+
+Each enabled band gathers statistics over windows of 2\ :sup:`m` delivered samples, where *m*
+is ``WINDOW_LOG2`` and values above 20 act as 20. Over a window the front end adds up the raw
+power *x*\ :sub:`I`\ :sup:`2` + *x*\ :sub:`Q`\ :sup:`2` of every sample, blanked or not, and
+counts the output magnitudes \|out\| of I and Q in four bins (0 to 3), so every sample adds 2 to
+the histogram and a blanked sample adds to bin 0. At the last sample of a window the totals are
+copied to ``BAND_AGC_POWER`` and ``BAND_AGC_HIST0`` to ``BAND_AGC_HIST3``, ``BAND_AGC_WINDOWS``
+counts up, and a new window starts. A window ends at the first sample at which it holds at least
+2\ :sup:`m` samples, so a smaller *m* written during a window ends that window at its next
+sample. The copies change together in one cycle. To read a consistent set, read
+``BAND_AGC_WINDOWS`` before and after the other registers and repeat if it changed.
+
+Configuration changes
+---------------------
+
+A configuration write applies in full to every sample popped after the cycle in which the
+write is acknowledged. A sample popped up to 5 cycles before the acknowledgement can mix old and
+new settings. The notch registers take longer, because each filter prepares the terms for the
+next sample in the cycles after the previous one. A write to ``BAND_NOTCHn_CTRL`` or
+``BAND_NOTCHn_ZERO`` applies in full to every sample popped at least 5 cycles after the
+acknowledgement, and a sample popped from 4 cycles before to 4 cycles after it can mix old and
+new values. If the write lands in the same cycle as an update of the zero, the written value
+wins. Change a band's settings while it is disabled, or while ``clk_sample`` is stopped, when you
+need every sample to be exact.
+
+Breaks in the sample stream
+---------------------------
+
+A break is any loss of samples between two delivered samples. The first sample delivered after a
+break carries ``fe_out.discontinuity``. In the cycle after that strobe ``irq_disc`` is high for
+one cycle, the ``DISCONTINUITY`` status bit is set, ``SP_DISCONTINUITIES`` counts up and
+``SP_RESTART_INDEX`` takes the time index of the flagged sample. ``SP_RESTART_SAMPLE`` holds its
+sample number. The time base does not jump at a break. It keeps counting delivered samples, and
+the lost samples are simply not counted.
+
+A break has one of three causes.
+
+Overflow
+   When the FIFOs are full at a ``clk_sample`` edge, the captured sample is dropped on every
+   band. The next sample written carries an overflow mark. When it is popped, the ``OVERFLOW``
+   status bit is set and ``SP_OVERFLOWS`` counts up. It is then delivered with the discontinuity
+   flag as above.
+
+Sample-domain reset
+   While ``rst_sample_n`` is low no sample is written. The reset empties every band FIFO,
+   including samples written before it that the core has not yet popped. The core keeps running
+   and delivers nothing until samples arrive again. The first sample after the reset is flagged,
+   and it is sample 5 for any reset length and any phase of the two clocks. The FIFO restart
+   starts when the reset ends, and its core-side steps take well under one sample period at the
+   9 to 1 clock ratio. ``SP_RESTART_SAMPLE`` reports the number as well.
+
+Core reset
+   While ``rst_n`` is low the unit does not answer the register bus, delivers nothing, and every
+   register returns to its reset value. The FIFOs are emptied and the write side refuses
+   samples until the core has left reset. Samples written in the few ``clk_sample`` edges before
+   the write side learns of the reset are discarded. Every sample delivered after the reset was
+   captured after ``rst_n`` rose. The first one has time index 0 and carries no discontinuity
+   flag, because the time base starts there. ``SP_RESTART_SAMPLE`` gives its sample number.
+
+Two breaks with no sample delivered between them produce one flag.
+
+FIFO reset handshake
+--------------------
+
+``bbp_afifo`` has a synchronous reset per side, and a reset of either side empties the whole
+FIFO. The write side raises a restart request while its reset is low and drops it when it sees
+the acknowledgement after the reset. The read side discards its contents (``rempty`` high, read
+pointer following the write pointer) while its own reset is low or the request is seen, and
+returns an acknowledgement until the request has dropped and it sees the write pointer at zero.
+The write side sets its pointer to zero and refuses writes (``wbusy`` high) while it sees the
+acknowledgement. The write pointer therefore moves by more than one step only while the read side
+ignores it. A reset of any length, even one cycle, on either side completes the handshake. The
+write side refuses writes while its reset is low and until the handshake has ended.
+
+Ring
+----
+
+Each band has one ring of 2,048 words of 36 bits in a one-port RAM (``bbp_ram_sp``). Six
+consecutive samples form a word, sample *p* of the word in bits 6\ *p*\ +5 to 6\ *p* as I in the
+upper three bits and Q in the lower three. A block of 4,092 samples fills 682 words. Block
+numbers count from 0 at core reset, and block *b* contains the samples with time indices
+4,092\ *b* to 4,092\ *b* + 4,091. Block *b* is stored in slot *b* mod 3 at word addresses
+682·(*b* mod 3) to 682·(*b* mod 3) + 681.
+
+The writer writes a word every 54 cycles and the replay reads one every 6 cycles. Replay reads
+take the port first, and a finished word waits at most 2 cycles for it.
+
+``replay.writer_block`` is the block that the writer is filling. It counts up when the word
+holding position 4,091 of a block reaches the RAM, within 4 cycles of that sample's
+``fe_in.valid`` strobe and before the next strobe. ``replay.blocks_complete`` is the number of
+blocks whose last word is in the RAM, which is always equal to ``writer_block``.
+
+Replay
+------
+
+A replay is requested by holding ``replay.start`` high for one cycle with ``replay.block`` while
+``replay.busy`` is low. A start while ``busy`` is high is ignored. If the start is in cycle *S*,
+``busy`` is high from cycle *S* + 1, and the 4,092 samples of the block appear in cycles *S* + 5
+to *S* + 4,096, one per cycle with no gap, on every band in the same cycle. ``replay.pos`` runs
+from 0 to 4,091 and ``replay.last`` is high with position 4,091. ``busy`` falls in cycle
+*S* + 4,097, and a new start in that cycle is accepted.
+
+The replay of block *k* returns block *k* only if, in the start cycle, *k* is less than
+``blocks_complete`` and ``writer_block`` - *k* is at most 2. The ring does not check this, so the
+scheduler must. Once such a replay has started it stays ahead of the writer, even if the writer
+enters the block's slot during it. A replay started later would return samples of a newer block,
+and the bound checker flags the start as an error.
+
+Each ring keeps, per slot, the positions of the first and the last sample that arrived with
+``fe_in.discontinuity`` in that block. A replay raises ``replay.discontinuity`` on exactly those
+samples. Breaks between the first and the last of a block are not replayed. An integration lasts
+at least 1 ms (10 blocks), so an integration that holds such a break also holds the first or the
+last one and is flagged anyway.
+
+Registers
+---------
+
+The front end answers the register region at ``REG_BAND_BASE``. Band *b* has a page at offset
+0x100·\ *b*, and the sample-path page is at offset 0xF00. The register bus is acknowledged one
+cycle after the request. An offset that is not listed, or a page of a band that is not built,
+answers with an error. Writes to read-only registers are ignored and answered without error.
+Byte strobes apply to every writable field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 12 46
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - 0x100·b + 0x00
+     - ``BAND_CTRL``
+     - RW
+     - 0x0000_0A01
+     - [0] ``ENABLE``. [11:8] ``DC_SHIFT`` (*k*).
+   * - 0x100·b + 0x04
+     - ``BAND_THRESH``
+     - RW
+     - 0x0028_1808
+     - [7:0] *T1*. [15:8] *T2*. [23:16] *T3*.
+   * - 0x100·b + 0x08
+     - ``BAND_DC_I``
+     - RO
+     - 0
+     - DC estimate *D* of I, sign-extended to 32 bits.
+   * - 0x100·b + 0x0C
+     - ``BAND_DC_Q``
+     - RO
+     - 0
+     - DC estimate *D* of Q, sign-extended to 32 bits.
+   * - 0x100·b + 0x10
+     - ``BAND_BLANK``
+     - RW
+     - 0
+     - [3:0] ``BLANK_THRESH`` (0 turns blanking off). [15:8] ``BLANK_HOLD``.
+   * - 0x100·b + 0x14
+     - ``BAND_BLANKED``
+     - RO
+     - 0
+     - Blanked samples, modulo 2\ :sup:`32`.
+   * - 0x100·b + 0x18
+     - ``BAND_AGC_CTRL``
+     - RW
+     - 0x0000_000C
+     - [4:0] ``WINDOW_LOG2`` (*m*).
+   * - 0x100·b + 0x1C
+     - ``BAND_AGC_POWER``
+     - RO
+     - 0
+     - Raw power of the last complete window.
+   * - 0x100·b + 0x20 + 4·j
+     - ``BAND_AGC_HISTj``
+     - RO
+     - 0
+     - Output magnitudes equal to *j* (0 to 3) in the last complete window, I and Q together.
+   * - 0x100·b + 0x30
+     - ``BAND_AGC_WINDOWS``
+     - RO
+     - 0
+     - Complete windows, modulo 2\ :sup:`32`.
+   * - 0x100·b + 0x40 + 8·n
+     - ``BAND_NOTCHn_CTRL``
+     - RW
+     - 0x000A_0500
+     - [0] ``ENABLE``. [10:8] ``POLE_SHIFT`` (*s*). [19:16] ``STEP_SHIFT`` (*m*). [24] ``LOCK``,
+       read only.
+   * - 0x100·b + 0x44 + 8·n
+     - ``BAND_NOTCHn_ZERO``
+     - RW
+     - 0
+     - [15:0] *z*\ :sub:`re`. [31:16] *z*\ :sub:`im`. Reads the current zero of notch *n*.
+   * - 0xF00
+     - ``SP_STATUS``
+     - W1C
+     - 0
+     - [0] ``OVERFLOW``. [1] ``DISCONTINUITY``. Writing 1 clears a bit. A new event in the same
+       cycle as the clear wins.
+   * - 0xF04
+     - ``SP_OVERFLOWS``
+     - RO
+     - 0
+     - Breaks caused by an overflow, modulo 2\ :sup:`32`.
+   * - 0xF08
+     - ``SP_DISCONTINUITIES``
+     - RO
+     - 0
+     - Samples delivered with the discontinuity flag, modulo 2\ :sup:`32`.
+   * - 0xF0C
+     - ``SP_SAMPLES``
+     - RO
+     - 0
+     - Samples delivered since core reset, modulo 2\ :sup:`32`.
+   * - 0xF10
+     - ``SP_CONFIG``
+     - RO
+     - build
+     - [1:0] number of built bands.
+   * - 0xF14
+     - ``SP_RESTART_SAMPLE``
+     - RO
+     - 0
+     - Sample number of the first sample delivered after the last break or core reset. Read it
+       after the flag or the first sample has been delivered.
+   * - 0xF18
+     - ``SP_RESTART_INDEX``
+     - RO
+     - 0
+     - Time index of the last sample delivered with the discontinuity flag, modulo 2\ :sup:`32`.
+
+Checks and tests
+----------------
+
+The bound checkers ``bbp_afifo_sva``, ``bbp_frontend_sva`` and ``bbp_ring_sva`` assert that no
+FIFO is written when full or read when empty, that all bands are popped and delivered together,
+that each notch filter has its terms ready before the next sample reaches it, that replay
+requests meet the rule above, that no replay reads a word after the writer has
+overwritten it, and that every replay stream starts 5 cycles after its start, runs in order
+without a gap and ends with ``last`` on position 4,091.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Testbench
+     - What it shows
+   * - ``tb_afifo``
+     - Every word read was written, in order, and a word is lost only if it was written before
+       the latest restart. Covers unrelated clocks in both ratios, a full FIFO, resets of each
+       side alone and together in mid-traffic, and one-cycle resets.
+   * - ``tb_lib``
+     - The reset synchronizer asserts without a clock and releases on the second edge, the level
+       synchronizer has two edges of latency and its reset value, and both RAM wrappers read
+       first and hold their output, against a model under random traffic.
+   * - ``tb_frontend``
+     - Every band output matches a behavioural model of the arithmetic above, bit for bit, under
+       several configurations, a disabled band and pulse blanking with and without hold. The DC
+       estimates, blanking counts and AGC statistics read back equal to the model.
+       Sample-domain resets at every phase of the 9-cycle pop pattern, overflows from a sample
+       clock 0.1% fast, and core resets in mid-traffic each give the flags, counters, interrupts
+       and restart registers given above, with the bands still aligned. The register bus
+       answers in the first cycle after a core reset. ``tb_frontend_one`` runs the same test on
+       a one-band build.
+   * - ``tb_notch``
+     - Every band output of a three-band build matches a behavioural model of the notch
+       arithmetic, bit for bit, and the zeros and lock bits read back equal to the model. The
+       jammers are fixed tones with and without noise, a sweeping tone, a hopping tone and two
+       tones at once, mixed (except in the noise-free case) with a wideband sequence of ±1 LSB
+       chips. Seeded and frozen zeros, pole shifts 0 and 3 to 7, blanking, disabling and
+       enabling the filters, and a core reset are covered too. Over the second half of each
+       phase the test requires the jammer tone in the output to fall by at least 20 dB against
+       the same input with the filters disabled, the correlation with the chips to lose at most
+       1 dB against the jammer-free input without filters, the output power without a jammer to
+       change by at most 0.5 dB, and every settled zero to lie within 0.002 cycles per sample of
+       its jammer.
+   * - ``tb_ring``
+     - Eight replays of every block at the sample rate return the written samples with the
+       stated latency and break flags. Blocks two behind the writer replay correctly, one started
+       just before the writer enters its slot still returns the old block, and blocks three behind
+       are seen as overrun from ``writer_block``. A core reset in mid-replay leaves the ring idle,
+       and writing resumes in the first cycle after it.
+
+The table below gives the figures measured by ``tb_notch`` (seeds 0x0A0F0101 to 0x0A0F0303),
+with the filters at the reset step shift or close to it. Frequencies are in cycles per sample
+and amplitudes in LSB of the 4-bit input. Every phase runs for 16,000 samples, except the
+frozen seed with 8,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 12 18 18
+
+   * - Case
+     - Jammer
+     - Noise σ
+     - Tone reduction
+     - Wideband loss
+   * - Fixed, no noise
+     - 0.05, amplitude 5
+     - 0
+     - output 0
+     - no signal
+   * - Fixed
+     - -0.17, amplitude 5
+     - 2.0
+     - 38.1 dB
+     - 0.16 dB
+   * - Fixed
+     - 0.31, amplitude 4
+     - 1.5
+     - 35.1 dB
+     - 0.08 dB
+   * - Sweep
+     - from 0.02, rising by 4·10\ :sup:`-6` per sample
+     - 1.0
+     - 31.8 dB
+     - -0.07 dB
+   * - Hop
+     - -0.17 to 0.23, amplitude 5
+     - 2.0
+     - 46.1 dB
+     - 0.10 dB
+   * - Two tones
+     - 0.11 at 4 and -0.27 at 3
+     - 1.5
+     - 36.8 and 43.7 dB
+     - 0.30 dB
+   * - No jammer
+     - none
+     - 1.5 to 2.5
+     - none
+     - 0.00 dB
+   * - Frozen seed, *s* = 7
+     - 0.13, amplitude 5
+     - 1.5
+     - 42.7 dB
+     - not measured
+
+Scheduling
+==========
+
+The scheduler (``bbp_sched``) replays every block of samples in eight rounds, and all slices run
+each round in lockstep. Channel ``c`` runs on slice ``c / 8`` in round ``c % 8``, so a round
+serves one channel per slice. Before each round the scheduler reads the channel configuration,
+the replica profile and the shadow entry of every channel in that round and hands them to the
+slices. It also decides which channels start, stop or coast. The scheduler never stalls the
+sample stream. When the ring writer is about to overwrite a block that a round still needs, that
+round coasts instead.
+
+Rounds
+------
+
+You enable the scheduler with ``CTRL.enable``. While it is disabled and idle, it follows the
+ring and does nothing else. Once enabled, it waits for the block that was being written when
+enable was set, and from then on it replays the blocks in order. Block ``k`` is replayed once
+``replay.blocks_complete - k`` is positive (serial arithmetic on 32 bits) and the rounds of block
+``k - 1`` have ended. Clearing ``CTRL.enable`` takes effect after the current block's round 7.
+
+Each round runs through these steps:
+
+#. Snapshot, 6 cycles. The scheduler reads the shadow RAM, the configuration RAM and the profile
+   table for the round's channels and makes the start, stop and coast decisions. ``shadow.ready``
+   is low during these cycles.
+#. Restore. ``round.restore`` rises and stays high until every slice has raised ``ready`` at least
+   once. A slice can hold ``ready`` high or pulse it, because the scheduler remembers it.
+#. Run. In the cycle after the last ``ready`` is seen, ``round.run`` and ``replay.start`` pulse
+   together for one cycle. A coasted round pulses ``run`` without ``replay.start``.
+#. Save. The round ends in the cycle in which the scheduler has seen the replay's ``last``
+   sample (not needed in a coasted round) and a ``saved`` pulse from every slice. A ``saved``
+   pulse is counted from the cycle after ``run``.
+
+The snapshot of the next round starts in the cycle after the round ends, so its restore rises 7
+cycles after that end. After round 7 the scheduler spends at least one idle cycle before it
+checks for the next block. ``replay.block`` carries the round's block from the snapshot on.
+
+.. list-table:: Round interface as the scheduler drives it
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``round``, ``block``
+     - round and block of the current round
+   * - ``active[s]``
+     - slice ``s`` has a channel that runs in this round
+   * - ``start[s]``
+     - the channel starts now, and the slice builds its context from ``shadow[s]``
+   * - ``stop[s]``
+     - the channel stops now, and ``active[s]`` is low
+   * - ``coast[s]``
+     - the channel coasts over the block, and it can rise as late as the ``run`` cycle
+   * - ``cfg[s]``, ``profile[s]``, ``shadow[s]``
+     - configuration, replica profile and shadow entry of channel ``8 s + round``
+
+Every field is stable from the rise of ``restore`` until the round ends, except that ``coast``
+can rise in the ``run`` cycle. The fields change only during the 6 snapshot cycles of the next
+round, while ``restore`` is low. ``start[s]`` is always
+accompanied by ``active[s]``. A slice that has no channel in the round must still raise ``ready``
+and pulse ``saved``.
+
+Starting and stopping channels
+------------------------------
+
+Only the loop engine writes shadow entries, and the kind of each accepted entry updates the
+channel's own state as shown below. At a restore, the shadow entry in the RAM is passed to the
+slice in every case. The slice applies it at the channel's next boundary when its sequence number
+differs from the last applied one.
+
+.. list-table:: Effect of an accepted shadow entry
+   :header-rows: 1
+
+   * - Kind
+     - Effect
+   * - ``SH_START``
+     - a start waits for block ``entry.start_block``
+   * - ``SH_STOP``
+     - the channel stops at its next round, and a waiting start is cancelled
+   * - ``SH_UPDATE``, ``SH_NONE``
+     - a waiting start is cancelled
+
+At the restore of channel ``c`` in block ``k`` a waiting start is resolved with the serial
+difference ``d = k - start_block`` on 32 bits:
+
+.. list-table:: Start and stop decisions at a restore
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - start waiting, ``d = 0``
+     - ``start`` and ``active`` are asserted and the channel runs from this block on
+   * - start waiting, ``d`` negative
+     - the start keeps waiting
+   * - start waiting, ``d`` positive
+     - the start is refused: the channel's start-late bit and ``STATUS.start_late`` are set,
+       ``irq_start_late`` pulses, and the channel keeps its previous state
+   * - stop waiting, channel running, no start now
+     - ``stop`` is asserted, ``active`` is low and the channel stops
+   * - otherwise
+     - ``active`` shows whether the channel runs
+
+``irq_start_late`` pulses once per round in which at least one start is refused. A stop that
+meets a channel that is not running is dropped. A start that becomes due in a coasted round is
+asserted together with ``coast``. If you want to start a running channel again, stop it first,
+because a refused start leaves the old channel running.
+
+Shadow entries that meet a restore
+----------------------------------
+
+``shadow.ready`` is low during the 6 snapshot cycles of each round, and the loop holds its
+entry until it is accepted. An entry accepted before the cycle in which ``round.restore`` rises
+is delivered at that restore. An entry accepted in that cycle or later is delivered at the
+channel's next restore, one block later. No write is lost, and a later write to the same channel
+replaces an earlier one that has not been restored yet. The same rule holds for the start and stop
+state, because it is updated in the cycle the entry is accepted.
+
+Overrun and coasting
+--------------------
+
+The ring holds three blocks. A round may replay block ``k`` only while the writer has not entered
+block ``k``'s slot, that is while ``replay.writer_block - k`` is less than 3. The scheduler checks
+this in the last snapshot cycle and again in the ``run`` cycle.
+
+* When the slot has been entered by the last snapshot cycle, ``coast`` is shown at the restore for
+  every active slice.
+* When the writer enters the slot during the restore, ``coast`` rises for every active slice in
+  the ``run`` cycle and ``replay.start`` stays low.
+
+In both cases the round coasts, so its slices advance their channels over the block without
+samples, ``irq_overrun`` pulses for one cycle and ``STATUS.overrun`` is set. Rounds of the same
+block that have already run keep their results. A coasted round takes only the slices' restore
+and save time, so the scheduler catches up with the writer after a few rounds.
+
+Configuration changes
+---------------------
+
+The channel configuration and the replica profiles are read in the snapshot. A register write
+acknowledged before the cycle in which ``round.restore`` rises is seen at that restore, and one
+acknowledged later is seen at the channel's next restore. Host accesses to the configuration RAM
+wait while a snapshot reads it, for at most 6 cycles. You should change a channel's configuration
+only while it is stopped, and a profile only while no running channel names it, because the slice
+takes both at every restore.
+
+Counters
+--------
+
+A round occupies the slices from the first cycle of its snapshot to the cycle in which it ends.
+Overhead is every cycle of a round in which ``replay.valid`` is low. It includes the snapshot,
+restore, code prefetch, priming, pipeline fill and drain, and the save. Idle time is every cycle
+in which the scheduler is enabled and no round is in progress. Both counters are 64 bits wide, so
+you read the low word first, which latches the high word, and then the high word.
+
+The overhead target is 11% of slice cycles, which is 4,051 cycles per block or 506 cycles per
+round. ``MAX_OVERHEAD`` holds the largest overhead of any single round.
+
+Reset
+-----
+
+``rst_n`` clears the sequencer, the counters, the profiles and the state of every channel, so no
+channel runs after a core reset until it is started again. The configuration and shadow RAMs keep
+their contents and have no reset value, so a channel's configuration reads back undefined until
+you write it. Write every configuration register of a channel before you start it. ``shadow.ready`` is low while the scheduler is in reset and in the first cycle
+after it, and the register bus is not acknowledged during reset.
+
+Registers
+---------
+
+Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as
+does any offset not listed below. A write to a read-only register is ignored and answered
+without error. Registers without a reset value in the tables below are reset to 0.
+
+.. list-table:: Scheduler region (``REG_SCHED_BASE`` = 0x03000)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - [0] ``enable``; [1] ``clear``, write 1 to clear every counter (reads 0)
+   * - 0x004
+     - ``STATUS``
+     - RW1C, RO
+     - [0] ``overrun``, sticky; [1] ``start_late``, sticky; [2] round in progress (RO);
+       [10:8] current round (RO)
+   * - 0x008
+     - ``BLOCK``
+     - RO
+     - block of the current or awaited round
+   * - 0x00C
+     - ``BUILD``
+     - RO
+     - [7:0] ``NUM_SLICES``; [15:8] ``NUM_BANDS``
+   * - 0x010, 0x014
+     - ``OVERHEAD_LO``, ``OVERHEAD_HI``
+     - RO
+     - overhead cycles (reading the low word latches the high word)
+   * - 0x018, 0x01C
+     - ``IDLE_LO``, ``IDLE_HI``
+     - RO
+     - idle cycles (reading the low word latches the high word)
+   * - 0x020
+     - ``ROUNDS``
+     - RO
+     - rounds ended
+   * - 0x024
+     - ``OVERRUN_ROUNDS``
+     - RO
+     - rounds that coasted because of an overrun
+   * - 0x028
+     - ``COASTED_BLOCKS``
+     - RO
+     - blocks in which at least one round coasted
+   * - 0x02C
+     - ``MAX_OVERHEAD``
+     - RW
+     - largest overhead of one round in cycles; any write clears it
+   * - 0x100 + 16 p
+     - ``PROFILE_MODE`` of profile ``p``
+     - RW
+     - [2:0] early-late mode; [3] early-late BOC(6,1) negative; [10:8] prompt mode; [11] prompt
+       BOC(6,1) negative; [18:16] data mode; [19] data BOC(6,1) negative
+   * - 0x104 + 16 p
+     - ``PROFILE_TM_MASK``
+     - RW
+     - [31:0] ``tm_mask[31:0]``
+   * - 0x108 + 16 p
+     - ``PROFILE_TM``
+     - RW
+     - [0] ``tm_mask[32]``; [13:8] ``tm_period``; [19:16] ``cboc_v``; [23:20] ``cboc_w``
+   * - 0x10C + 16 p
+     - ``PROFILE_TAPS``
+     - RW
+     - [6:0] ``tap_early``; [14:8] ``tap_prompt``; [22:16] ``tap_late``; [30:24]
+       ``tap_very_late``
+
+Modes use the ``subcarrier_e`` encoding: 0 none, 1 BOC(1,1), 2 BOC(6,1), 3 time-multiplexed,
+4 CBOC, 5 half-chip gate. There are 8 profiles (``p`` = 0 to 7).
+
+Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offsets 0x000 to
+0x0FF, and a channel beyond the build answers SLVERR. Undefined bits read as zero.
+
+.. list-table:: Channel page, scheduler part
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``CFG_SIGNAL``
+     - RW
+     - [1:0] ``band``; [13:8] ``slot``; [18:16] ``rep_profile``; [22:20] ``loop_profile``;
+       [24] ``data_en``; [25] ``corr_rec_en``
+   * - 0x004
+     - ``CFG_CODE``
+     - RW
+     - [13:0] ``code_len``; [27:16] ``code_div``
+   * - 0x008
+     - ``CFG_OVERLAY``
+     - RW
+     - [11:0] ``ovl_pilot_len``; [27:16] ``ovl_data_len``
+   * - 0x00C
+     - ``CFG_INTEGRATION``
+     - RW
+     - [10:0] ``ovl_data_base``; [23:16] ``int_periods``
+   * - 0x010
+     - ``CHAN_STATE``
+     - RO, RW1C
+     - [0] running; [1] start waiting; [2] stop waiting; [3] start late, write 1 to clear
+
+A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR.
+
+Verification
+------------
+
+The unit testbench ``dv/units/sched/tb_sched.sv`` (seed ``0x5C4ED001``, four slices, two bands)
+drives behavioural slices, a behavioural ring and a loop that writes shadow entries. A reference
+model in the testbench, written from this section, predicts every restore (order, start, stop,
+activity, configuration, profile, shadow entry), every coast and replay decision, both interrupts
+and every counter. It covers these cases:
+
+* round and block order with short blocks
+* starts at a future block, a start that is already late and a start cancelled by a stop
+* shadow updates held off by the snapshot and delivered one block later, with configuration and
+  profile writes at random times
+* stops at the next round
+* the writer jumping ahead during a replay, and entering the slot during a restore
+* counters and status registers, with blocks of 36,828 cycles and 4,092 samples
+* a reset in the middle of a round, and an access in the first cycle after it
+
+In the run with full blocks the behavioural slices raise ``ready`` within 120 cycles of the
+restore and pulse ``saved`` within 30 cycles of the last sample, and the first sample arrives 5
+cycles after ``replay.start``.
+
+.. list-table:: Results with behavioural slices
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+     - Limit
+   * - largest overhead of one round
+     - 163 cycles
+     - 506 cycles
+   * - overhead share of slice cycles in rounds
+     - 3.2%
+     - 11%
+
+The scheduler itself adds 7 cycles to every round (the snapshot and the ``run`` cycle). The rest is
+the slices' restore and save time and the ring's latency. The full-load top-level test measures
+the overhead with the real slices and their code prefetch.
+
+Code store
+==========
+
+The code store (``bbp_code``) holds the spreading codes and overlays that firmware loads. It has
+48 slots, and each slot holds a pilot and a data primary code of up to 10,230 chips and an
+overlay area of 2,048 bits. Every slice, the acquisition engine and the register window read or
+write it one 32-bit word at a time through one round-robin arbiter. The store has a single port,
+so every access, whether a fetch or a host access, takes one grant and one RAM cycle.
+
+Slot map
+--------
+
+A slot spans 1,024 word addresses, of which the first 704 are stored. Requesters address word
+``w`` of slot ``s`` as ``1024 s + w``.
+
+.. list-table:: Words of one slot
+   :header-rows: 1
+
+   * - Words
+     - Contents
+     - Bit order
+   * - 0 to 319
+     - pilot primary code
+     - chip ``n`` is bit ``n % 32`` of word ``n / 32``
+   * - 320 to 639
+     - data primary code
+     - chip ``n`` is bit ``n % 32`` of word ``320 + n / 32``
+   * - 640 to 703
+     - overlay area (pilot and data secondary codes)
+     - overlay bit ``n`` is bit ``n % 32`` of word ``640 + n / 32``
+   * - 704 to 1,023
+     - not stored
+     -
+
+The 33,792 stored words are packed at ``704 s + w`` into 17 banks of 2,048 words of 32 bits, and
+each bank is one ``bbp_ram_sp`` that maps to a 2048x39 fakeram macro. Only the addressed bank is
+enabled in a cycle.
+
+Fetch port
+----------
+
+Requester ``i`` raises ``req[i]`` with ``addr[i]`` and holds both until ``gnt[i]``. Exactly 2
+cycles after the grant cycle (``CODE_RD_LAT``), ``rvalid[i]`` is high for one cycle and ``rdata``
+carries the word. A requester can raise its next request in the cycle after its grant, and
+several reads can be in flight for one requester.
+
+Requester ``i`` is slice ``i`` for ``i < NUM_SLICES``, and requester ``NUM_SLICES`` is the
+acquisition engine. The register window is one more port after them. The arbiter grants at most
+one port per cycle, and it grants in every cycle in which any port requests. It starts its search
+at the port after the one granted last, so a request is granted at most ``NUM_REQ`` cycles after
+the first cycle in which it is raised. With 17 requesters and the window this is 17 cycles, far
+below the 128 cycles in which a slice uses one word of a BPSK(10) code.
+
+A fetch of a word outside the slot map (slot 48 or more, or word 704 or more) is granted as usual,
+returns zero and sets ``STATUS.address_error``.
+
+Register window
+---------------
+
+You load the codes through the window at ``REG_CODE_WIN_BASE``. Word ``w`` of slot ``s`` is at
+byte address ``0x80000 + 0x1000 s + 4 w``. An access to a word outside the slot map answers
+SLVERR and is never granted. A write must carry all four byte strobes, because the macros have no
+write mask, and a partial write answers SLVERR and changes nothing.
+
+A window access waits for its grant like any requester. A write is acknowledged two cycles after
+its grant, when the word is in the RAM, and a read is acknowledged three cycles after its grant
+with the word. A window access answers within ``NUM_REQ + 4`` cycles of its request (21 cycles
+with 17 requesters).
+
+Accesses that meet on one word
+------------------------------
+
+The RAM sees the accesses in grant order, one per cycle, so the access granted first wins. A fetch
+granted after a window write to the same word returns the new word, even in the very next cycle.
+A fetch granted before the write returns the old word, even if its ``rvalid`` comes after the
+write's grant. You can therefore rewrite a slot while slices fetch from it, but a channel that uses
+the slot can see a mix of old and new words. Stop the channels that use a slot before you load
+new codes into it.
+
+Reset
+-----
+
+``rst_n`` clears the arbiter, the read pipeline, the counters and the status. No grant is given
+while the store is in reset or in the first cycle after it, and reads in flight when reset is
+asserted return no ``rvalid``. The RAM keeps its contents, so you do not need to reload the codes
+after a core reset.
+
+Registers
+---------
+
+.. list-table:: Code store control region (``REG_CODE_CTRL_BASE`` = 0x07000)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``STATUS``
+     - RW1C, RO
+     - [0] ``address_error``, sticky; [15:8] ``NUM_REQ`` (RO); [23:16] slots, 48 (RO)
+   * - 0x004
+     - ``GRANTS``
+     - RW
+     - grants of every port, wrapping at 32 bits; any write clears it
+   * - 0x008
+     - ``MAX_WAIT``
+     - RW
+     - largest wait of any port, in cycles from the first cycle of a request to its grant; any
+       write clears it
+
+Any other offset in the region answers SLVERR.
+
+Verification
+------------
+
+The unit testbench ``dv/units/code/tb_code.sv`` (seed ``0xC0DE5702``, 17 requesters) loads every
+stored word through the window and then runs random fetches from all requesters against random
+window writes and reads. A behavioural memory in the testbench, updated in grant order, gives the
+expected word of every fetch and window read. Four hot words take most of the traffic in one
+phase, so fetches are granted just before and just after writes to the same word. The testbench
+also checks the wait bound, the grant and wait counters, the error responses and a reset in the
+middle of traffic.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - largest wait, every port requesting back to back
+     - 17 cycles
+   * - fetches checked against the behavioural memory
+     - 115,750
+   * - fetches granted within 2 cycles after a write to their word
+     - 520
+   * - fetches granted within 2 cycles before a write to their word
+     - 442
+
+Tracking slice
+==============
+
+A tracking slice integrates one channel per replay round, one sample per core cycle. It contains
+the replica generator (``bbp_rep``), one correlator slice (``bbp_corr``) and a context RAM that
+holds the eight channels it serves. The arithmetic below is the whole definition of a channel's
+correlator sums, dumps and snapshots. It has no blocks, rounds or slices in it, so you can compute
+every channel continuously from its start sample, and the slice must give the same numbers bit for
+bit. Replay shows only in coasted blocks (see `Coasting`_) and in the choice of the shadow entry
+that counts at a boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``SLICE_INDEX``
+     - slice number, also its requester index on ``bbp_code_if``
+   * - ``NUM_BANDS``, ``NUM_SLICES``, ``NUM_REQ``
+     - sizes of the shared interfaces
+   * - ``round`` (``bbp_round_if.slice``)
+     - round control, see `Round protocol`_
+   * - ``replay`` (``bbp_replay_if.slice``)
+     - sample stream of every band
+   * - ``code`` (``bbp_code_if.requester``)
+     - code and overlay word fetches, one outstanding request per slice
+   * - ``dump`` (``bbp_dump_if.slice``)
+     - integration dumps
+   * - ``latch`` (``bbp_latch_if.slice``)
+     - latch time in, snapshots out
+
+Sample index ``n`` is the 64-bit time base count of the band. Block ``k`` holds samples
+``4092 k`` to ``4092 k + 4091``. All fixed-point quantities are unsigned unless a table says
+signed, and every addition wraps at the width of its result.
+
+Samples
+-------
+
+Each band delivers a 3-bit two's complement ``I`` and ``Q`` per sample. The front end produces
+values from -3 to +3, and a blanked sample is 0. The slice takes the band named in the channel
+configuration and treats -4 like any other value.
+
+Carrier wipe-off
+----------------
+
+The carrier NCO holds an 80-bit phase ``P = carr_cycles * 2^48 + carr_frac``, in cycles, which is
+also the accumulated delta range. The carrier word ``FCW`` is signed, 48 bits, in units of
+``2^-48`` cycle per sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Definition
+   * - ``P(n)``
+     - 80
+     - phase used to wipe sample ``n``
+   * - ``P(n+1)``
+     - 80
+     - ``P(n) + FCW(n)``, with ``FCW`` sign-extended to 80 bits
+   * - ``FCW(n)``
+     - 48, signed
+     - carrier word in force at sample ``n`` (it changes only at an applied shadow entry)
+   * - ``j``
+     - 6
+     - table index, ``carr_frac[47:42]`` of ``P(n)``
+   * - ``C``, ``S``
+     - 6, signed
+     - ``COS[j]``, ``SIN[j]`` from the table below
+   * - ``WI``
+     - 9, signed
+     - ``I * C + Q * S``
+   * - ``WQ``
+     - 9, signed
+     - ``Q * C - I * S``
+
+The wipe-off multiplies the sample by ``exp(-j 2 pi P(n))``, so a carrier at ``+FCW`` is brought
+to zero frequency. The products are exact and nothing is rounded. The table entries are
+``round(31 cos(2 pi (j + 0.5) / 64))`` and ``round(31 sin(2 pi (j + 0.5) / 64))``, listed here in
+full because the model must use these integers and not recompute them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - j
+     - COS
+     - SIN
+     - j
+     - COS
+     - SIN
+     - j
+     - COS
+     - SIN
+     - j
+     - COS
+     - SIN
+   * - 0
+     - 31
+     - 2
+     - 16
+     - -2
+     - 31
+     - 32
+     - -31
+     - -2
+     - 48
+     - 2
+     - -31
+   * - 1
+     - 31
+     - 5
+     - 17
+     - -5
+     - 31
+     - 33
+     - -31
+     - -5
+     - 49
+     - 5
+     - -31
+   * - 2
+     - 30
+     - 8
+     - 18
+     - -8
+     - 30
+     - 34
+     - -30
+     - -8
+     - 50
+     - 8
+     - -30
+   * - 3
+     - 29
+     - 10
+     - 19
+     - -10
+     - 29
+     - 35
+     - -29
+     - -10
+     - 51
+     - 10
+     - -29
+   * - 4
+     - 28
+     - 13
+     - 20
+     - -13
+     - 28
+     - 36
+     - -28
+     - -13
+     - 52
+     - 13
+     - -28
+   * - 5
+     - 27
+     - 16
+     - 21
+     - -16
+     - 27
+     - 37
+     - -27
+     - -16
+     - 53
+     - 16
+     - -27
+   * - 6
+     - 25
+     - 18
+     - 22
+     - -18
+     - 25
+     - 38
+     - -25
+     - -18
+     - 54
+     - 18
+     - -25
+   * - 7
+     - 23
+     - 21
+     - 23
+     - -21
+     - 23
+     - 39
+     - -23
+     - -21
+     - 55
+     - 21
+     - -23
+   * - 8
+     - 21
+     - 23
+     - 24
+     - -23
+     - 21
+     - 40
+     - -21
+     - -23
+     - 56
+     - 23
+     - -21
+   * - 9
+     - 18
+     - 25
+     - 25
+     - -25
+     - 18
+     - 41
+     - -18
+     - -25
+     - 57
+     - 25
+     - -18
+   * - 10
+     - 16
+     - 27
+     - 26
+     - -27
+     - 16
+     - 42
+     - -16
+     - -27
+     - 58
+     - 27
+     - -16
+   * - 11
+     - 13
+     - 28
+     - 27
+     - -28
+     - 13
+     - 43
+     - -13
+     - -28
+     - 59
+     - 28
+     - -13
+   * - 12
+     - 10
+     - 29
+     - 28
+     - -29
+     - 10
+     - 44
+     - -10
+     - -29
+     - 60
+     - 29
+     - -10
+   * - 13
+     - 8
+     - 30
+     - 29
+     - -30
+     - 8
+     - 45
+     - -8
+     - -30
+     - 61
+     - 30
+     - -8
+   * - 14
+     - 5
+     - 31
+     - 30
+     - -31
+     - 5
+     - 46
+     - -5
+     - -31
+     - 62
+     - 31
+     - -5
+   * - 15
+     - 2
+     - 31
+     - 31
+     - -31
+     - 2
+     - 47
+     - -2
+     - -31
+     - 63
+     - 31
+     - -2
+
+Code NCO
+--------
+
+The code NCO runs at the very-early tap. Its state at step ``m`` is written ``S(m)`` and is the
+code phase of the very-early replica at sample ``m``. A tap that lies ``d`` samples behind the
+very-early tap uses ``S(n - d)`` at sample ``n``, so the prompt code phase at sample ``n`` is
+``S(n - tap_prompt)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``chip``
+     - 14
+     - chip index, 0 to ``code_len - 1``
+   * - ``frac``
+     - 48
+     - chip fraction in units of ``2^-48`` chip
+   * - ``rem``
+     - 12
+     - remainder accumulator, 0 to ``D - 1``, in units of ``2^-48 / D`` chip
+   * - ``q``
+     - 48
+     - ``code_rate_int``, whole part of the rate in ``2^-48`` chip per sample
+   * - ``r``
+     - 12
+     - ``code_rate_rem``, 0 to ``D - 1``
+   * - ``D``
+     - 12
+     - ``code_div`` from the channel configuration, at least 1
+
+The rate per sample is ``q + r / D`` in units of ``2^-48`` chip. One step from ``S(m)`` to
+``S(m+1)`` is computed in this order:
+
+#. ``t = rem + r``. If ``t >= D``, then ``c = 1`` and ``rem = t - D``, else ``c = 0`` and
+   ``rem = t``.
+#. ``u = frac + q + c`` (49 bits). ``frac = u mod 2^48`` and ``w = u >= 2^48``.
+#. If ``w`` is set, ``chip`` steps by one, and from ``code_len - 1`` it goes to 0. That last case
+   is an epoch, and step ``m+1`` is called an epoch step.
+
+Seen as one number, ``(chip * 2^48 + frac) * D + rem`` advances by exactly ``q * D + r`` each
+step, modulo ``code_len * 2^48 * D``, so the code phase never drifts against the carrier.
+
+Every epoch step also updates the channel counters, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Width
+     - Update at an epoch step
+   * - ``epoch``
+     - 32
+     - incremented
+   * - ``ovl_index``
+     - 11
+     - incremented, and from ``ovl_pilot_len - 1`` it goes to 0 (it stays 0 while
+       ``ovl_pilot_len`` is 0)
+   * - ``periods``
+     - 8
+     - incremented. When it reaches or passes ``int_periods`` (0 is taken as 1), the step is a
+       boundary step and ``periods`` returns to 0.
+
+The values of the counters at step ``m`` include the effect of step ``m`` itself.
+
+Replica
+-------
+
+Every NCO step produces a set of replica bits from ``S(m)`` and the counters at ``m``. Each tap
+reads the set of the step it lies on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Definition
+   * - pilot code
+     - pilot primary code bit ``chip``
+   * - data code
+     - data primary code bit ``chip``
+   * - pilot overlay
+     - overlay area bit ``ovl_index`` if ``ovl_pilot_len`` is not 0, else 0
+   * - data overlay
+     - overlay area bit ``(ovl_data_base + ovl_index) mod 2048`` if ``ovl_data_len`` is not 0,
+       else 0
+   * - ``b11``
+     - ``frac[47]``
+   * - ``b61``
+     - bit 0 of ``h = (12 * frac[47:32]) >> 16``, the BOC(6,1) half-period index (0 to 11)
+   * - ``tm``
+     - ``tm_mask[s]`` with slot ``s = chip mod tm_period`` (a period of 0 is taken as 1)
+
+Note that the data overlay is indexed with the pilot's ``ovl_index``. A data secondary code that
+is shorter than the pilot's must be stored repeated to the pilot overlay length (for example the
+L5 data NH10 code twice in 20 bits), and ``ovl_data_len`` then only enables it. The TMBOC slot
+restarts at every epoch because it is derived from ``chip``.
+
+A code bit ``x`` and its overlay bit ``o`` give the sign ``+1`` when ``x XOR o`` is 0 and ``-1``
+when it is 1. The subcarrier signs are ``s11 = +1`` when ``b11`` is 0, else ``-1``, and ``s61 = +1``
+when ``b61`` is 0, else ``-1``. A replica group has a mode and a ``boc61_neg`` bit, and
+``g = -1`` when ``boc61_neg`` is set, else ``+1``. The profile's CBOC weights ``V = cboc_v`` and
+``W = cboc_w`` are unsigned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Subcarrier value
+   * - ``SC_NONE``
+     - ``+1``
+   * - ``SC_BOC11``
+     - ``s11``
+   * - ``SC_BOC61``
+     - ``g * s61``
+   * - ``SC_TMUX``
+     - ``g * s61`` when ``tm`` is 1, else ``s11``
+   * - ``SC_CBOC``
+     - ``V * s11 + g * W * s61``
+   * - ``SC_HALF_GATE``
+     - ``+1`` when ``b11`` is 0, else 0
+   * - codes 6 and 7
+     - 0
+
+The replica value ``R`` of each correlator is an integer from -30 to 30:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Correlator
+     - Tap delay
+     - ``R``
+   * - ``CORR_VE``
+     - 0
+     - pilot sign times the ``early_late`` group value
+   * - ``CORR_E``
+     - ``tap_early``
+     - pilot sign times the ``early_late`` group value
+   * - ``CORR_P``
+     - ``tap_prompt``
+     - pilot sign times the ``prompt`` group value
+   * - ``CORR_L``
+     - ``tap_late``
+     - pilot sign times the ``early_late`` group value
+   * - ``CORR_VL``
+     - ``tap_very_late``
+     - pilot sign times the ``early_late`` group value
+   * - ``CORR_DP``
+     - ``tap_prompt``
+     - data sign times the ``data`` group value, or 0 while ``data_en`` is 0
+   * - ``CORR_B61``
+     - ``tap_prompt``
+     - pilot sign times ``s61`` (no group sign)
+   * - ``CORR_N``
+     - none
+     - noise sign
+
+A tap whose step lies before the first step the channel has (before its start, or before the
+restart after a coasted block) gives ``R = 0`` for every correlator on that tap.
+
+The noise sign comes from a 32-bit Galois LFSR ``L`` kept per channel. At the channel start
+``L = 0x5EED0000 + channel``. For each sample the channel integrates, the noise sign is ``+1``
+when ``L[0]`` is 0 and ``-1`` when it is 1, and then ``L`` becomes ``L >> 1``, XORed with
+``0x80200003`` when the old ``L[0]`` was 1. Coasted samples do not advance it, so the sequence
+depends only on the channel number and on which samples were integrated.
+
+Correlators
+-----------
+
+For every integrated sample ``n`` and correlator ``k`` the slice adds ``WI * R`` to the 32-bit
+signed sum ``sums[k].i`` and ``WQ * R`` to ``sums[k].q``. The sums wrap modulo ``2^32``, and
+nothing saturates. The index ``k`` is the ``corr_e`` value (VE, E, P, L, VL, DP, B61, N).
+
+Integration boundaries and shadow entries
+-----------------------------------------
+
+A boundary step ``m`` is decided at the very-early tap, and the integration boundary is the
+sample ``b = m + tap_prompt``, where the prompt reaches the epoch. Sample ``b`` is the first
+sample of the new integration. When sample ``b`` is integrated the sums of samples before ``b``
+are dumped, and the sums restart with sample ``b`` alone.
+
+At a boundary step ``m`` the shadow entry is applied if its ``seq`` differs from the last applied
+``seq`` and its ``gen`` equals the channel's ``gen``. The entry that counts is the one presented
+in the round of the block that holds sample ``m - 1``, because that round computes step ``m``
+first. An applied entry takes effect at sample ``m``, which is ``tap_prompt`` samples before the
+boundary:
+
+* ``FCW(m)`` is the entry's ``carr_fcw``, so ``P(m+1) = P(m) + carr_fcw``.
+* The step from ``S(m)`` to ``S(m+1)`` already uses the entry's ``code_rate_int`` and
+  ``code_rate_rem``.
+* The entry's ``code_block_int`` and ``code_block_rem`` replace the block terms.
+* Its ``seq`` becomes the last applied one.
+
+No entry is applied at the steps from ``s - tap_prompt`` to ``s`` of a channel started at sample
+``s``, because the start entry is then the last applied one.
+
+A dump carries these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``channel``, ``gen``
+     - the channel and its generation
+   * - ``seq``
+     - last applied ``seq`` at step ``m`` (after the apply)
+   * - ``boundary_time``
+     - ``b``
+   * - ``epoch``, ``ovl_index``
+     - the counters at step ``m``
+   * - ``flags.start``
+     - the integration is the first one after the channel start
+   * - ``flags.overrun``
+     - the integration spans a coasted block, or its boundary lies in one
+   * - ``flags.discontinuity``
+     - a sample of the integration carried the replay ``discontinuity`` bit
+   * - ``flags.late_code``
+     - a code word was missing at a step of the integration (a design error, see `Limits`_)
+   * - ``sums``
+     - the eight sums of samples up to ``b - 1``
+
+Channel start
+-------------
+
+The scheduler starts a channel at sample ``s = 4092 * start_block`` from the start entry. The
+state is set up as follows:
+
+* ``S(s - tap_prompt)`` has ``chip = code_chip``, ``frac = code_frac`` and ``rem = 0``, so the
+  prompt code phase at sample ``s`` is the entry's code phase.
+* ``ovl_index`` is the entry's, and ``epoch`` and ``periods`` are 0. Step ``s - tap_prompt`` is
+  never an epoch step.
+* ``P(s) = 0``, and ``FCW``, ``q``, ``r`` and the block terms are the entry's.
+* The entry's ``seq`` is taken as the last applied one, and its ``gen`` is the channel's.
+* The noise LFSR is seeded and the sums are 0.
+
+Steps before ``s - tap_prompt`` do not exist, so the late and very-late taps give 0 during their
+first ``tap_late - tap_prompt`` and ``tap_very_late - tap_prompt`` samples. The first integration
+runs from sample ``s`` to the ``int_periods``-th epoch after it, and its dump has
+``flags.start`` set.
+
+A stop takes effect at the first sample of its block. The integration in progress is dropped and
+no dump is made for it.
+
+Measurement latch
+-----------------
+
+When the latch time ``L`` lies in the block of a round, the slice sends one snapshot for the
+round's channel at sample ``L``, whether the channel is active or not. Every field describes
+sample ``L`` itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``channel``, ``gen``
+     - the channel and its generation (``gen`` is 0 when not active)
+   * - ``active``
+     - the channel is running in this block
+   * - ``overrun``
+     - ``L`` lies in a coasted block, or within ``tap_prompt`` samples after one
+   * - ``discontinuity``
+     - the current integration's discontinuity flag, including sample ``L``
+   * - ``carr_cycles``, ``carr_frac``
+     - ``P(L)``, the phase used to wipe sample ``L``
+   * - ``carr_fcw``
+     - ``FCW(L)``
+   * - ``code_chip``, ``code_frac``
+     - ``S(L - tap_prompt)``, the prompt code phase
+   * - ``ovl_index``, ``epoch``
+     - the counters at step ``L - tap_prompt``
+
+A snapshot of an inactive channel has every field but ``channel`` at 0. A snapshot with
+``overrun`` set has ``channel``, ``gen``, ``active`` and ``overrun`` only, and every other field
+0.
+
+Coasting
+--------
+
+When the scheduler coasts a channel over block ``k`` (first sample ``s0``), the samples of that
+block are not integrated and the channel advances in closed form:
+
+#. The code NCO steps normally up to step ``s0``. Entries are applied at boundary steps up to
+   ``s0`` as usual, so an entry applied at ``s0`` sets ``FCW(s0)``.
+#. It then jumps from ``S(s0)`` to ``S(s0 + 4092)`` with the block terms. ``rem`` is added to
+   ``code_block_rem`` with the same wrap at ``D`` and carry ``c``, and
+   ``chip * 2^48 + frac + code_block_int + c`` is reduced by ``code_len * 2^48`` once if it
+   reaches it. That reduction is an epoch and updates the counters as above.
+#. ``P(s0 + 4092) = P(s0) + 4092 * FCW(s0)``.
+#. No entry is applied at steps ``s0 + 1`` to ``s0 + 4092``.
+#. A boundary at any step from ``s0 - tap_prompt`` to ``s0 + 4092`` produces one dump with
+   ``flags.overrun`` set, zero sums, ``boundary_time = s0``, and the counters after that epoch.
+   The sums restart from 0.
+#. The integration that is open after the coast has ``flags.overrun`` set.
+
+The code NCO restarts at step ``s0 + 4092`` at the very-early tap of the next processed sample,
+with no events at that step. As at a start, the other taps give 0 until they reach it, and the
+prompt code fields of a snapshot in that span are not available (see above). Any number of blocks
+in a row can be coasted.
+
+The block terms come from the loop with the rate: ``code_block_rem`` and ``code_block_int`` are
+``(4092 r) mod D`` and ``4092 q + (4092 r) div D``, so the jump equals 4,092 steps exactly.
+
+Discontinuities
+---------------
+
+The replay ``discontinuity`` bit marks the first sample after a break in the sample stream. The
+integration that contains that sample has ``flags.discontinuity`` set, and the channel otherwise
+carries on.
+
+Limits
+------
+
+The slice relies on these rules. A configuration outside them gives undefined sums.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Reason
+   * - ``tap_early <= tap_prompt <= tap_late <= tap_very_late <= 127``
+     - the tap line holds 128 steps
+   * - ``1 <= code_len <= 10,230``
+     - a slot holds 320 words of each primary code
+   * - ``ovl_pilot_len <= 2,048`` and ``ovl_data_len <= 2,048``
+     - the overlay area of a slot holds 2,048 bits
+   * - the code period is at least 8,192 samples
+     - at most one epoch falls in a block and its tap span
+   * - the code rate is below 0.3 chip per sample
+     - the code word window is refilled in time
+   * - ``code_len`` is a multiple of 32 or its last word holds at least 16 chips
+     - the word after the code end is fetched in time
+   * - ``code_chip < code_len``, ``r < D``, ``ovl_index < ovl_pilot_len`` (if not 0),
+       ``1 <= tm_period <= 33``
+     - the counters start in range
+
+Every signal the block supports (codes of at least 1 ms, up to 10.23 Mcps) meets them.
+
+Round protocol
+--------------
+
+The scheduler runs the rounds through ``bbp_round_if``, and every slice follows the same sequence.
+Each signal below with a slice index is read or driven at the bit of the slice's
+``SLICE_INDEX``. The round's channel is ``8 * SLICE_INDEX + round``, and it runs in the round when
+``(active | start) & ~stop``.
+
+#. The scheduler raises ``restore`` and holds it until every slice has raised ``ready``. The
+   fields ``round``, ``block``, ``active``, ``start``, ``stop``, ``cfg``, ``profile`` and
+   ``shadow`` are stable from the rise of ``restore`` until the next round's ``restore``. The slice
+   samples ``latch.armed`` and ``latch.time_index`` when it sees ``restore``.
+#. A slice whose channel runs reads its context (or builds it from the start entry), fetches its
+   code words and primes its tap line up to the block start. Then it raises ``ready`` and holds it
+   until ``run``. A slice whose channel does not run raises ``ready`` a few cycles after
+   ``restore``.
+#. The scheduler pulses ``run`` for one cycle once it has seen every ``ready``. The slice samples
+   ``coast`` in that cycle, and ``coast`` may rise as late as that cycle.
+#. Without ``coast``, the replay stream then delivers positions 0 to 4,091 of the block in order,
+   one per cycle in which ``valid`` is high. Gaps are allowed, and ``last`` marks position 4,091.
+   At most 64 cycles after the last sample the slice pulses ``saved`` for one cycle.
+#. With ``coast``, the slice ignores the stream, advances the channel as described in `Coasting`_
+   and pulses ``saved`` within 32 cycles of ``run``.
+
+A start together with ``coast`` builds the context from the start entry and then coasts it. The
+time from ``restore`` to ``ready`` is about 25 cycles plus the waits for eight code words plus
+``tap_very_late`` priming steps. No slice waits for a dump or snapshot to be taken before it
+pulses ``saved``.
+
+Dumps and snapshots
+-------------------
+
+Each slice holds a two-entry dump buffer toward ``bbp_dump_if`` and one snapshot register toward
+``bbp_latch_if``. Both use ``valid`` and ``ready``. An entry stays valid until the cycle in which
+``ready`` is high, and the oldest dump leaves first. A channel makes at most one dump per round
+and at most one overrun dump per coast, so the buffer overflows only if the loop stops taking
+dumps for two rounds. A dump or snapshot that finds its buffer full is dropped and counted inside
+the slice (the count is not visible to firmware), and an assertion in the bound checker fails.
+
+Reset
+-----
+
+``rst_n`` clears the round control, the dump buffer and the snapshot register. ``ready``,
+``saved``, ``dump.valid`` and ``latch.valid`` stay low while the slice is in reset. The context
+RAM is not cleared, so a channel that was running before a core reset must be started again.
+
+Loop and lock engines
+=====================
+
+The loop engine (``bbp_loop``) closes the carrier and code loops of every channel. It is one
+time-shared engine: a central dump queue of 32 entries, fed by a round-robin arbiter over the
+slices' dump ports, and a fixed sequencer over one datapath (a 16x16 multiplier, an adder and
+shifter, a CORDIC and a shift-subtract divider). Per-channel loop state is held in RAM. For every
+dump it computes the discriminators, runs the carrier and code filters, computes the code rate
+with exact code-carrier aiding, writes a shadow entry to the scheduler, offers a correlation
+record and passes the results to the lock engine. Firmware commands also pass through it, so it
+is the only writer of NCO rates.
+
+The lock engine (``bbp_lock``) keeps the C/N0 estimate, the phase and code lock indicators and the
+cycle-slip flag of every channel, answers the measurement unit's lock queries and serves the
+channel status registers.
+
+In this section, ``floor`` rounds toward minus infinity, ``>>>`` is an arithmetic right shift
+(which equals ``floor`` of a division by a power of two), and every quantity called signed is two's
+complement. ``S[n]`` denotes a value taken modulo 2^n and read as an n-bit signed number.
+
+Normal operation
+----------------
+
+Firmware starts a channel with the start command after it has written the channel
+configuration to the scheduler. From then on every dump of the channel gives one update, and the
+rates computed from the dump at boundary i are applied by the slice at boundary i+1. The loop
+delay is therefore exactly one integration. The engine must write the shadow entry of an update
+before the channel's next round is restored, which it does in normal operation with wide margin
+(one round against 32 queue entries at about 140 cycles each).
+
+Channel states
+~~~~~~~~~~~~~~
+
+A channel is in one of three states, kept in the loop engine with its generation number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - stopped
+     - 0
+     - no dump is processed, every command except start is rejected
+   * - starting
+     - 1
+     - a start has been served and no dump of the new generation has been processed yet
+   * - running
+     - 2
+     - at least one dump of the current generation has been processed
+
+Reset puts every channel in the stopped state with generation 0.
+
+Dump processing
+~~~~~~~~~~~~~~~
+
+The dumps are taken from the queue in order. A dump is handled as follows.
+
+1. A dump whose generation differs from the channel's, or whose channel is stopped, is stale. It
+   is dropped and counted in ``STALE_COUNT``. It gives no shadow entry, no record and no lock
+   update.
+2. A dump with any of the flags ``overrun``, ``discontinuity`` or ``late_code`` gives a
+   correlation record (when enabled) and nothing else. The loop and lock state stay unchanged and
+   pending commands wait.
+3. Any other dump gives a full update, described below. The channel becomes running.
+
+CORDIC
+~~~~~~
+
+The CORDIC runs in vectoring mode on one complex sum (I, Q), each a 32-bit signed value, and
+gives a phase and a magnitude. It is run on the prompt (P), early (E), late (L) and noise (N)
+sums of every update.
+
+The working registers ``x`` and ``y`` are 36-bit signed and ``z`` is a 20-bit angle in units of
+2^-20 cycle, taken modulo 2^20.
+
+1. Load ``x = 4 I``, ``y = 4 Q``, ``z = 0``. If ``x < 0``, negate both ``x`` and ``y`` and set
+   ``z = 2^19`` (half a cycle).
+2. For i = 0 to 15: if ``y >= 0``, then ``x' = x + (y >>> i)``, ``y' = y - (x >>> i)``,
+   ``z' = z + A[i]``. Otherwise ``x' = x - (y >>> i)``, ``y' = y + (x >>> i)``,
+   ``z' = z - A[i]``. All three use the old values of ``x`` and ``y``.
+3. The magnitude is the final ``x`` (36-bit unsigned). It includes the CORDIC gain of about
+   1.6468 and the factor 4 of step 1. No gain correction is applied, because every use of a
+   magnitude is a ratio of two magnitudes.
+4. The phase is ``phi = S16[floor((z + 8) / 16)]``, in units of 2^-16 cycle.
+
+The angle table ``A[i] = round(2^20 atan(2^-i) / (2 pi))`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - A[i]
+     - 131072
+     - 77376
+     - 40884
+     - 20753
+     - 10417
+     - 5213
+     - 2607
+     - 1304
+   * - i
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - A[i]
+     - 652
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+     - 10
+     - 5
+
+Discriminators
+~~~~~~~~~~~~~~
+
+Let ``phi_p`` and ``mag_p`` be the CORDIC outputs for P, and ``mag_e``, ``mag_l`` and ``mag_n``
+the magnitudes of E, L and N. The loop profile selects the phase discriminator. The function
+``fold(a)`` maps a 16-bit phase to the half-cycle range: it returns ``a - 2^15`` if
+``a >= 2^14``, ``a + 2^15`` if ``a < -2^14``, and ``a`` otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Discriminator
+     - Formula
+     - Use
+   * - phase, atan2 (mode 0)
+     - ``ph = phi_p``
+     - coherent pilot PLL, the default for data-free signals
+   * - phase, arctan (mode 1)
+     - ``ph = fold(phi_p)``
+     - Costas PLL for a prompt that carries data bits
+   * - frequency
+     - ``dph = S16[phi_p - prev]``, folded in mode 1, and 0 when no previous phase is held
+     - FLL, equal to the angle of P times the conjugate of the previous P
+   * - code
+     - ``e`` as below
+     - normalized early-minus-late envelope DLL
+
+``prev`` is the unfolded ``phi_p`` of the channel's previous full update, in both modes. It is
+invalid after a start and after a retune, and the update that finds it invalid uses ``dph = 0``.
+
+The code discriminator is ``e = (mag_e - mag_l) / (mag_e + mag_l)`` in units of 2^-15, truncated
+toward zero. With ``num = mag_e - mag_l`` and ``den = mag_e + mag_l``: ``e = 0`` if ``den = 0``,
+``e = 32767`` or ``-32767`` (sign of ``num``) if ``|num| >= den``, and otherwise
+``e = sign(num) floor(|num| 2^15 / den)``.
+
+Filters
+~~~~~~~
+
+Each filter coefficient is a 16-bit signed value ``c`` with a 5-bit shift ``s`` from the loop
+profile. The scaled term of a 16-bit discriminator value ``d`` is
+
+``T(d, c, s) = S48[floor(d c 2^(s - 16))]``
+
+so a shift of 16 gives one FCW unit (2^-48 cycle per sample) per unit of ``d c``. The carrier
+filter is an FLL-assisted PLL with two integrators, the frequency ``w`` and the frequency rate
+``v`` (both 48-bit signed, in FCW units). It is of third order, and of second order when
+``c_pll_a`` is 0, because ``v`` then stays 0. The DLL is first order and carrier aided:
+
+``v' = S48[v + T(ph, c_pll_a, s_pll_a)]``
+
+``w' = S48[w + v' + T(ph, c_pll_i, s_pll_i) + T(dph, c_fll, s_fll)]``
+
+``fcw = S48[w' + T(ph, c_pll_p, s_pll_p)]``
+
+``dll = T(e, c_dll, s_dll)``
+
+A positive ``ph`` raises the carrier FCW and a positive ``e`` raises the code rate. A profile
+whose coefficients are all zero keeps the channel on its start or retune rates.
+
+Code-carrier aiding
+~~~~~~~~~~~~~~~~~~~
+
+The code rate follows the RF-referred carrier exactly. With the band's ``K`` (154 for L1/E1, 115
+for L5/E5a, 120 for L2), the band's ``FCW_IF`` register and the channel's code divider ``D``:
+
+``Y = (K 2^46 + fcw - FCW_IF) mod 2^54``, read as unsigned
+
+``(q, r) = divmod(Y, D)``
+
+``code_rate_int = S48[q + dll]`` (written unsigned), ``code_rate_rem = r``
+
+``(bq, br) = divmod(4092 r, D)``
+
+``code_block_int = (4092 code_rate_int + bq) mod 2^60``, ``code_block_rem = br``
+
+The slice advances the code phase by ``code_rate_int`` plus one LSB whenever its remainder
+accumulator reaches ``D``, and coasts a whole block with the two block terms. Both divisions are
+done by a restoring shift-subtract divider that produces one quotient bit per cycle.
+
+Shadow entries
+~~~~~~~~~~~~~~
+
+Every served update writes one ``SH_UPDATE`` entry to the scheduler with the channel's
+generation, a sequence number one above the channel's previous entry (modulo 256), ``carr_fcw =
+fcw`` and the four code rate terms. Its ``start_block``, ``code_chip``, ``code_frac`` and
+``ovl_index`` are zero. A start writes sequence number 0, and every later entry of that
+generation counts up from it.
+
+An update is late if, between the dump's arrival in the queue and the cycle its entry is
+accepted, the scheduler has begun a restore of the dump's round (``round`` equal to the channel
+number modulo 8). A late update is discarded: no shadow entry is written, the loop state is left
+as it was (so the slice keeps its previous rates), the ``LATE_COUNT`` register and the channel's
+late counter count it, ``irq_loop_late`` pulses for one cycle, and a pending command stays
+pending. The lock update and the correlation record of a late update are still made.
+
+Commands
+--------
+
+Each channel page has command argument registers, a command register whose write issues the
+command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Bits
+   * - 0x100
+     - ``ARG_START_BLOCK``
+     - RW
+     - 31:0 start block index
+   * - 0x104
+     - ``ARG_CODE``
+     - RW
+     - 13:0 code chip at the prompt, 26:16 overlay index
+   * - 0x108
+     - ``ARG_FRAC_LO``
+     - RW
+     - 31:0 code chip fraction bits 31:0
+   * - 0x10C
+     - ``ARG_FRAC_HI``
+     - RW
+     - 15:0 code chip fraction bits 47:32
+   * - 0x110
+     - ``ARG_FCW_LO``
+     - RW
+     - 31:0 carrier FCW bits 31:0
+   * - 0x114
+     - ``ARG_FCW_HI``
+     - RW
+     - 15:0 carrier FCW bits 47:32 (signed)
+   * - 0x118
+     - ``ARG_CONFIG``
+     - RW
+     - 11:0 code divider ``D``, 17:16 band, 26:24 loop profile
+   * - 0x11C
+     - ``ARG_EPOCH``
+     - RW
+     - 31:0 epoch count of the secondary-index command
+   * - 0x140
+     - ``CMD``
+     - WO
+     - 2:0 opcode, reads as 0
+   * - 0x144
+     - ``CMD_STATUS``
+     - RO
+     - see below
+   * - 0x148
+     - ``CHAN_CTRL``
+     - RW
+     - 0 ``corr_rec_en``
+
+The argument registers keep their values after a command. They are not reset, so a read before
+the first write returns an undefined value. ``CMD_STATUS`` reads 0 after reset (nothing pending,
+no result, generation 0, stopped). The loop engine takes
+the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values
+there as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time.
+It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are
+written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Arguments
+     - Served
+   * - 1
+     - start
+     - all except ``ARG_EPOCH``
+     - at once
+   * - 2
+     - stop
+     - none
+     - at once if starting, otherwise at the next update
+   * - 3
+     - retune
+     - ``ARG_FCW``
+     - at the next update
+   * - 4
+     - secondary index
+     - ``ARG_CODE`` bits 26:16 and ``ARG_EPOCH``
+     - not built, refused at once
+   * - 5
+     - profile switch
+     - ``ARG_CONFIG`` bits 26:24
+     - at the next update
+
+Write strobes are honoured byte by byte. A write to ``CMD`` without byte 0 or with opcode 0, 6
+or 7, and any write to ``CMD`` or to an argument register while the channel has a command
+pending, answers SLVERR and changes nothing. Otherwise the write
+is acknowledged and the command becomes pending. A command other than start to a stopped channel
+completes at once with result rejected. When a command completes, its result is written to
+``CMD_STATUS``, the pending bit clears and ``irq_cmd_done`` pulses for one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``CMD_STATUS`` bits
+     - Field
+   * - 0
+     - command pending
+   * - 3:1
+     - opcode of the pending command
+   * - 6:4
+     - opcode of the last completed command
+   * - 9:8
+     - result of the last completed command: 0 none, 1 done, 2 rejected (channel stopped),
+       3 refused
+   * - 19:16
+     - generation number
+   * - 21:20
+     - channel state
+
+Start
+~~~~~
+
+A start is served by the engine before it takes the next dump from the queue. The start is refused
+(result 3, nothing else changes) if ``D`` is 0, if the band is 3, or if a restore has been seen
+since reset and ``ARG_START_BLOCK`` is less than the block of the latest restore plus 2. A band that
+the build does not have is not checked by the loop engine, because the scheduler refuses it in the
+channel configuration. Otherwise the engine:
+
+1. increments the generation number (modulo 16) and sets the channel to starting,
+2. loads ``w = fcw`` from ``ARG_FCW``, clears ``v``, marks the previous phase invalid and takes
+   band, ``D`` and loop profile from ``ARG_CONFIG``,
+3. computes the code rate terms as in code-carrier aiding, with ``dll = 0``,
+4. writes an ``SH_START`` entry with sequence number 0, the new generation, ``start_block``,
+   ``code_chip``, ``code_frac``, ``ovl_index`` and ``carr_fcw`` from the arguments and the code
+   rate terms,
+5. clears the channel's lock state.
+
+Dumps of the old generation still in the queue are stale from then on. A start is accepted in
+every state, so a start to a running channel restarts it.
+
+Stop, retune and profile switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stop to a starting channel is served at once: the engine writes an ``SH_STOP`` entry (sequence
+number one above the start's, rates zero) and the channel becomes stopped. If the start block has
+not been restored yet, the scheduler never starts the channel. Otherwise the slice stops at the
+channel's next restore, and any dump it still produces is stale in the loop engine, because the
+channel is stopped there. A stop to a running channel is served at the next update, which writes
+``SH_STOP`` instead of ``SH_UPDATE``, and the channel is stopped from that update on. In both
+cases no shadow entry, record or lock result of the channel follows the stop.
+
+A retune replaces the filter result of its update: ``w' = fcw = ARG_FCW`` and ``v' = 0``, and the
+previous phase is marked invalid. The DLL term of that update still applies. A profile switch applies from the
+update after the one that serves it.
+
+A deferred command is served at the first full, on-time update whose processing starts after the
+command was written. Replay runs up to three blocks behind the time base, so this is the first
+boundary at or after the write only if no boundary of the channel lies in the three blocks
+before the write. Write commands in the middle of an integration when you need that.
+
+Correlation records
+-------------------
+
+When ``corr_rec_en`` is set, every dump that is not stale gives one correlation record of five
+beats (type 1) from producer 0. The engine holds one record in its own buffer and waits for the
+buffer to be empty before it offers the next record. The host takes every record within a bounded
+time (it discards a record that does not fit its FIFO), so the wait is short and dumps meanwhile
+wait in the queue. The loop engine itself never drops a record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat and bits
+     - Content
+   * - 0, 7:0
+     - type 1
+   * - 0, 15:8
+     - length 5
+   * - 0, 23:16
+     - channel
+   * - 0, 31:24
+     - flags (below)
+   * - 0, 63:32
+     - epoch count of the dump
+   * - 0, 127:64
+     - boundary time of the dump
+   * - 1 to 4
+     - beat n holds sums 2n-2 and 2n-1 in correlator order (VE, E, P, L, VL, DP, B61, N): bits
+       31:0 I and 63:32 Q of the first, 95:64 I and 127:96 Q of the second
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag bit
+     - Meaning
+   * - 0
+     - dump flag ``start``
+   * - 1
+     - dump flag ``overrun``
+   * - 2
+     - dump flag ``discontinuity``
+   * - 3
+     - dump flag ``late_code``
+   * - 4
+     - the update of this dump was late and discarded
+   * - 5
+     - a command was served by this update
+   * - 6
+     - no update was made (any of bits 1 to 3 set)
+   * - 7
+     - 0
+
+Lock engine
+-----------
+
+The loop engine passes every full update (late or not) to the lock engine with the channel, the
+boundary time, ``ph``, ``dph`` with its validity, ``mag_p``, ``mag_n`` and the lock settings of the
+channel's profile. A start passes a clear, which zeroes every field below and both results.
+
+C/N0
+~~~~
+
+The estimator compares the prompt power with the noise correlator power. The noise correlator
+sees the same noise as the prompt and no signal, so the prompt signal-to-noise ratio over one
+integration is ``(Pp - Pn) / Pn``. The averages are kept in magnitude with 4 fraction bits,
+``k`` being the averaging shift of the profile:
+
+``avg_p' = avg_p + ((16 mag_p - avg_p) >>> k)``, and ``avg_n`` likewise from ``mag_n``
+
+The first update after a clear loads ``avg_p = 16 mag_p`` and ``avg_n = 16 mag_n``. Both are
+40-bit unsigned. The powers are formed from 16-bit values:
+
+1. ``m = max(avg_p, avg_n)``, ``sh = max(0, bitlen(m) - 16)``, ``a = avg_p >> sh``,
+   ``b = avg_n >> sh``.
+2. ``b2 = floor(b 18487 / 2^14)``. The factor is sqrt(4/pi) in Q14 and turns the mean noise
+   magnitude into its RMS value.
+3. ``Pp = a^2``, ``Pn = b2^2``.
+4. If ``Pp <= Pn`` the result is 0. Otherwise, if ``Pn = 0`` it is 65535. Otherwise
+   ``snr = L(Pp - Pn) - L(Pn)`` and ``cn0 = clamp(((771 snr) >>> 8) + cn0_offset, 0, 65535)``.
+
+``L(x)`` is a base-2 logarithm in units of 1/256. With ``e = bitlen(x) - 1``, the index ``j`` is
+the five bits below the leading one (``(x >> (e - 5)) & 31`` for ``e >= 5``, and
+``(x << (5 - e)) & 31`` otherwise), and ``L(x) = 256 e + LT[j]``, where
+``LT[j] = round(256 log2(1 + j/32))``:
+
+``0, 11, 22, 33, 44, 54, 63, 73, 82, 92, 100, 109, 118, 126, 134, 142, 150, 157, 165, 172, 179,
+186, 193, 200, 207, 213, 220, 226, 232, 238, 244, 250``
+
+771 is 10 log10(2) in units of 1/256. ``cn0`` is in units of 1/256 dB-Hz, and ``cn0_offset``
+(signed, in the profile) must be set to -10 log10(T) for the integration time T in seconds, for
+example 7680 (30 dB) for 1 ms.
+
+The estimate refers to the power seen by the prompt correlator, so on a signal with a pilot and a
+data component it reads the pilot share. In the unit testbench, with ``k = 5`` and 1 ms
+integrations of the model's band-limited correlator sums, the mean of ten readings was within
+0.4 dB of the simulated C/N0 at 35, 45 and 55 dB-Hz, and single readings had a standard
+deviation of 0.6 to 0.8 dB. Below about 30 dB-Hz at 1 ms the magnitude averages are biased and a reading can be 0, so use a
+longer integration or a larger ``k`` there.
+
+Phase lock, code lock and slips
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The phase lock indicator ``pli`` is the averaged absolute phase discriminator output ``ph``
+(folded in mode 1). Its average is kept with 4 fraction bits,
+``avg_ph' = avg_ph + ((16 |ph| - avg_ph) >>> k)``, loaded on the first update like the powers,
+and ``pli = min(avg_ph >> 4, 32767)`` in units of 2^-16 cycle. It is small when the loop is locked
+and near 16384 (a quarter cycle) for a uniform phase.
+
+``phase_lock`` is ``pli < pli_threshold`` and ``code_lock`` is ``cn0 >= cn0_threshold``, both
+decided at every update from the values of that update.
+
+A slip is detected at an update if the previous update was in phase lock and either this update
+has lost phase lock, or ``dph`` is valid and ``|dph| > slip_threshold``. A detected slip
+increments the channel's 8-bit slip count, and every result keeps the slip count as it stands
+after its update. With the arctan discriminator, a half-cycle slip is folded away and not seen.
+
+The slip flag is decided when a result is read. A query answer has ``slip`` set when the slip
+count of the answered result differs from the slip count of the result answered by the channel's
+previous query (zero after a start). A slip is therefore reported once, by the first query whose
+answer is at or after the update that detected it, whatever the order of queries and later
+updates. The ``slip`` bit of the ``LOCK`` register compares the newest result with the last
+answered count in the same way and does not change it.
+
+Results and queries
+~~~~~~~~~~~~~~~~~~~
+
+Every update gives a result (``lock_state_t``) tagged with the boundary time of its dump. The
+engine keeps the newest two results per channel. ``bit_sync`` is always 0.
+
+A query on ``bbp_lockq_if`` names a channel and a latch time. ``req``, ``channel`` and
+``time_index`` are held from ``req`` until ``ack``. The answer is the newest result whose boundary
+time is at or before the latch time, and all zeros if neither kept result qualifies or the channel
+has not been started since reset. ``ack`` is high for one cycle with ``state``, two cycles after
+the cycle in which ``req`` rises. A new query is accepted from the cycle after ``ack``.
+
+``done_valid`` rises, and ``done_block`` moves, when every dump whose boundary lies in a block up
+to ``done_block`` has been processed and its result written. The loop engine takes the end of a
+block from the round monitor (a change of ``block``) and publishes the old block as done once its
+queue and datapath are empty and no slice offers a dump. The lock engine passes that value on when
+its own input is empty. ``done_block`` never moves backward. A measurement that waits for
+``done_block`` to reach its latch block therefore sees the same results whatever the round
+number or queue depth.
+
+Registers
+---------
+
+Loop profiles and global loop registers are in the region at 0x04000. Every field resets to 0,
+which leaves the loops open. Unused offsets answer SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Bits
+   * - 0x000, 0x004
+     - ``FCW_IF0_LO``, ``FCW_IF0_HI``
+     - RW
+     - band 0 ``FCW_IF``, bits 31:0 and bits 47:32 in 15:0 (signed)
+   * - 0x008, 0x00C
+     - ``FCW_IF1_LO``, ``FCW_IF1_HI``
+     - RW
+     - band 1
+   * - 0x010, 0x014
+     - ``FCW_IF2_LO``, ``FCW_IF2_HI``
+     - RW
+     - band 2
+   * - 0x020
+     - ``UPDATE_COUNT``
+     - RO
+     - full updates, late ones included
+   * - 0x024
+     - ``STALE_COUNT``
+     - RO
+     - stale dumps dropped
+   * - 0x028
+     - ``LATE_COUNT``
+     - RO
+     - late updates
+   
+   * - 0x030
+     - ``UPDATE_CYCLES``
+     - RO
+     - 15:0 cycles of the last full update, 31:16 the largest since reset
+   * - 0x034
+     - ``QUEUE_PEAK``
+     - RO
+     - 5:0 highest queue occupancy since reset
+   * - 0x100 + 0x20 p
+     - ``PROF_MODE``
+     - RW
+     - 0 phase discriminator (0 atan2, 1 arctan), 12:8 ``s_pll_a``, 31:16 ``c_pll_a``
+   * - 0x104 + 0x20 p
+     - ``PROF_PLL_P``
+     - RW
+     - 15:0 ``c_pll_p``, 20:16 ``s_pll_p``
+   * - 0x108 + 0x20 p
+     - ``PROF_PLL_I``
+     - RW
+     - 15:0 ``c_pll_i``, 20:16 ``s_pll_i``
+   * - 0x10C + 0x20 p
+     - ``PROF_FLL``
+     - RW
+     - 15:0 ``c_fll``, 20:16 ``s_fll``
+   * - 0x110 + 0x20 p
+     - ``PROF_DLL``
+     - RW
+     - 15:0 ``c_dll``, 20:16 ``s_dll``
+   * - 0x114 + 0x20 p
+     - ``PROF_CN0``
+     - RW
+     - 3:0 averaging shift ``k``, 31:16 ``cn0_offset``
+   * - 0x118 + 0x20 p
+     - ``PROF_LOCK``
+     - RW
+     - 15:0 ``cn0_threshold``, 31:16 ``pli_threshold``
+   * - 0x11C + 0x20 p
+     - ``PROF_SLIP``
+     - RW
+     - 15:0 ``slip_threshold``
+
+The counters are 32 bits and wrap. Profile p runs from 0 to 7.
+
+The status registers are served by the lock engine. They are read-only, writes answer SLVERR,
+and every register reads 0 after reset and for a channel not started since reset. A read of
+``BOUNDARY_LO`` latches the high half of the same boundary time, which the next read of
+``BOUNDARY_HI`` returns, so read the low half first. One latch serves every channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+   * - 0x180
+     - ``CN0``
+     - 15:0 ``cn0`` of the newest result
+   * - 0x184
+     - ``LOCK``
+     - 0 phase lock, 1 code lock, 2 a slip not yet reported to a query, 3 a result exists
+   * - 0x188
+     - ``PLI``
+     - 15:0 ``pli`` of the newest result
+   * - 0x18C
+     - ``COUNTS``
+     - 15:0 updates, 23:16 late updates, 31:24 slips (each wraps)
+   * - 0x190, 0x194
+     - ``BOUNDARY_LO``, ``BOUNDARY_HI``
+     - boundary time of the newest result, bits 31:0 and 63:32
+
+Special cases
+-------------
+
+Core reset clears every channel to stopped, every pending command, the queue, the lock results
+and every counter. While ``rst_n`` is low, no dump, lock update or register access is accepted.
+The loop and lock state RAMs are not cleared, because a start clears the channel's own state
+before use. A command written while the block is in reset is lost.
+
+The queue grants one slice per cycle, in round-robin order, while it has room. A slice whose
+dump is not granted keeps offering it, so no dump is lost. Sixteen slices can dump in one round
+while the previous round's dumps are still queued, and a full queue only delays the slices'
+buffers.
+
+The engine takes 145 cycles per full update in a full queue (measured in the unit testbench) and
+shows the figure of the last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
+
+Not built
+---------
+
+The following parts are not built: the secondary-index command (refused), bit and symbol
+synchronization, and the CBOC-weighted prompt. The PLL uses the pilot
+prompt in both discriminator modes.
+
+Measurements, time base and PPS
+===============================
+
+The measurement unit (``bbp_meas``) keeps the sample time base, schedules the common measurement
+latch, joins the channel snapshots with the lock state into measurement sets, and generates the PPS
+output and the time-mark capture.
+
+Time base
+---------
+
+The time base is a 64-bit count of the samples taken from the front end. It is 0 after a core reset
+and is incremented once for every ``fe_in.valid`` strobe, so the sample that arrives while the time
+base reads N has time index N. The block of time index N is N / 4092 (integer division) and its
+position in the block is N mod 4092.
+
+A cycle with ``fe_in.discontinuity`` high sets the sticky ``STATUS.DISC`` bit. The time base itself
+goes on counting without a gap.
+
+Reading ``TIME_LO`` copies bits 63:32 of the same value into a holding register, which ``TIME_HI``
+returns. Read ``TIME_LO`` first to get a consistent 64-bit value.
+
+Measurement latch
+-----------------
+
+Latches are placed on a fixed grid of blocks. With a period of P milliseconds (``MEAS_PERIOD``),
+which is 10P blocks, and an offset of ``OFFSET_BLOCKS`` blocks and ``OFFSET_SAMPLE`` samples
+(``MEAS_OFFSET``), the grid holds the blocks B = ``OFFSET_BLOCKS`` + 10Pk for k = 0, 1, 2 and so on,
+and the latch of block B is at time index T = 4092B + ``OFFSET_SAMPLE``.
+
+The unit arms a latch when ``MEAS_CTRL.ENABLE`` is written to 1, and again after each set has been
+emitted while ``ENABLE`` is still 1. Arming takes the current block C and picks the first grid block
+B with B >= C + 2. After about 60 cycles of arithmetic the latch is broadcast on the latch
+interface: ``armed`` rises and ``time_index`` holds T. ``time_index`` does not change while
+``armed`` is high. ``LATCH_LO`` and ``LATCH_HI`` show T from then on.
+
+In normal operation each latch is 10P blocks after the previous one. If a set took so long that this
+block is no longer at least two blocks ahead, the grid points in between are skipped, the sticky
+``STATUS.LATE`` bit is set, ``LATE_ARMS`` is incremented and the next set header carries the late
+flag.
+
+Every slice captures a snapshot of each of its eight channels, active or not, at sample T of its
+round, and offers it with ``valid`` and ``snap`` held until ``ready``. The unit takes at most one
+snapshot per cycle, in round-robin order over the slices, so a slice waits at most ``NUM_SLICES``
+cycles. Each channel must deliver exactly one snapshot per latch. ``armed`` falls in the cycle after
+the last of the 8 x ``NUM_SLICES`` snapshots has been taken, and ``ready`` is low while ``armed`` is
+low.
+
+Clearing ``ENABLE`` stops further arming. A latch that is already armed is completed and its set is
+emitted.
+
+Set assembly
+------------
+
+A set is assembled once both of these hold:
+
+* all 8 x ``NUM_SLICES`` snapshots of the latch have been taken, and
+* the lock engine reports ``done_valid`` with ``done_block`` at or past the latch block B. The
+  comparison is made modulo 2\ :sup:`32`: ``done_block`` - B, taken as a signed 32-bit number,
+  must be 0 or more.
+
+Because of the second condition every dump whose boundary lies at or before the latch has reached
+the lock state, so the content of a set does not depend on the round in which a channel runs or on
+the depth of the dump queue.
+
+The unit then emits one ``REC_MEAS_HEADER`` record followed by one ``REC_MEAS_CHANNEL`` record for
+every channel whose snapshot has ``active`` set, in ascending channel order. For each such channel
+the unit queries the lock engine before it builds the record. The query holds ``req``, ``channel``
+and ``time_index`` (T) until ``ack``, which is high for one cycle with ``state`` valid. ``state`` is
+the newest lock result of that channel whose boundary time is at or before T. The next query is
+raised at the earliest in the cycle after ``ack``.
+
+The unit is record producer 1. Each record is offered whole, with ``valid`` high from the header to
+the last beat. ``irq_meas_set`` pulses for one cycle after the last beat of a set has been taken.
+``SETS`` counts the sets emitted. A set whose records are dropped by the host still counts.
+
+Record layouts
+~~~~~~~~~~~~~~
+
+Bits not listed are 0. The sample time of both records is the latch time index T.
+
+``REC_MEAS_HEADER`` has one beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - type, 0x02
+   * - 15:8
+     - length, 1
+   * - 23:16
+     - 0
+   * - 24
+     - discontinuity: ``fe_in.discontinuity`` was seen after the previous latch sample (after
+       reset for the first set) and up to and including the cycle of sample T
+   * - 25
+     - late: grid latches were skipped before this one
+   * - 26
+     - overrun: at least one active channel's snapshot has ``overrun`` set
+   * - 39:32
+     - number of channel records that follow
+   * - 63:40
+     - set sequence number, 0 for the first set after reset, wraps
+   * - 127:64
+     - latch time index T
+
+``REC_MEAS_CHANNEL`` has three beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - type, 0x03
+   * - 0
+     - 15:8
+     - length, 3
+   * - 0
+     - 23:16
+     - channel
+   * - 0
+     - 24
+     - snapshot ``overrun``
+   * - 0
+     - 25
+     - snapshot ``discontinuity``
+   * - 0
+     - 26
+     - lock ``phase_lock``
+   * - 0
+     - 27
+     - lock ``code_lock``
+   * - 0
+     - 28
+     - lock ``bit_sync``
+   * - 0
+     - 29
+     - lock ``slip``
+   * - 0
+     - 47:32
+     - lock ``cn0``
+   * - 0
+     - 51:48
+     - snapshot ``gen``
+   * - 0
+     - 127:64
+     - latch time index T
+   * - 1
+     - 47:0
+     - snapshot ``carr_frac``
+   * - 1
+     - 79:48
+     - snapshot ``carr_cycles``
+   * - 1
+     - 127:80
+     - snapshot ``carr_fcw``
+   * - 2
+     - 47:0
+     - snapshot ``code_frac``
+   * - 2
+     - 61:48
+     - snapshot ``code_chip``
+   * - 2
+     - 74:64
+     - snapshot ``ovl_index``
+   * - 2
+     - 95:80
+     - lock ``pli``
+   * - 2
+     - 127:96
+     - snapshot ``epoch``
+
+A full set of 128 channels takes 385 beats.
+
+PPS output
+----------
+
+``pps_out`` is a registered output. Let c be the core cycle in which the sample with time index N
+arrives (``fe_in.valid`` high while the time base reads N). For a pulse due at sample N, ``pps_out``
+is high from cycle c + 1 + F, where F is ``PPS_CTRL.FINE`` (0 to 8). It falls in the same way at
+sample N + ``PPS_WIDTH``, so the pulse lasts exactly ``PPS_WIDTH`` samples on a regular sample
+stream. ``irq_pps`` pulses in the first cycle in which ``pps_out`` is high.
+
+The first pulse is due at sample ``PPS_START`` and each later one ``PPS_PERIOD`` samples after the
+previous. ``PPS_START`` is read when ``ENABLE`` is written from 0 to 1, and ``PPS_PERIOD``,
+``PPS_WIDTH`` and ``FINE`` are read at each rising edge. If ``PPS_START`` is below the time base in
+the cycle after the enabling write, no pulse is produced and ``STATUS.PPS_LATE`` is set.
+``PPS_WIDTH`` must be at least 1 and below ``PPS_PERIOD``. Clearing ``ENABLE`` forces ``pps_out``
+low in the next cycle.
+
+Time mark
+---------
+
+``time_mark_in`` is asynchronous and passes a two-flop synchronizer. Let d be the first cycle in
+which the synchronizer output is high after being low, which is two clock edges after the first edge
+that sees the input high. In cycle d the unit captures:
+
+* ``MARK`` (64 bits), the time base at the end of cycle d, that is, the number of samples that
+  have arrived up to and including cycle d, and
+* ``MARK_PHASE``, the number of core cycles since the most recent ``fe_in.valid``: 0 if
+  ``fe_in.valid`` is high in cycle d, otherwise 1 to 8 (it saturates at 8).
+
+The capture sets ``STATUS.MARK_VALID`` and ``irq_time_mark`` pulses for one cycle. The mark
+registers then hold their value until firmware clears ``MARK_VALID``. A mark that arrives while
+``MARK_VALID`` is set is not captured and sets ``STATUS.MARK_MISSED``.
+
+Registers
+---------
+
+Offsets are from 0x02000. Other offsets answer SLVERR, and so does a write to a register marked RO,
+which changes nothing. Write strobes are honoured byte by byte, and the range checks below apply to
+the value after the strobes have merged it with the current contents. An event in the same cycle as
+a write that clears its status bit wins, so the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``TIME_LO``
+     - RO
+     - 0
+     - time base bits 31:0, the read copies bits 63:32 to ``TIME_HI``
+   * - 0x004
+     - ``TIME_HI``
+     - RO
+     - 0
+     - time base bits 63:32 as copied by the last ``TIME_LO`` read
+   * - 0x008
+     - ``STATUS``
+     - W1C, RO
+     - 0
+     - bit 0 ``DISC``, 1 ``LATE``, 2 ``PPS_LATE``, 3 ``MARK_VALID``, 4 ``MARK_MISSED`` (all W1C),
+       8 ``ARMED``, 9 ``BUSY`` (a latch is armed or its set is being assembled)
+   * - 0x010
+     - ``MEAS_CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``
+   * - 0x014
+     - ``MEAS_PERIOD``
+     - RW
+     - 1
+     - bits 15:0, period P in ms (0 acts as 1)
+   * - 0x018
+     - ``MEAS_OFFSET``
+     - RW
+     - 0
+     - bits 11:0 ``OFFSET_SAMPLE`` (0 to 4091), bits 31:16 ``OFFSET_BLOCKS``
+   * - 0x01C
+     - ``LATCH_LO``
+     - RO
+     - 0
+     - time index T of the latest armed latch, bits 31:0
+   * - 0x020
+     - ``LATCH_HI``
+     - RO
+     - 0
+     - bits 63:32 of T
+   * - 0x024
+     - ``SETS``
+     - RO
+     - 0
+     - sets emitted since reset
+   * - 0x028
+     - ``LATE_ARMS``
+     - RO
+     - 0
+     - arms that skipped grid latches
+   * - 0x030
+     - ``PPS_CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``, bits 11:8 ``FINE`` (0 to 8)
+   * - 0x034
+     - ``PPS_START_LO``
+     - RW
+     - 0
+     - sample index of the first pulse, bits 31:0
+   * - 0x038
+     - ``PPS_START_HI``
+     - RW
+     - 0
+     - bits 63:32
+   * - 0x03C
+     - ``PPS_PERIOD``
+     - RW
+     - 40920000
+     - samples between rising edges
+   * - 0x040
+     - ``PPS_WIDTH``
+     - RW
+     - 4092000
+     - samples from rising to falling edge
+   * - 0x050
+     - ``MARK_LO``
+     - RO
+     - 0
+     - captured time base, bits 31:0
+   * - 0x054
+     - ``MARK_HI``
+     - RO
+     - 0
+     - captured time base, bits 63:32
+   * - 0x058
+     - ``MARK_PHASE``
+     - RO
+     - 0
+     - bits 3:0, core cycle within the sample
+
+``MEAS_PERIOD`` and ``MEAS_OFFSET`` can be written only while ``STATUS.BUSY`` is 0 and ``ENABLE`` is
+0. A write at other times, an ``OFFSET_SAMPLE`` above 4091 and a ``FINE`` above 8 answer SLVERR and
+change nothing.
+
+Host interface
+==============
+
+The host unit (``bbp_host``) owns the AXI4-Lite register port, the record FIFO, the record DMA and
+the interrupt output. It decodes every register access and forwards those of other units over an
+internal register bus, one access at a time. Records from the tracking loop, the measurement unit
+and the acquisition engine are gathered in a 512-beat record FIFO and written by the DMA, in order,
+into a circular buffer in memory.
+
+Register port
+-------------
+
+The AXI4-Lite port has 20-bit byte addresses and 32-bit data. Addresses are word aligned and address
+bits 1:0 are ignored. ``AWPROT`` and ``ARPROT`` are ignored. Write strobes are forwarded to the
+units with the access and are honoured byte by byte in the host's own registers. Each unit section
+states how that unit treats partial writes.
+
+The port serves one transaction at a time, from acceptance to the response handshake. A write is
+accepted when ``AWVALID`` and ``WVALID`` are both high, and ``AWREADY`` and ``WREADY`` are then
+asserted together in that cycle. A read is accepted when ``ARVALID`` is high and no write is
+offered. The response is held until ``BREADY`` or ``RREADY``, and the next transaction can be
+accepted in the cycle after the response handshake.
+
+When a write and a read are both offered in the same cycle, the write is served first. The read is
+accepted after the write response handshake, so a read of the register just written returns the
+written value. This holds for any pair of addresses, in the host's own regions and in every unit.
+
+A register in the host's own regions answers two cycles after acceptance (the ``BVALID`` or
+``RVALID`` cycle). An access forwarded to a unit is requested on the register bus in the cycle after
+acceptance and answers in the cycle after the unit's acknowledge. A unit must acknowledge within 31
+cycles of the request. If it does not, the host answers SLVERR with the response valid 32 cycles
+after the request. This indicates a design error and fires an assertion in simulation. An address
+that no region decodes, an unused offset inside a region and any access that a unit refuses answer
+SLVERR. A read answered with SLVERR returns zero, and a write answered with SLVERR changes nothing.
+
+While the core is in reset every ready output (``AWREADY``, ``WREADY``, ``ARREADY``) is low and
+``BVALID`` and ``RVALID`` are low. The core reset ends two ``clk`` edges after the ``rst_n`` pin
+rises, because the release passes a two-stage synchronizer. Counting the first rising edge of
+``clk`` after the pin rises as edge 1, an access that is offered from the pin release on is accepted
+in the cycle that begins at edge 2, the first cycle after reset ends. A transaction in progress when
+reset is asserted is lost and has no response. All registers of the host return to their reset
+values.
+
+Region map
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address range
+     - Region
+     - Served by
+   * - 0x00000-0x00FFF
+     - global registers
+     - host
+   * - 0x01000-0x01FFF
+     - band registers
+     - front end
+   * - 0x02000-0x02FFF
+     - time base, measurements, PPS, time mark
+     - measurement unit
+   * - 0x03000-0x03FFF
+     - scheduler and replica profiles
+     - scheduler
+   * - 0x04000-0x04FFF
+     - loop profiles
+     - loop engine
+   * - 0x05000-0x05FFF
+     - acquisition
+     - acquisition engine, SLVERR in a build without it
+   * - 0x06000-0x06FFF
+     - DMA and interrupt registers
+     - host
+   * - 0x07000-0x07FFF
+     - code store control
+     - code store
+   * - 0x08000-0x0FFFF
+     - unmapped
+     - SLVERR
+   * - 0x10000 + 512c + 0x000-0x0FF
+     - channel ``c`` configuration
+     - scheduler
+   * - 0x10000 + 512c + 0x100-0x17F
+     - channel ``c`` commands
+     - loop engine
+   * - 0x10000 + 512c + 0x180-0x1FF
+     - channel ``c`` status
+     - lock engine
+   * - 0x10000 + 512c for c >= channels, up to 0x7FFFF
+     - unmapped
+     - SLVERR
+   * - 0x80000-0xFFFFF
+     - code store window
+     - code store
+
+The number of channels is eight times ``NUM_SLICES``. The host parameter ``HAS_ACQ`` is 1 in every
+build of the overview. It can be set to 0 for a build without the acquisition engine, and the
+acquisition region then answers SLVERR and ``BUILD`` reads 0 in its ``FFT_PATHS`` field. Units
+receive the full 20-bit address and decode their own offsets.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x424F4252
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - build
+     - bits 7:0 ``NUM_BANDS``, 15:8 ``NUM_SLICES``, 23:16 ``FFT_PATHS`` (0 in a build without
+       acquisition), 31:24 number of channels
+   * - 0x00C
+     - ``SCRATCH``
+     - RW
+     - 0
+     - no function, free for software
+
+Other offsets of the region answer SLVERR. A write to a register marked RO answers SLVERR and
+changes nothing.
+
+Record FIFO
+-----------
+
+The record FIFO holds 512 beats of 128 bits, enough for a full 128-channel measurement set (385
+beats) and a round of correlation records. The three producers are numbered 0 (loop engine,
+correlation records), 1 (measurement unit) and 2 (acquisition engine).
+
+A producer offers a record with ``valid`` high from the header beat to the last beat and ``last`` on
+the final beat. The host takes one record at a time. When no record is being taken, the producers
+with ``valid`` high are granted in round-robin order, starting after the producer granted last. The
+granted producer's header is taken in that cycle (``ready`` high), and every later beat of the
+record is taken in the cycle it is offered. Because ``valid`` stays high, this means one beat per
+cycle. The header of the next record can be taken at the earliest in the cycle after the previous
+record's last beat.
+
+Admission is decided at the header from the length field. The record is admitted if its length does
+not exceed the free beats of the FIFO. Beats stay in the FIFO until the DMA has written the record
+and received its responses, or has dropped it. A record of the loop engine or the measurement unit
+that does not fit is still taken beat by beat, but discarded, and the ``DROP_FIFO`` counter of its
+type is incremented. These producers therefore never wait longer than one record of each other
+producer. An acquisition record is never dropped at admission. Its ``ready`` stays low until it
+fits, while records of the other producers are taken as usual, because acquisition is not real time
+and waits for the DMA instead.
+
+Record DMA
+----------
+
+The DMA writes records into a circular buffer given by ``DMA_BASE`` (40-bit byte address) and
+``DMA_SIZE`` (bytes). Both must be multiples of 16. Positions in the buffer are byte offsets from
+``DMA_BASE``, also multiples of 16. Firmware owns the read index (``DMA_RD_INDEX``) and the DMA owns
+the write index (``DMA_WR_INDEX``). The buffer is empty when the two are equal, and the DMA always
+keeps at least 16 bytes free, so a buffer of ``DMA_SIZE`` bytes holds at most ``DMA_SIZE`` - 16
+bytes of records.
+
+Records are written in the order they were admitted. A record of length L beats occupies 16 x L
+bytes from the current write position and wraps to offset 0 at the end of the buffer. It is written
+only if 16 x L is at most the free space ``(DMA_RD_INDEX - position - 16) mod DMA_SIZE``. Otherwise
+it is dropped, and the ``DROP_BUFFER`` counter of its type is incremented. The DMA does not wait for
+firmware to free space. If ``DMA_SIZE`` is 0, or ``DMA_RD_INDEX`` or the write position is not below
+``DMA_SIZE``, every record is dropped this way and nothing is written.
+
+Every burst has these fixed attributes: ``AWSIZE`` 4 (16 bytes), ``AWBURST`` INCR, ``WSTRB`` all
+ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL``. A record is written in one to three
+bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address boundary
+and at the end of the buffer. Several records can be outstanding, and ``AWVALID`` can lead, follow
+or coincide with ``WVALID``.
+
+``DMA_WR_INDEX`` moves past a record only when every write response of that record has returned
+OKAY, and only after every earlier record has been published or dropped. The record is then
+published in the cycle after its last write response, or in the cycle after the previous record was
+published or dropped, whichever is later. Once the index has moved, firmware can read the record.
+
+Tracking never waits for the DMA. When memory applies backpressure, records collect in the FIFO and,
+once it is full, are dropped at admission.
+
+Write errors
+~~~~~~~~~~~~
+
+A write response other than OKAY sets ``DMA_STATUS.ERROR`` and the ``IRQ_DMA_ERROR`` cause and stops
+the DMA. The record being sent is completed on the bus, no further record is started, and the
+outstanding responses are collected. ``DMA_STATUS.STOPPED`` is then set. The failed record and every
+later record stay in the FIFO, unpublished, and ``DMA_WR_INDEX`` stays at the end of the last good
+record.
+
+To restart, write 1 to ``DMA_STATUS.ERROR`` once ``STOPPED`` is set. A write of 1 before that is
+ignored. The DMA then rewinds to the failed record and writes it and the records after it again,
+starting at ``DMA_WR_INDEX``. To reprogram the buffer instead, clear ``DMA_CTRL.ENABLE`` first, then
+clear the error and write the buffer registers. The records still in the FIFO are written when the
+DMA is enabled again.
+
+Enabling and reprogramming
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``DMA_BASE_LO``, ``DMA_BASE_HI``, ``DMA_SIZE`` and ``DMA_WR_INDEX`` can be written only while
+``DMA_CTRL.ENABLE`` is 0 and ``DMA_STATUS.BUSY`` is 0. Otherwise the write answers SLVERR and
+changes nothing. Writing ``DMA_WR_INDEX`` sets the position of the next record. After reset both
+indices are 0. Clearing ``ENABLE`` lets the record being sent complete and starts no further record.
+``DMA_RD_INDEX`` can be written at any time.
+
+DMA and interrupt registers
+---------------------------
+
+Offsets are from 0x06000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``DMA_CTRL``
+     - RW
+     - 0x00000030
+     - bit 0 ``ENABLE``, bits 7:4 ``AWCACHE``, bits 10:8 ``AWPROT``
+   * - 0x004
+     - ``DMA_STATUS``
+     - W1C, RO
+     - 0
+     - bit 0 ``ERROR`` (W1C), bit 1 ``STOPPED``, bit 2 ``BUSY`` (a record is in flight or
+       waits to be published), bits 5:4 ``BRESP`` of the first failed response
+   * - 0x008
+     - ``DMA_BASE_LO``
+     - RW
+     - 0
+     - buffer address bits 31:4 in bits 31:4, bits 3:0 read as 0
+   * - 0x00C
+     - ``DMA_BASE_HI``
+     - RW
+     - 0
+     - buffer address bits 39:32 in bits 7:0
+   * - 0x010
+     - ``DMA_SIZE``
+     - RW
+     - 0
+     - buffer size in bytes, bits 31:4, bits 3:0 read as 0
+   * - 0x014
+     - ``DMA_RD_INDEX``
+     - RW
+     - 0
+     - firmware read offset, bits 31:4
+   * - 0x018
+     - ``DMA_WR_INDEX``
+     - RO, RW when idle
+     - 0
+     - offset after the last published record, bits 31:4
+   * - 0x01C
+     - ``FIFO_LEVEL``
+     - RO
+     - 0
+     - beats held in the record FIFO, bits 9:0
+   * - 0x020
+     - ``RECORDS``
+     - RO
+     - 0
+     - records published since reset, wraps
+   * - 0x040 + 4(t-1)
+     - ``DROP_FIFO[t]``
+     - RO, write clears
+     - 0
+     - records of type ``t`` (1 to 5) dropped at admission, saturates
+   * - 0x060 + 4(t-1)
+     - ``DROP_BUFFER[t]``
+     - RO, write clears
+     - 0
+     - records of type ``t`` (1 to 5) dropped because the buffer was full, saturates
+   * - 0x080
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - one bit per interrupt cause
+   * - 0x084
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one bit per interrupt cause
+   * - 0x088
+     - ``IRQ_COAL_COUNT``
+     - RW
+     - 1
+     - bits 15:0, published records per ``IRQ_RECORDS`` event (0 acts as 1)
+   * - 0x08C
+     - ``IRQ_COAL_TIMEOUT``
+     - RW
+     - 0
+     - core cycles, 0 disables the timeout
+
+Other offsets of the region answer SLVERR, and so does a write to a register marked RO, which
+changes nothing. A drop in the same cycle as a write that clears its counter is counted, so the
+counter then reads 1.
+
+Interrupts
+----------
+
+Each cause has a status bit that is set by its event and cleared by writing 1. An event in the same
+cycle as the clear wins, so the bit stays set. The ``irq`` output is high in every cycle in which
+any status bit and its enable bit are both set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Event
+   * - 0
+     - ``IRQ_RECORDS``
+     - records published, after coalescing
+   * - 1
+     - ``IRQ_DMA_ERROR``
+     - write response other than OKAY
+   * - 2
+     - ``IRQ_DMA_DROP``
+     - any record dropped, at admission or for a full buffer
+   * - 3
+     - ``IRQ_SAMPLE_DISC``
+     - sample stream discontinuity (front end)
+   * - 4
+     - ``IRQ_RING_OVERRUN``
+     - ring overrun (scheduler)
+   * - 5
+     - ``IRQ_CMD_DONE``
+     - channel command done (loop engine)
+   * - 6
+     - ``IRQ_START_LATE``
+     - channel start index already past (scheduler)
+   * - 7
+     - ``IRQ_MEAS_SET``
+     - measurement set emitted
+   * - 8
+     - ``IRQ_PPS``
+     - PPS rising edge
+   * - 9
+     - ``IRQ_TIME_MARK``
+     - time mark captured
+   * - 10
+     - ``IRQ_ACQ_DONE``
+     - acquisition search done
+   * - 11
+     - ``IRQ_LOOP_LATE``
+     - loop update late
+
+The events of causes 0 to 2 are generated inside the host. The others arrive as one-cycle pulses
+from their units.
+
+Records are coalesced before they raise ``IRQ_RECORDS``. A pending count is incremented by every
+published record. When it reaches ``IRQ_COAL_COUNT`` the cause is raised and the count returns to 0.
+If ``IRQ_COAL_TIMEOUT`` is T > 0 and the first pending record was published in cycle c, the cause is
+raised at the end of cycle c + T unless the count was reached first, and the count returns to 0 then
+too.
+
+Acquisition engine
+==================
+
+The acquisition engine (``bbp_acq``) captures a 20 ms snapshot of one band and searches it for
+one code slot at a time. The snapshot is resampled to 4.096 Msps, so one 4,092-chip E1 code
+period is 16,384 samples, and is held as the spectra of five 4 ms blocks. A search
+correlates those spectra with the spectrum of a local replica over up to 81 Doppler bins of
+250 Hz, adds the five blocks noncoherently and reports the strongest cell as a result record and
+in registers. Searches are queued and run against the held snapshot until you capture a new one.
+
+The engine is built around one 16,384-point FFT. The large build uses two parallel paths
+(``FFT_PATHS`` = 2) and the small build one path. Both forms give bit-identical spectra and
+surfaces, and only the search time differs.
+
+Snapshot capture
+----------------
+
+Writing 1 to bit 0 of ``CONTROL`` arms the capture. The engine takes the band named in
+``CONFIG`` from ``fe_in`` and counts the ``fe_in.valid`` strobes from core reset, so sample
+index k below is the same count that the time base keeps. It accepts one sample per cycle.
+
+Each input sample x(k) = i + jq (the 3-bit front-end levels, -3 to 3) is mixed to baseband with a
+64-phase table:
+
+* p(k) is bits 31:26 of k × ``CENTER`` modulo 2^32.
+* c = round(31 cos(2πp/64)) and s = round(31 sin(2πp/64)), rounded half up.
+* The mixed sample is (i c + q s) + j (q c − i s).
+
+The resampler keeps a phase φ in 0 to 5,114. Each input sample is added to the running sum and
+φ advances by 512. When φ + 512 reaches 5,115, the sum including that sample is dumped as one
+output sample, φ wraps by 5,115 and the next sum starts at zero. This gives 512 outputs
+per 5,115 inputs (4.096 Msps from 40.92 Msps), with 9 or 10 inputs per output.
+
+Each dumped sum S is requantized to 4-bit I and Q as clamp(floor(S / 2^shift + 1/2), −7, 7),
+with shift from ``CONFIG`` (6 after reset).
+
+The snapshot begins with the first input sample that starts a new sum after the capture is armed.
+Its sample index and its φ (before that sample's step) are kept in ``SNAP_INDEX`` and
+``SNAP_PHASE``. Note that φ is always below 512 at that point. The snapshot is 81,920 output
+samples, five blocks of 16,384. Each block is transformed as soon as it is complete, while the
+next block is being written, and ``STATUS.snapshot`` is set when the fifth spectrum is stored.
+At 9 core cycles per input sample a capture takes about 20 ms.
+
+If ``fe_in.discontinuity`` is seen during the capture, ``STATUS.discontinuity`` is set and the
+result records of that snapshot carry flag bit 1.
+
+The FFT
+-------
+
+The transform is a radix-2^2 single-path delay feedback (SDF) pipeline of 14 radix-2 stages,
+decimation in frequency, with natural input order. The data path is 18 bits per component. In the
+one-path form each stage has a delay feedback loop (8,192 down to 1). In the two-path form the
+first stage is a feed-forward butterfly on x[t] and x[t + 8,192], presented in the same cycle,
+and each path runs the remaining 13 stages on 8,192-point frames. Path 0 then produces the even
+bins and path 1 the odd bins. Both forms perform the same butterflies with the same operands,
+which is why they agree bit for bit.
+
+Scaling is block floating point with a fixed step:
+
+* The block exponent is chosen once, at the transform input, by where the source places its data
+  in the 18-bit word (see the table below).
+* Each radix-2 stage halves its outputs, so the block exponent grows by one per stage
+  and by 14 per transform. The halving rounds half up: (a ± b + 1) >> 1.
+* A twiddle multiply uses 17-bit twiddles scaled by 2^15 and rounds half up:
+  (x w + 2^14) >> 15.
+* Because the stages halve and twiddles have unit magnitude, magnitudes do not grow. Any input
+  with magnitude below 2^17 therefore cannot overflow, and no saturation is needed inside the
+  core.
+
+Twiddles come from a 2,049-entry first-octant table (``bbp_acq_twiddle_rom``), generated with the
+mixer table by ``rtl/acq/gen_acq_tables.py``. The inverse transform runs on the same core by
+swapping real and imaginary parts at its input, which yields the inverse (times N) with its real
+and imaginary parts swapped, so the squared magnitude needs no swap back.
+
+Output slot t of a frame holds bin bitrev14(t) (one path). With two paths, path p at slot t
+holds bin 2·bitrev13(t) + p. Against NumPy's FFT divided by 16,384, the core stays within
+1 LSB RMS and 8 LSB peak per component.
+
+.. list-table:: FFT input placement
+   :header-rows: 1
+
+   * - Frame
+     - Input
+     - Scale
+   * - snapshot block
+     - 4-bit samples
+     - × 2^13
+   * - replica
+     - ±1
+     - × 2^16
+   * - correlation
+     - Y conj(R), at most 2 × 127^2 in magnitude
+     - × 4, after the block alignment shift
+
+Stored spectra
+--------------
+
+A transform output passes through a reorder buffer of 16 banks, which turns the bit-reversed
+slots into natural-order words of 16 bins. The largest component M of the frame is tracked on the
+way in. The spectrum is stored with 8-bit mantissas and one exponent e per block:
+
+* e = max(0, L − 7), where L is the bit length of M.
+* mantissa = clamp(floor(x / 2^e + 1/2), −127, 127).
+
+The five snapshot spectra and the replica spectrum are stored this way. The replica spectrum is
+rebuilt for each search.
+
+Search
+------
+
+A write to ``SEARCH`` queues one search (slot, replica options, first bin and bin count). The
+queue holds four searches besides the one that runs. A search starts when the snapshot is held
+and the engine is idle, and it proceeds as follows:
+
+1. The pilot code words of the slot are fetched over ``bbp_code_if`` as requester
+   ``NUM_REQ`` − 1, 128 words for a 4,092-chip code or 32 for a 1,023-chip code.
+2. The replica sample s (0 to 16,383) lies in half-chip h = floor(s × 1,023 / 2,048). Its chip is
+   floor(h / 2), folded modulo 1,023 for a short code. It is −1 for a code bit of 1, and with
+   BOC(1,1) it is negated again when h is odd. The replica is transformed and stored.
+3. For each bin b from the first bin on, and each block, the correlation spectrum
+   Z[k] = Y[k] conj(R[(k − b) mod 16,384]) is formed. Rotating the replica rather than the
+   snapshot leaves the surface values unchanged. Each product is shifted right, rounding half
+   up, by the difference between the largest block exponent and the exponent of that block, so that
+   all blocks are added at one scale. It is then inverse-transformed.
+4. The squared magnitude of each output is saturated to 32 bits and added, saturating, into a
+   16,384-entry accumulator, which the first block of each bin overwrites.
+5. On the last block of each bin the bin's largest cell is found. The search peak is the largest
+   of these. Ties go to the lower code phase within a bin and to the earlier bin across bins.
+6. The peak bin b* and its neighbours b* − 1 and b* + 1 are correlated again at the peak code
+   phase n*. This gives the neighbour values, and for b* the second peak and the surface sum.
+7. The overlay rule below is applied, and the result record is sent.
+
+The code phase n is the lag of the circular correlation, so the received primary-code epoch lies
+at resampled sample n of each block. The epoch is close to input sample
+``SNAP_INDEX`` + (n × 5,115 − ``SNAP_PHASE``) / 512. The integrate-and-dump window places the
+peak about half a resampled sample early.
+
+The second peak is the largest cell of bin b* whose code phase differs from n* by more than 4
+samples (one chip), circularly. The surface sum is the 48-bit sum of all cells of bin b*.
+
+With a short code the replica repeats every 4,096 samples, so the surface does too. The code
+phase is then meaningful modulo 4,096, any of the four copies of the peak can be reported, and the
+second peak is normally another copy of it.
+
+Overlay rule
+~~~~~~~~~~~~
+
+An overlay (secondary-code) sign change inside a 4 ms block splits the block's coherent sum. With
+the epoch at mid-block and overlay bits 010101, the true bin sums to nearly zero and about 0.41 of
+its power appears in each neighbour, so the plain surface reports a bin 250 Hz off. To avoid
+this, the engine re-correlates the three bins b* − 1, b*, b* + 1 at n* with the replica and with
+a copy of it negated from the epoch to the end of the replica (samples below 16,384 − n*, taken
+modulo 16,384). Both powers of each block are brought to one exponent and the larger is kept. The
+five kept powers are summed per bin. A neighbour's sum must beat that of b* outright to be
+chosen, and if both neighbours tie, b* − 1 is taken. When the rule moves the bin, flag bit 2 of
+the record is set. The code phase, the peak value and the neighbour values stay those of the
+plain surface at b*.
+
+Result record
+-------------
+
+A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - type, ``REC_ACQ_RESULT`` (0x04)
+   * - 0
+     - 15:8
+     - length, 3
+   * - 0
+     - 23:16
+     - code slot
+   * - 0
+     - 31:24
+     - flags: bit 0 accumulator saturated, bit 1 discontinuity in the snapshot, bit 2 bin moved
+       by the overlay rule
+   * - 0
+     - 45:32
+     - code phase n* (samples at 4.096 Msps)
+   * - 0
+     - 55:48
+     - reported bin, two's complement (Doppler = bin × 250 Hz from the center frequency)
+   * - 0
+     - 63:56
+     - surface exponent, 2 × (largest block exponent + replica exponent)
+   * - 0
+     - 127:64
+     - snapshot start sample index
+   * - 1
+     - 31:0
+     - peak value
+   * - 1
+     - 63:32
+     - value of bin b* − 1 at n*
+   * - 1
+     - 95:64
+     - value of bin b* + 1 at n*
+   * - 1
+     - 127:96
+     - second peak value
+   * - 2
+     - 47:0
+     - surface sum of bin b*
+   * - 2
+     - 61:48
+     - code phase of the second peak
+   * - 2
+     - 76:64
+     - resampler phase at the snapshot start
+   * - 2
+     - 127:96
+     - search cycles, from the start of the search to the record
+
+Surface values of one search share the surface exponent, so ratios between them need no
+scaling. ``irq_acq_done`` pulses for one cycle when the last beat of the record is taken.
+
+Registers
+---------
+
+The registers sit at offsets from ``REG_ACQ_BASE`` (0x05000). A register answers in the cycle
+after the request. An offset not listed, and the refusals given below, answer SLVERR and change
+nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ``CONTROL``
+     - W
+     - bit 0: arm a capture. Refused while a capture or a search runs. Reads 0.
+   * - 0x004
+     - ``STATUS``
+     - R
+     - bit 0 capturing, bit 1 snapshot held, bit 2 searching, bit 3 queue full, bits 6:4 queued
+       searches, bit 7 discontinuity in the snapshot, bit 8 last search saturated, bits 31:16
+       completed searches
+   * - 0x008
+     - ``CONFIG``
+     - RW
+     - bits 1:0 band, bits 7:4 requantization shift (reset 6). Written when byte 0 is enabled.
+       A band number of ``NUM_BANDS`` or more is refused.
+   * - 0x00C
+     - ``CENTER``
+     - RW
+     - mixer frequency word, cycles per input sample × 2^32 (reset 0)
+   * - 0x010
+     - ``SEARCH``
+     - W
+     - queue a search: bits 5:0 slot, bit 6 BOC(1,1), bit 7 short code (1,023 chips repeated
+       four times), bits 15:8 first bin (two's complement), bits 22:16 bin count (1 to 81).
+       Refused when the queue is full or the count is 0 or above 81.
+   * - 0x014
+     - ``SNAP_INDEX_LO``
+     - R
+     - snapshot start sample index, bits 31:0
+   * - 0x018
+     - ``SNAP_INDEX_HI``
+     - R
+     - snapshot start sample index, bits 63:32
+   * - 0x01C
+     - ``SNAP_PHASE``
+     - R
+     - bits 12:0 resampler phase at the snapshot start
+   * - 0x020
+     - ``RESULT_POSITION``
+     - R
+     - bits 13:0 code phase, bits 23:16 reported bin, bits 29:24 slot
+   * - 0x024
+     - ``RESULT_PEAK``
+     - R
+     - peak value
+   * - 0x028
+     - ``RESULT_PREVIOUS``
+     - R
+     - value of bin b* − 1 at the peak code phase
+   * - 0x02C
+     - ``RESULT_NEXT``
+     - R
+     - value of bin b* + 1 at the peak code phase
+   * - 0x030
+     - ``RESULT_SECOND``
+     - R
+     - second peak value
+   * - 0x034
+     - ``RESULT_SECOND_PHASE``
+     - R
+     - bits 13:0 second-peak code phase, bits 23:16 surface exponent
+   * - 0x038
+     - ``RESULT_SUM_LO``
+     - R
+     - surface sum, bits 31:0
+   * - 0x03C
+     - ``RESULT_SUM_HI``
+     - R
+     - surface sum, bits 47:32
+   * - 0x040
+     - ``RESULT_CYCLES``
+     - R
+     - search cycles of the last result
+
+``CONTROL`` and ``SEARCH`` act on any write, whatever its strobes. Bin numbers are 8-bit two's
+complement, so the first bin plus the count less one should stay within −128 to 127. Beyond that
+the bins still advance by 250 Hz but their numbers wrap.
+
+The result registers change together, in the cycle in which the last record beat is taken.
+
+Order, resets and limits
+------------------------
+
+Searches run in the order they were queued. A capture command is refused while a search runs or
+waits to start its record, so a queued search always uses the snapshot that was held when it
+started. A capture discards the held snapshot at once, and searches queued behind it wait for the
+new one. A core reset empties the queue, drops the snapshot and any search in progress without a
+record, and returns the registers to their reset values. The register bus answers from the first
+cycle after reset. The engine needs 32,768 cycles after reset before it can transform, which is
+far less than one captured block.
+
+The result record is offered as one whole record and the engine waits for the host to take it.
+It does not drop results.
+
+Timing
+------
+
+A search on a held snapshot takes 437 transforms (405 for the scan, 15 for the rerun of three
+bins, one replica, one flipped replica and 15 for the flipped rerun) plus pipeline fill and the
+code fetch. With two paths a transform takes 8,192 cycles and with one path 16,384.
+
+.. list-table:: Measured in the unit testbench
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - search time, two paths, 81 bins
+     - 3,623,656 cycles (9.84 ms)
+     - 3,682,800 cycles (10 ms)
+   * - search time, one path, 81 bins
+     - 7,244,520 cycles (19.67 ms)
+     - 3,682,800 cycles (10 ms), missed
+   * - seeds right at 40 dB-Hz (seeds 1001 to 1050)
+     - 46 of 50
+     - 48 of 50, missed
+
+A search counts as right when it reports the bin nearest the true Doppler and a code phase
+within one sample of the true one. The reported bin and code phase agreed with the NumPy model of
+this specification for all 50 seeds. Three misses had a Doppler within 13 Hz of a bin edge, where
+the two bins are equally likely, and in two of them the overlay rule moved a correct bin across
+the edge. The fourth reported the right bin with a code phase 1.02 samples before the truth,
+which is the half-sample integrate-and-dump delay plus noise. The overlay rule moved the bin in
+8 of the 50 searches and 6 of those moves were right.
+
+Memories
+--------
+
+Each memory is a one-port ``bbp_ram_sp``, tiled by ``bbp_acq_ram`` so that each instance over
+4,096 bits is one fakeram shape.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words × bits
+     - Tiles
+   * - capture buffer, two halves
+     - 2 × 256 × 256
+     - 2 of 256x256
+   * - reorder buffer, 16 banks
+     - 16 × 1,024 × 36
+     - 16 of 2048x39
+   * - snapshot spectra, two halves
+     - 2 × 2,560 × 256
+     - 20 of 256x256
+   * - replica spectrum, two halves
+     - 2 × 512 × 256
+     - 4 of 256x256
+   * - accumulator, two banks
+     - 2 × 1,024 × 256
+     - 8 of 256x256
+   * - FFT delay lines per path (8,192 to 128)
+     - two entries of 39 bits per word
+     - 2048x39, 256x128, 128x64 and 64x28
+
+Verification
+------------
+
+The unit testbenches sit in ``dv/units/acq``. They call ``dv/units/acq/acq_model.py`` (Python
+with NumPy) to make their stimulus and expected values, and they find it from the repository root
+or from a build folder up to five levels below it (the plusarg ``+acq_root=DIR`` names the root).
+They write their files under ``build/acq`` in the folder they run in, and the plusarg
+``+acq_work=DIR`` moves them. Seeds are fixed in the testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File list
+     - What it checks
+   * - ``tb_acq_fft.f``
+     - Five frames (uniform and Gaussian noise, a tone, an impulse, an inverse transform) through
+       both FFT forms: bit-identical results, and within 1 LSB RMS and 8 LSB peak of NumPy
+   * - ``tb_acq.f``
+     - Two paths. Seed 1001 at 40 dB-Hz over 81 bins against the NumPy surface model and the
+       truth, the 10 ms search time, register refusals, the queue, a reset in mid-search with an
+       access in the first cycle after it, the overlay 010101 case and a short BPSK code on band 1
+       with a discontinuity in the snapshot
+   * - ``tb_acq_one.f``
+     - One path. Seed 1001 at 40 dB-Hz over 81 bins, and the search time
+   * - ``long_acq.f``
+     - Seeds 1001 to 1050 at 40 dB-Hz and the hit count. ``dv/units/acq/run_long.sh`` builds it
+       and runs it as parallel jobs.
+
+The NumPy model applies this specification (mixer table, resampler, requantization, overlay rule)
+in floating point from the samples the testbench feeds. The design must report the same bin and a
+code phase within one sample. Its neighbour ratios to the peak must agree within 0.05, its
+second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. The stimulus is an E1-like signal with a random 4,092-chip code,
+BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
+front-end levels.
+
+Not built
+---------
+
+The diagnostic surface mode, which writes the surface of each bin through the DMA, is not built.
