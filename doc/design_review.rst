@@ -34,7 +34,9 @@ list carries the same entry.
      - Start is a loop command served at once. It loads the Doppler, clears the loop and lock
        state, writes a start shadow entry and increments the channel's generation number, which
        tags dumps, commands and shadow entries. Older generations are dropped.
-     - top-level case ``restart``; ``tb_loop``
+     - ``tb_loop`` (stale dump after a restart, stop cancelling a waiting start); top-level case
+       ``restart``, which fails today because the reference model mishandles a stop written
+       before a channel's first boundary
    * - R3
      - Overrun skipped whole blocks although replay runs in rounds. Channels of rounds already run
        coasted twice, or the writer overwrote a block under a later round with no flag.
