@@ -25,7 +25,7 @@ all: lint elab test
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) -f rtl/bbp_$$b.f -f rtl/bbp_sva.f; \
+	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) rtl/bbp_lint.vlt -f rtl/bbp_$$b.f -f rtl/bbp_sva.f; \
 	  echo "lint: slang $$b"; \
 	  $(SLANG) --top bbp_top -f rtl/bbp_$$b.f -f rtl/bbp_sva.f --quiet; \
 	done

@@ -374,32 +374,31 @@ Sample-domain reset
    While ``rst_sample_n`` is low no sample is written. The reset empties every band FIFO,
    including samples written before it that the core has not yet popped. The core keeps running
    and delivers nothing until samples arrive again. The first sample after the reset is flagged,
-   and it is sample 5 for any reset length and any phase of the two clocks. The FIFO restart
-   starts when the reset ends, and its core-side steps take well under one sample period at the
-   9 to 1 clock ratio. ``SP_RESTART_SAMPLE`` reports the number as well.
+   and it is sample 1 for any reset length and any phase of the two clocks, because the sample
+   captured in the first edge after the reset is written in the next one. ``SP_RESTART_SAMPLE``
+   reports the number as well.
 
 Core reset
    While ``rst_n`` is low the unit does not answer the register bus, delivers nothing, and every
    register returns to its reset value. The FIFOs are emptied and the write side refuses
-   samples until the core has left reset. Samples written in the few ``clk_sample`` edges before
-   the write side learns of the reset are discarded. Every sample delivered after the reset was
+   samples from the first ``clk_sample`` edge after ``rst_n`` falls until two edges after it
+   rises. A sample written before that first edge is discarded. Every sample delivered after the reset was
    captured after ``rst_n`` rose. The first one has time index 0 and carries no discontinuity
    flag, because the time base starts there. ``SP_RESTART_SAMPLE`` gives its sample number.
 
 Two breaks with no sample delivered between them produce one flag.
 
-FIFO reset handshake
---------------------
+FIFO resets
+-----------
 
-``bbp_afifo`` has a synchronous reset per side, and a reset of either side empties the whole
-FIFO. The write side raises a restart request while its reset is low and drops it when it sees
-the acknowledgement after the reset. The read side discards its contents (``rempty`` high, read
-pointer following the write pointer) while its own reset is low or the request is seen, and
-returns an acknowledgement until the request has dropped and it sees the write pointer at zero.
-The write side sets its pointer to zero and refuses writes (``wbusy`` high) while it sees the
-acknowledgement. The write pointer therefore moves by more than one step only while the read side
-ignores it. A reset of any length, even one cycle, on either side completes the handshake. The
-write side refuses writes while its reset is low and until the handshake has ended.
+``bbp_afifo`` has a synchronous reset per side, and a reset of either side resets both. Each
+side's reset reaches the other side through a reset synchronizer, which asserts at once and
+releases two edges of the other clock after the reset ends, so it takes effect at the other side's
+next edge. The read side also stays in reset until two of its own edges after the write side has
+left reset. Both pointers and both pointer synchronizers therefore restart at zero, the write
+side first, and no pointer ever moves by more than one step. The FIFO is empty after any reset,
+of any length, on either side. The write side refuses writes (``wbusy`` high) while it is in
+reset.
 
 Ring
 ----

@@ -80,6 +80,7 @@ module bbp_frontend
   logic        [     NUM_BANDS-1:0]                   band_full;
   logic        [     NUM_BANDS-1:0]                   band_busy;
   logic                                               write_ready;
+  logic                                               capture_valid;
   logic        [       COUNT_W-1:0]                   sample_edges;
   logic        [       COUNT_W-1:0]                   restart_sample_w;
   logic        [       COUNT_W-1:0]                   restart_sample;
@@ -152,10 +153,19 @@ module bbp_frontend
     end
   end
 
+  // Hold writes until the capture register holds a sample taken out of reset
+  always_ff @(posedge clk_sample) begin
+    if (!rst_sample_n) begin
+      capture_valid <= 1'b0;
+    end else begin
+      capture_valid <= 1'b1;
+    end
+  end
+
   // Mark the first sample after a gap
   // Every band is written in the same edge or none is, so the bands stay aligned even though
   // each FIFO synchronizes its pointers on its own.
-  assign write_ready = !(|(band_full | band_busy));
+  assign write_ready = capture_valid && !(|(band_full | band_busy));
 
   always_ff @(posedge clk_sample) begin
     if (!rst_sample_n) begin
@@ -164,7 +174,7 @@ module bbp_frontend
     end else if (write_ready) begin
       gap_reset    <= 1'b0;
       gap_overflow <= 1'b0;
-    end else if (|band_busy) begin
+    end else if (!capture_valid || (|band_busy)) begin
       gap_reset <= 1'b1;
     end else begin
       gap_overflow <= 1'b1;

@@ -1,12 +1,9 @@
 // Asynchronous FIFO
 
-// A reset of either side empties the whole FIFO through a handshake. The write side raises
-// restart_req while wrst_n is low. The read side flushes (read pointer follows the synchronized
-// write pointer, rempty high) while rrst_n is low or restart_req is seen, and holds restart_ack
-// until restart_req has dropped and the write pointer it sees is zero. The write side zeroes its
-// pointer and refuses writes while it sees restart_ack. The write pointer therefore jumps only
-// while the read side is flushing, so the Gray code never changes by more than one bit while
-// the read side uses it. Writes resume after the handshake ends.
+// A reset of either side resets both. Each side's own reset is passed to the other through a
+// reset synchronizer, so it reaches the other side's flops at their next edge, and the read side
+// also waits for the write side's release. Both pointers and both pointer synchronizers
+// therefore leave reset at zero, the write side first, and no pointer ever jumps.
 module bbp_afifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH_LOG2 = 3
@@ -45,82 +42,72 @@ module bbp_afifo #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
+  logic read_reset_w_n;
+  // The combined write reset is a synchronous reset here and the asynchronous input of the read
+  // side's reset synchronizer, which is the intent.
+  /* verilator lint_off SYNCASYNCNET */
+  logic write_active_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic write_reset_r_n;
+  logic read_active_n;
+
   ptr_t write_bin;
   ptr_t write_gray;
   ptr_t read_gray_w;
   ptr_t read_bin_w;
-  logic restart_req;
-  logic restart_ack_w;
   logic write_accept;
 
   ptr_t read_bin;
   ptr_t read_gray;
   ptr_t write_gray_r;
-  logic restart_req_r;
-  logic restart_ack;
   logic flush;
 
-  // Cross pointers and handshake
-  // The pointer synchronizers have no reset because a reset value would fake a pointer match.
+  // Cross the resets
+  bbp_rst_sync u_read_reset_sync (
+      .clk      (wclk),
+      .rst_in_n (rrst_n),
+      .rst_out_n(read_reset_w_n)
+  );
+
+  assign write_active_n = wrst_n && read_reset_w_n;
+
+  bbp_rst_sync u_write_reset_sync (
+      .clk      (rclk),
+      .rst_in_n (write_active_n),
+      .rst_out_n(write_reset_r_n)
+  );
+
+  assign read_active_n = rrst_n && write_reset_r_n;
+
+  // Cross pointers
   bbp_sync #(
       .WIDTH(PTR_W)
   ) u_read_ptr_sync (
       .clk  (wclk),
-      .rst_n(1'b1),
+      .rst_n(write_active_n),
       .d    (read_gray),
       .q    (read_gray_w)
-  );
-
-  bbp_sync #(
-      .WIDTH(1),
-      .RESET(1'b0)
-  ) u_ack_sync (
-      .clk  (wclk),
-      .rst_n(wrst_n),
-      .d    (restart_ack),
-      .q    (restart_ack_w)
   );
 
   bbp_sync #(
       .WIDTH(PTR_W)
   ) u_write_ptr_sync (
       .clk  (rclk),
-      .rst_n(1'b1),
+      .rst_n(read_active_n),
       .d    (write_gray),
       .q    (write_gray_r)
-  );
-
-  // The request synchronizer keeps running through a read-side reset. Resetting it would hide a
-  // pending request for two edges after the release, and the acknowledge would then pulse twice.
-  bbp_sync #(
-      .WIDTH(1),
-      .RESET(1'b0)
-  ) u_req_sync (
-      .clk  (rclk),
-      .rst_n(1'b1),
-      .d    (restart_req),
-      .q    (restart_req_r)
   );
 
   // Write side status
   assign read_bin_w = gray_to_bin(read_gray_w);
   assign wfull = (write_bin[PTR_W-1] != read_bin_w[PTR_W-1])
       && (write_bin[PTR_W-2:0] == read_bin_w[PTR_W-2:0]);
-  assign wbusy = !wrst_n || restart_req || restart_ack_w;
+  assign wbusy = !write_active_n;
   assign write_accept = winc && !wfull && !wbusy;
 
-  // Request restart
+  // Advance write pointer
   always_ff @(posedge wclk) begin
-    if (!wrst_n) begin
-      restart_req <= 1'b1;
-    end else if (restart_ack_w) begin
-      restart_req <= 1'b0;
-    end
-  end
-
-  // Advance or zero write pointer
-  always_ff @(posedge wclk) begin
-    if (restart_ack_w) begin
+    if (!write_active_n) begin
       write_bin  <= '0;
       write_gray <= '0;
     end else if (write_accept) begin
@@ -136,22 +123,13 @@ module bbp_afifo #(
     end
   end
 
-  // Acknowledge restart
-  always_ff @(posedge rclk) begin
-    if (!rrst_n || restart_req_r) begin
-      restart_ack <= 1'b1;
-    end else if (write_gray_r == '0) begin
-      restart_ack <= 1'b0;
-    end
-  end
-
-  // Follow or advance read pointer
-  assign flush = !rrst_n || restart_req_r || restart_ack;
+  // Advance read pointer
+  assign flush = !read_active_n;
 
   always_ff @(posedge rclk) begin
     if (flush) begin
-      read_bin  <= gray_to_bin(write_gray_r);
-      read_gray <= write_gray_r;
+      read_bin  <= '0;
+      read_gray <= '0;
     end else if (rinc && !rempty) begin
       read_bin  <= read_bin + 1'b1;
       read_gray <= bin_to_gray(read_bin + 1'b1);

@@ -12,7 +12,7 @@ module tb_frontend
   // The sample clock runs 0.1% fast, so the core pops fall behind, the pop pattern slides across
   // the sample edges and the FIFOs overflow now and then.
   localparam realtime SAMPLE_HALF = 12.205;
-  localparam int unsigned RESTART_SAMPLE = 5;
+  localparam int unsigned RESTART_SAMPLE = 1;
   localparam logic [11:0] LAST_PAGE = 12'((NUM_BANDS - 1) * 256);
 
   // Register offsets

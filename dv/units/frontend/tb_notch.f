@@ -2,6 +2,7 @@ rtl/pkg/bbp_pkg.sv
 rtl/if/bbp_regbus_if.sv
 rtl/if/bbp_fe_if.sv
 rtl/lib/bbp_sync.sv
+rtl/lib/bbp_rst_sync.sv
 rtl/lib/bbp_afifo.sv
 rtl/lib/bbp_afifo_sva.sv
 rtl/fe/bbp_fe.sv
