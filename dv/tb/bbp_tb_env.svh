@@ -32,6 +32,10 @@ class tb_env;
   longint breaks[$];
   longint break_estimate;
 
+  // Hold record checks while a break is unresolved, because the model computes whole blocks and
+  // must learn where the stream resumes before it runs into that block.
+  bit break_pending;
+
   // Record service, and a count of core resets so that a service cut by one is discarded
   bit dma_polling;
   int unsigned core_resets;
@@ -134,6 +138,7 @@ class tb_env;
     @(posedge pins.clk_sample);
     repeat (phase) @(posedge pins.clk);
     #1ps;
+    break_pending = 1'b1;
     pins.rst_sample_n = 1'b0;
     break_estimate = time_now() + longint'(path_latency);
     repeat (hold_edges) @(posedge pins.clk_sample);
@@ -158,14 +163,14 @@ class tb_env;
     if (time_first > estimate + longint'(64'h8000_0000)) time_first -= longint'(64'h1_0000_0000);
     tb_log::check(time_first >= estimate - 16 && time_first <= estimate + 16, $sformatf(
                   "SP_RESTART_INDEX %0d after a break, expected near %0d", time_first, estimate));
-    tb_log::check(
-        sample_number >= 3 && sample_number <= 7, $sformatf(
-        "SP_RESTART_SAMPLE %0d after a sample-domain reset, expected 5 or one off", sample_number));
+    tb_log::check(sample_number == 1, $sformatf(
+                  "SP_RESTART_SAMPLE %0d after a sample-domain reset, expected 1", sample_number));
     gen_first = gen_of_sample(longint'(sample_number));
     time_of_gen0 = time_first - gen_first;
     breaks.push_back(time_first);
     tb_log::check(bbp_model_time_map(model, time_first, gen_first) >= 0,
                   "model refused the time map after a break");
+    break_pending = 1'b0;
     tb_log::note($sformatf(
                  "break: time index %0d is sample %0d, generator sample %0d",
                  time_first,
@@ -259,8 +264,9 @@ class tb_env;
   task dma_service();
     logic [31:0] write_index;
     int unsigned resets_before = core_resets;
+    if (break_pending) return;
     rd(R_DMA_WR_INDEX, write_index);
-    if (core_resets != resets_before) return;
+    if (core_resets != resets_before || break_pending) return;
     if ($isunknown(write_index) || write_index >= dma_size || write_index[3:0] != 0) begin
       tb_log::fail($sformatf("DMA_WR_INDEX 0x%08h outside the buffer", write_index));
       return;
