@@ -51,6 +51,8 @@ keeps the review of the architecture.
 | `make test` | every unit testbench and the top-level cases on the one-band build |
 | `make test-long` | the long unit runs (50 acquisition seeds, the 20,000-epoch loop targets) |
 | `make mutants` | the mutant table run against each unit's own testbench |
+| `make coverage` | line and branch coverage of the unit testbenches and the top-level cases (outside CI) |
+| `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO and the dump queue (outside CI) |
 | `make synth` | Yosys synthesis of the full large build |
 | `make pnr` | the OpenROAD flow on the small build (outside CI) |
 
@@ -87,6 +89,7 @@ repository. A miss is stated as a miss.
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,520 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz | 48 of 50 seeds | 46 of 50, missed | `make test-long` (`long_acq`) |
 | Records against the C model, 8 channels tracked for 50 ms | bit for bit | every correlation and measurement record matched | `make test-top` (case `track_one`) |
+| Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter (grant, wait bound, return latency), the dump queue (order, no loss) and the record FIFO admission; record FIFO order bounded to depth 10; band FIFO order and no loss bounded to depth 36, run task by task | `make formal` |
 | Unit timing at 2,715 ps, ASAP7 slow corner, after pre-placement buffering, no wires | no negative slack | every register-to-register path met; two port feedthroughs miss a 30% port budget (see known issues) | `make synth` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
@@ -106,10 +109,6 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   code phase 1.02 samples off.
 - The one-path acquisition search of the small build takes 19.67 ms, against the 10 ms target,
   because one path needs twice the transform time.
-- The band FIFO's reset handshake can misalign the FIFO when both domains are reset almost
-  together and the core side is released before the sample side's restart request has crossed
-  the synchronizer. `make formal` shows it (tasks `afifo order` and `afifo resets`). A power-up
-  with both resets held for more than a few sample periods is not affected.
 - `make formal` and `make coverage` run outside CI, because acquisition is not yet exercised by a
   top-level case. The last coverage run gave 99.5% of lines and 97.7% of branches with the
   exclusions in `dv/coverage/exclusions.txt`, which include function arms ending in `return`
@@ -140,5 +139,3 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   when spectra are stored.
 - The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
   must be stored repeated to the pilot length.
-- After a core reset begins, the band FIFOs keep taking samples for a few `clk_sample` edges until
-  the write side learns of it. Those samples are discarded and never delivered.
