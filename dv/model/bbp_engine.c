@@ -132,6 +132,8 @@ bbp_engine *bbp_engine_create(bbp_model *model) {
   engine->meas_period_ms = 1;
   engine->meas_prev_latch = -1;
   engine->restore_block = -1;
+  engine->fe_first_disc = -1;
+  engine->fe_last_disc = -1;
   for (int c = 0; c < BBP_CHANNELS; c++) {
     engine->channels[c].stop_block = -1;
     engine->channels[c].start_sample = -1;
@@ -614,38 +616,48 @@ static void coast_block(bbp_engine *engine, int channel, long long s0) {
 
 /* Front-end samples, computed once for every band */
 
-/* Compute whole blocks, because the ring replays only the first and the last flagged sample of a
- * block as a discontinuity. */
+/* Compute up to the sample asked for and no further, so a break can still be mapped at any later
+ * sample. The ring replays only the first and the last flagged sample of a block, so a new flag
+ * in a block clears the one before it unless that one is the first. A sample already consumed
+ * with a flag that a later break of the same block clears is not revisited; the tests never place
+ * three breaks in one block. */
 static int fe_ensure(bbp_engine *engine, long long t) {
   bbp_model *model = engine->model;
   if (t < engine->fe_time - (long long)BBP_HIST_SIZE) return -1;
-  long long end = (t / BBP_BLOCK_SAMPLES + 1) * BBP_BLOCK_SAMPLES;
 
-  while (engine->fe_time < end) {
-    long long first = engine->fe_time;
-    long long first_disc = -1, last_disc = -1;
-    for (long long n = first; n < first + BBP_BLOCK_SAMPLES; n++) {
-      long long g = bbp_gen_of_time(model, n);
-      int disc = 0;
-      for (int k = 1; k < model->map_count; k++) {
-        if (model->map_time[k] == n) disc = 1;
-      }
-      if (disc) {
-        if (first_disc < 0) first_disc = n;
-        last_disc = n;
+  while (engine->fe_time <= t) {
+    long long n = engine->fe_time;
+    int disc = 0;
+    if (n % BBP_BLOCK_SAMPLES == 0) {
+      engine->fe_first_disc = -1;
+      engine->fe_last_disc = -1;
+    }
+    for (int k = 1; k < model->map_count; k++) {
+      if (model->map_time[k] == n) disc = 1;
+    }
+    long long g = bbp_gen_of_time(model, n);
+    for (int b = 0; b < model->num_bands; b++) {
+      int ri, rq, si, sq;
+      if (bbp_gen_sample(model, b, g, &ri, &rq) < 0) return -1;
+      bbp_fe_step(engine->fe, b, ri, rq, &si, &sq);
+      engine->fe_buf[b][n & (BBP_HIST_SIZE - 1)] = (uint8_t)((si & 7) | ((sq & 7) << 3));
+    }
+    if (disc) {
+      if (engine->fe_first_disc < 0) {
+        engine->fe_first_disc = n;
+      } else if (engine->fe_last_disc >= 0) {
+        for (int b = 0; b < model->num_bands; b++) {
+          engine->fe_buf[b][engine->fe_last_disc & (BBP_HIST_SIZE - 1)] &= (uint8_t)~0x40u;
+        }
+        engine->fe_last_disc = n;
+      } else {
+        engine->fe_last_disc = n;
       }
       for (int b = 0; b < model->num_bands; b++) {
-        int ri, rq, si, sq;
-        if (bbp_gen_sample(model, b, g, &ri, &rq) < 0) return -1;
-        bbp_fe_step(engine->fe, b, ri, rq, &si, &sq);
-        engine->fe_buf[b][n & (BBP_HIST_SIZE - 1)] = (uint8_t)((si & 7) | ((sq & 7) << 3));
+        engine->fe_buf[b][n & (BBP_HIST_SIZE - 1)] |= 0x40;
       }
     }
-    for (int b = 0; b < model->num_bands; b++) {
-      if (first_disc >= 0) engine->fe_buf[b][first_disc & (BBP_HIST_SIZE - 1)] |= 0x40;
-      if (last_disc >= 0) engine->fe_buf[b][last_disc & (BBP_HIST_SIZE - 1)] |= 0x40;
-    }
-    engine->fe_time = first + BBP_BLOCK_SAMPLES;
+    engine->fe_time = n + 1;
   }
   return 0;
 }

@@ -223,6 +223,8 @@ struct bbp_engine {
   void *fe;
   uint8_t *fe_buf[BBP_MAX_BANDS];
   long long fe_time;
+  long long fe_first_disc;
+  long long fe_last_disc;
   long long restore_block;
 
   /* Measurement latch */
