@@ -7,7 +7,6 @@ module bbp_afifo_sva #(
     input logic             wclk,
     input logic             wrst_n,
     input logic             rclk,
-    input logic             rrst_n,
     input logic             winc,
     input logic             wfull,
     input logic             wbusy,
@@ -25,10 +24,10 @@ module bbp_afifo_sva #(
   logic settled;
 
   // Compare the true pointers of both sides
-  // The pointers only mean a fill level once both sides are out of reset and no restart
-  // handshake runs, because the write pointer is zeroed by that handshake and not by reset.
+  // The pointers only mean a fill level once both sides are out of their combined resets, which
+  // flush and wbusy already include.
   assign fill = write_bin - read_bin;
-  assign settled = wrst_n && rrst_n && !flush && !wbusy;
+  assign settled = !flush && !wbusy;
 
   // Check writes and reads
   a_write_not_full :
@@ -55,7 +54,6 @@ bind bbp_afifo bbp_afifo_sva #(
     .wclk        (wclk),
     .wrst_n      (wrst_n),
     .rclk        (rclk),
-    .rrst_n      (rrst_n),
     .winc        (winc),
     .wfull       (wfull),
     .wbusy       (wbusy),
