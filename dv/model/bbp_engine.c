@@ -645,12 +645,10 @@ static int fe_ensure(bbp_engine *engine, long long t) {
     if (disc) {
       if (engine->fe_first_disc < 0) {
         engine->fe_first_disc = n;
-      } else if (engine->fe_last_disc >= 0) {
-        for (int b = 0; b < model->num_bands; b++) {
+      } else {
+        for (int b = 0; engine->fe_last_disc >= 0 && b < model->num_bands; b++) {
           engine->fe_buf[b][engine->fe_last_disc & (BBP_HIST_SIZE - 1)] &= (uint8_t)~0x40u;
         }
-        engine->fe_last_disc = n;
-      } else {
         engine->fe_last_disc = n;
       }
       for (int b = 0; b < model->num_bands; b++) {
