@@ -39,7 +39,13 @@ class tb_cases;
       "review_band_enable": review_band_enable();
       "pps_mark": pps_mark();
       "capacity": capacity();
-      default: tb_log::fail($sformatf("unknown scenario %s", env.scenario));
+      default: begin
+        bit handled;
+        acq_cases(handled);
+        if (!handled) loop_cases(handled);
+        if (!handled) signal_cases(handled);
+        if (!handled) tb_log::fail($sformatf("unknown scenario %s", env.scenario));
+      end
     endcase
     tb_log::finish();
   endtask
@@ -1323,4 +1329,9 @@ class tb_cases;
         env.board.seen[REC_CORR] >= env.num_channels, $sformatf(
         "%0d correlation records for %0d channels", env.board.seen[REC_CORR], env.num_channels));
   endtask
+
+  // Scenario groups
+  `include "bbp_tb_cases_acq.svh"
+  `include "bbp_tb_cases_loop.svh"
+  `include "bbp_tb_cases_signal.svh"
 endclass

@@ -1,0 +1,9 @@
+// Acquisition scenarios
+
+  // Run a scenario of this group when it names one
+  task acq_cases(output bit handled);
+    handled = 1'b1;
+    case (env.scenario)
+      default: handled = 1'b0;
+    endcase
+  endtask
