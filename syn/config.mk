@@ -12,6 +12,12 @@ export SDC_FILE = $(BBP_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Keep the units apart through mapping so that ABC maps one module at a time and the identical
+# slices are mapped once. Flattening the whole top first left ABC a single netlist of several
+# hundred thousand gates.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(BBP_ROOT)/syn/canonicalize.tcl
 export ADDER_MAP_FILE :=
 
 export CORNER = WC
@@ -25,3 +31,11 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Place without the timing and routability loops, because the run stops at global placement and
+# is timed afterwards with parasitics estimated from the placement
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+
+# Share the machine
+export NUM_CORES ?= 2
