@@ -686,9 +686,10 @@ enable was set, and from then on it replays the blocks in order. Block ``k`` is 
 
 Each round runs through these steps:
 
-#. Snapshot, 6 cycles. The scheduler reads the shadow RAM, the configuration RAM and the profile
-   table for the round's channels and makes the start, stop and coast decisions. ``shadow.ready``
-   is low during these cycles.
+#. Snapshot, ``NUM_SLICES`` + 2 cycles (6 in the small build, 18 in the large one). The shadow
+   and configuration RAMs hold one entry per channel, and the scheduler reads the entries of the
+   round's channels one slice per cycle. It then looks up the replica profiles and makes the
+   start, stop and coast decisions. ``shadow.ready`` is low during these cycles.
 #. Restore. ``round.restore`` rises and stays high until every slice has raised ``ready`` at least
    once. A slice can hold ``ready`` high or pulse it, because the scheduler remembers it.
 #. Run. In the cycle after the last ``ready`` is seen, ``round.run`` and ``replay.start`` pulse
@@ -697,8 +698,8 @@ Each round runs through these steps:
    sample (not needed in a coasted round) and a ``saved`` pulse from every slice. A ``saved``
    pulse is counted from the cycle after ``run``.
 
-The snapshot of the next round starts in the cycle after the round ends, so its restore rises 7
-cycles after that end. After round 7 the scheduler spends at least one idle cycle before it
+The snapshot of the next round starts in the cycle after the round ends, so its restore rises
+``NUM_SLICES`` + 3 cycles after that end. After round 7 the scheduler spends at least one idle cycle before it
 checks for the next block. ``replay.block`` carries the round's block from the snapshot on.
 
 .. list-table:: Round interface as the scheduler drives it
@@ -720,8 +721,8 @@ checks for the next block. ``replay.block`` carries the round's block from the s
      - configuration, replica profile and shadow entry of channel ``8 s + round``
 
 Every field is stable from the rise of ``restore`` until the round ends, except that ``coast``
-can rise in the ``run`` cycle. The fields change only during the 6 snapshot cycles of the next
-round, while ``restore`` is low. ``start[s]`` is always
+can rise in the ``run`` cycle. The fields change only during the snapshot of the next round,
+while ``restore`` is low. Every field, ``coast`` included, comes straight from a register. ``start[s]`` is always
 accompanied by ``active[s]``. A slice that has no channel in the round must still raise ``ready``
 and pulse ``saved``.
 
@@ -773,7 +774,7 @@ because a refused start leaves the old channel running.
 Shadow entries that meet a restore
 ----------------------------------
 
-``shadow.ready`` is low during the 6 snapshot cycles of each round, and the loop holds its
+``shadow.ready`` is low during the snapshot cycles of each round, and the loop holds its
 entry until it is accepted. An entry accepted before the cycle in which ``round.restore`` rises
 is delivered at that restore. An entry accepted in that cycle or later is delivered at the
 channel's next restore, one block later. No write is lost, and a later write to the same channel
@@ -784,13 +785,19 @@ Overrun and coasting
 --------------------
 
 The ring holds three blocks. A round may replay block ``k`` only while the writer has not entered
-block ``k``'s slot, that is while ``replay.writer_block - k`` is less than 3. The scheduler checks
-this in the last snapshot cycle and again in the ``run`` cycle.
+block ``k``'s slot, that is while ``replay.writer_block - k`` is less than 3. The scheduler
+compares ``writer_block`` with the round's block in every cycle and registers the result. It uses
+the registered result in the last snapshot cycle and again in the last restore cycle, so the
+replay starts at most two cycles after the ``writer_block`` it was checked against. This is safe
+because the writer needs six more samples, about 50 cycles, before it writes the first word of the
+slot, and the replay reads that word within 5 cycles of its start.
 
-* When the slot has been entered by the last snapshot cycle, ``coast`` is shown at the restore for
-  every active slice.
-* When the writer enters the slot during the restore, ``coast`` rises for every active slice in
-  the ``run`` cycle and ``replay.start`` stays low.
+* When the slot had been entered by the cycle before the last snapshot cycle, ``coast`` is shown
+  at the restore for every active slice.
+* When the writer enters the slot during the restore, up to the third cycle before ``run``,
+  ``coast`` rises for every active slice in the ``run`` cycle and ``replay.start`` stays low.
+* When the writer enters the slot in the last two cycles before ``run``, the round replays the
+  block. The replay stays ahead of the writer.
 
 In both cases the round coasts, so its slices advance their channels over the block without
 samples, ``irq_overrun`` pulses for one cycle and ``STATUS.overrun`` is set. Rounds of the same
@@ -803,7 +810,7 @@ Configuration changes
 The channel configuration and the replica profiles are read in the snapshot. A register write
 acknowledged before the cycle in which ``round.restore`` rises is seen at that restore, and one
 acknowledged later is seen at the channel's next restore. Host accesses to the configuration RAM
-wait while a snapshot reads it, for at most 6 cycles. You should change a channel's configuration
+wait while a snapshot reads it, for at most ``NUM_SLICES`` + 2 cycles. You should change a channel's configuration
 only while it is stopped, and a profile only while no running channel names it, because the slice
 takes both at every restore.
 
@@ -974,7 +981,8 @@ cycles after ``replay.start``.
      - 3.2%
      - 11%
 
-The scheduler itself adds 7 cycles to every round (the snapshot and the ``run`` cycle). The rest is
+The scheduler itself adds ``NUM_SLICES`` + 3 cycles to every round (the snapshot and the ``run``
+cycle), which is 7 cycles in the testbench and 19 in the large build. The rest is
 the slices' restore and save time and the ring's latency. The full-load top-level test measures
 the overhead with the real slices and their code prefetch.
 

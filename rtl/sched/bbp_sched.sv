@@ -17,12 +17,14 @@ module bbp_sched
 );
 
   localparam int unsigned NUM_CHANNELS = NUM_SLICES * CH_PER_SLICE;
+  localparam int unsigned CHAN_ADDR_W = $clog2(NUM_CHANNELS);
   localparam int unsigned SHADOW_W = $bits(shadow_t);
-  localparam int unsigned CFG_WORDS = 4;
-  localparam int unsigned CFG_ADDR_W = $clog2(CH_PER_SLICE * CFG_WORDS);
-  localparam int unsigned SNAP_STEP_W = 3;
-  localparam logic [SNAP_STEP_W-1:0] SNAP_COMPARE = 3'd3;
-  localparam logic [SNAP_STEP_W-1:0] SNAP_LAST = 3'd5;
+  localparam int unsigned CFG_W = $bits(chan_cfg_t);
+
+  // The snapshot reads one slice per cycle and decides in its last cycle
+  localparam int unsigned SNAP_CYCLES = NUM_SLICES + 2;
+  localparam int unsigned SNAP_STEP_W = $clog2(SNAP_CYCLES);
+  localparam logic [SNAP_STEP_W-1:0] SNAP_LAST = SNAP_STEP_W'(SNAP_CYCLES - 1);
   localparam int unsigned OVERHEAD_W = 16;
   localparam int unsigned COUNT_W = 64;
 
@@ -43,11 +45,6 @@ module bbp_sched
 
   // Channel page registers
   localparam logic [7:0] OFS_CHAN_STATE = 8'h10;
-
-  // Defined bits of the channel configuration words
-  localparam logic [CFG_WORDS-1:0][31:0] CFG_MASK = {
-    32'h00FF_07FF, 32'h0FFF_0FFF, 32'h0FFF_3FFF, 32'h0377_3F03
-  };
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -79,6 +76,7 @@ module bbp_sched
   logic         [  BLOCK_NUM_W-1:0]       writer_diff;
   logic                                   block_ready;
   logic                                   slot_overwritten;
+  logic                                   restore_done;
   logic                                   late_coast;
   logic                                   decide;
   logic                                   overrun_event;
@@ -107,15 +105,20 @@ module bbp_sched
   logic         [   NUM_SLICES-1:0]       decide_active;
   chan_cfg_t    [   NUM_SLICES-1:0]       cfg_hold;
   rep_profile_t [   NUM_SLICES-1:0]       profile_hold;
-  shadow_t      [   NUM_SLICES-1:0]       shadow_rdata;
-  logic         [   NUM_SLICES-1:0][31:0] cfg_rdata;
+  shadow_t      [   NUM_SLICES-1:0]       shadow_hold;
 
   rep_profile_t [ REP_PROFILES-1:0]       profile_table;
 
   // Shadow and configuration RAM ports
   logic                                   shadow_accept;
-  logic                                   snap_cfg_read;
-  logic         [   CFG_ADDR_W-1:0]       snap_cfg_addr;
+  logic                                   shadow_write;
+  logic                                   snap_read;
+  logic         [  CHAN_ADDR_W-1:0]       snap_addr;
+  shadow_t                                shadow_rdata;
+  logic         [  BLOCK_NUM_W-1:0]       start_diff;
+  chan_cfg_t                              cfg_rdata;
+  chan_cfg_t                              host_cfg_fields;
+  chan_cfg_t                              host_cfg_mask;
 
   // Register bus
   logic                                   sched_hit;
@@ -130,12 +133,12 @@ module bbp_sched
   logic         [REP_PROFILE_W-1:0]       profile_index;
   logic                                   host_cfg_pending;
   logic                                   host_cfg_we;
-  logic         [      SLICE_W-1:0]       host_cfg_bank;
-  logic         [   CFG_ADDR_W-1:0]       host_cfg_addr;
+  logic         [  CHAN_ADDR_W-1:0]       host_cfg_channel;
+  logic         [              1:0]       host_cfg_word;
   logic         [             31:0]       host_cfg_wdata;
   logic                                   host_cfg_issue;
   logic                                   host_cfg_read_q;
-  logic         [      SLICE_W-1:0]       host_cfg_read_bank;
+  logic         [              1:0]       host_cfg_read_word;
   logic                                   ack_q;
   logic                                   err_q;
   logic         [   REG_DATA_W-1:0]       rdata_q;
@@ -154,13 +157,26 @@ module bbp_sched
   assign complete_diff = replay.blocks_complete - block;
   assign writer_diff = replay.writer_block - block;
   assign block_ready = (complete_diff != '0) && !complete_diff[BLOCK_NUM_W-1];
-  assign slot_overwritten = !writer_diff[BLOCK_NUM_W-1] &&
-      (writer_diff >= BLOCK_NUM_W'(RING_BLOCKS));
 
-  // Check the slot again in the run cycle. A restore can last long enough for the writer to enter
-  // the slot and overwrite its first words before the replay reads them.
+  // Register the slot check
+  // The coast decision uses writer_block as it was up to two cycles before the replay starts, so
+  // that no path runs from the ring through the comparison to the slices. A writer that entered
+  // the slot in those cycles needs six more samples before it writes the slot's first word, long
+  // after the replay has read it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_overwritten <= 1'b0;
+    end else begin
+      slot_overwritten <= !writer_diff[BLOCK_NUM_W-1] &&
+          (writer_diff >= BLOCK_NUM_W'(RING_BLOCKS));
+    end
+  end
+
+  // Check the slot again as the restore ends. A restore can last long enough for the writer to
+  // enter the slot and overwrite its first words before the replay reads them.
   assign decide = (state == ST_SNAP) && (snap_step == SNAP_LAST);
-  assign late_coast = (state == ST_RUN) && !coast_round && slot_overwritten;
+  assign restore_done = (state == ST_RESTORE) && (&(ready_seen | round.ready));
+  assign late_coast = restore_done && !coast_round && slot_overwritten;
   assign overrun_event = (decide && slot_overwritten) || late_coast;
   assign round_done = (state == ST_WAIT) && (&(saved_seen | round.saved)) &&
       (coast_round || last_seen || (replay.valid && replay.last));
@@ -202,13 +218,13 @@ module bbp_sched
 
         ST_RESTORE: begin
           ready_seen <= ready_seen | round.ready;
-          if (&(ready_seen | round.ready)) begin
+          if (restore_done) begin
+            coast_round <= coast_round | slot_overwritten;
             state <= ST_RUN;
           end
         end
 
         ST_RUN: begin
-          coast_round <= coast_round | slot_overwritten;
           saved_seen <= '0;
           last_seen <= 1'b0;
           state <= ST_WAIT;
@@ -238,97 +254,146 @@ module bbp_sched
     end
   end
 
-  // Shadow banks, one per slice
+  // Shadow RAM
   assign shadow_accept = shadow.valid && shadow.ready;
   assign shadow.ready  = alive && (state != ST_SNAP);
+  assign shadow_write  = shadow_accept && ({1'b0, shadow.channel} < (CHAN_W + 1)'(NUM_CHANNELS));
 
   // Hold off shadow writes until the first cycle after reset
   always_ff @(posedge clk) begin
     alive <= rst_n;
   end
 
-  // Use one-read one-write banks so that the entries read for a round stay on rdata until the
-  // next snapshot, while the loop keeps writing.
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_shadow_bank
-    logic bank_write;
+  // Read channel {slice, round} of one slice per snapshot cycle
+  assign snap_read = (state == ST_SNAP) && ({1'b0, snap_step} < (SNAP_STEP_W + 1)'(NUM_SLICES));
+  assign snap_addr = CHAN_ADDR_W'({SLICE_W'(snap_step), round_index});
 
-    assign bank_write = shadow_accept && (shadow.channel[CHAN_W-1:ROUND_W] == SLICE_W'(s));
+  bbp_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(SHADOW_W)
+  ) u_shadow_ram (
+      .clk  (clk),
+      .we   (shadow_write),
+      .waddr(shadow.channel[CHAN_ADDR_W-1:0]),
+      .wdata(shadow.entry),
+      .re   (snap_read),
+      .raddr(snap_addr),
+      .rdata(shadow_rdata)
+  );
 
-    bbp_ram_1r1w #(
-        .DEPTH(CH_PER_SLICE),
-        .WIDTH(SHADOW_W)
-    ) u_shadow_ram (
-        .clk  (clk),
-        .we   (bank_write),
-        .waddr(shadow.channel[ROUND_W-1:0]),
-        .wdata(shadow.entry),
-        .re   (state == ST_SNAP && snap_step == '0),
-        .raddr(round_index),
-        .rdata(shadow_rdata[s])
-    );
-  end
+  // Place a register word in its configuration fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chan_cfg_t cfg_fields(input logic [31:0] value);
+    chan_cfg_t fields;
+    fields.band = value[1:0];
+    fields.slot = value[13:8];
+    fields.rep_profile = value[18:16];
+    fields.loop_profile = value[22:20];
+    fields.data_en = value[24];
+    fields.corr_rec_en = value[25];
+    fields.code_len = value[13:0];
+    fields.code_div = value[27:16];
+    fields.ovl_pilot_len = value[11:0];
+    fields.ovl_data_len = value[27:16];
+    fields.ovl_data_base = value[10:0];
+    fields.int_periods = value[23:16];
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Configuration banks, one per slice
-  assign snap_cfg_read  = (state == ST_SNAP) && (snap_step < SNAP_STEP_W'(CFG_WORDS));
-  assign snap_cfg_addr  = {round_index, snap_step[1:0]};
-  assign host_cfg_issue = host_cfg_pending && (state != ST_SNAP);
+  // Mark the fields of one register word
+  function automatic chan_cfg_t cfg_word_mask(input logic [1:0] word);
+    chan_cfg_t mask;
+    mask = '0;
+    unique case (word)
+      2'd0: begin
+        mask.band = '1;
+        mask.slot = '1;
+        mask.rep_profile = '1;
+        mask.loop_profile = '1;
+        mask.data_en = 1'b1;
+        mask.corr_rec_en = 1'b1;
+      end
+      2'd1: begin
+        mask.code_len = '1;
+        mask.code_div = '1;
+      end
+      2'd2: begin
+        mask.ovl_pilot_len = '1;
+        mask.ovl_data_len  = '1;
+      end
+      default: begin
+        mask.ovl_data_base = '1;
+        mask.int_periods   = '1;
+      end
+    endcase
+    return mask;
+  endfunction
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_cfg_bank
-    logic host_select;
+  // Gather one register word from the configuration fields
+  function automatic logic [31:0] cfg_word(input chan_cfg_t fields, input logic [1:0] word);
+    logic [31:0] value;
+    value = '0;
+    unique case (word)
+      2'd0: begin
+        value[1:0] = fields.band;
+        value[13:8] = fields.slot;
+        value[18:16] = fields.rep_profile;
+        value[22:20] = fields.loop_profile;
+        value[24] = fields.data_en;
+        value[25] = fields.corr_rec_en;
+      end
+      2'd1: begin
+        value[13:0]  = fields.code_len;
+        value[27:16] = fields.code_div;
+      end
+      2'd2: begin
+        value[11:0]  = fields.ovl_pilot_len;
+        value[27:16] = fields.ovl_data_len;
+      end
+      default: begin
+        value[10:0]  = fields.ovl_data_base;
+        value[23:16] = fields.int_periods;
+      end
+    endcase
+    return value;
+  endfunction
 
-    assign host_select = host_cfg_issue && (host_cfg_bank == SLICE_W'(s));
+  // Configuration RAM
+  // Every channel keeps its decoded fields in one entry, and a host write changes only the fields
+  // of its word through the bit mask.
+  assign host_cfg_issue  = host_cfg_pending && (state != ST_SNAP);
+  assign host_cfg_fields = cfg_fields(host_cfg_wdata);
+  assign host_cfg_mask   = cfg_word_mask(host_cfg_word);
 
-    bbp_ram_sp #(
-        .DEPTH(CH_PER_SLICE * CFG_WORDS),
-        .WIDTH(32)
-    ) u_cfg_ram (
-        .clk  (clk),
-        .en   (snap_cfg_read || host_select),
-        .we   (host_select && host_cfg_we),
-        .addr (snap_cfg_read ? snap_cfg_addr : host_cfg_addr),
-        .wdata(host_cfg_wdata),
-        .rdata(cfg_rdata[s])
-    );
-  end
+  bbp_ram_1r1w_mask #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(CFG_W)
+  ) u_cfg_ram (
+      .clk  (clk),
+      .we   (host_cfg_issue && host_cfg_we),
+      .waddr(host_cfg_channel),
+      .wdata(host_cfg_fields),
+      .wmask(host_cfg_mask),
+      .re   (snap_read || (host_cfg_issue && !host_cfg_we)),
+      .raddr(snap_read ? snap_addr : host_cfg_channel),
+      .rdata(cfg_rdata)
+  );
 
-  // Capture the round's configuration and compare start blocks
+  // Compare the start block as it is read
+  assign start_diff = block - shadow_rdata.start_block;
+
+  // Capture each slice's entries
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_capture
-    logic [BLOCK_NUM_W-1:0] start_diff;
-
-    assign start_diff = block - shadow_rdata[s].start_block;
-
     always_ff @(posedge clk) begin
-      if (state == ST_SNAP) begin
-        unique case (snap_step)
-          3'd1: begin
-            cfg_hold[s].band <= cfg_rdata[s][1:0];
-            cfg_hold[s].slot <= cfg_rdata[s][13:8];
-            cfg_hold[s].rep_profile <= cfg_rdata[s][18:16];
-            cfg_hold[s].loop_profile <= cfg_rdata[s][22:20];
-            cfg_hold[s].data_en <= cfg_rdata[s][24];
-            cfg_hold[s].corr_rec_en <= cfg_rdata[s][25];
-          end
-          3'd2: begin
-            cfg_hold[s].code_len <= cfg_rdata[s][13:0];
-            cfg_hold[s].code_div <= cfg_rdata[s][27:16];
-          end
-          3'd3: begin
-            cfg_hold[s].ovl_pilot_len <= cfg_rdata[s][11:0];
-            cfg_hold[s].ovl_data_len  <= cfg_rdata[s][27:16];
-          end
-          3'd4: begin
-            cfg_hold[s].ovl_data_base <= cfg_rdata[s][10:0];
-            cfg_hold[s].int_periods   <= cfg_rdata[s][23:16];
-          end
-          default: ;
-        endcase
-        if (snap_step == SNAP_COMPARE) begin
-          start_due[s]   <= (start_diff == '0);
-          start_ahead[s] <= start_diff[BLOCK_NUM_W-1];
-        end
-        if (snap_step == SNAP_LAST) begin
-          profile_hold[s] <= profile_table[cfg_hold[s].rep_profile];
-        end
+      if ((state == ST_SNAP) && (snap_step == SNAP_STEP_W'(s + 1))) begin
+        shadow_hold[s] <= shadow_rdata;
+        cfg_hold[s] <= cfg_rdata;
+        start_due[s] <= (start_diff == '0);
+        start_ahead[s] <= start_diff[BLOCK_NUM_W-1];
+      end
+      if (decide) begin
+        profile_hold[s] <= profile_table[cfg_hold[s].rep_profile];
       end
     end
   end
@@ -421,13 +486,13 @@ module bbp_sched
   assign round.active = active_hold;
   assign round.start = start_hold;
   assign round.stop = stop_hold;
-  assign round.coast = late_coast ? active_hold : coast_hold;
+  assign round.coast = coast_hold;
   assign round.cfg = cfg_hold;
   assign round.profile = profile_hold;
-  assign round.shadow = shadow_rdata;
+  assign round.shadow = shadow_hold;
   assign round.run = (state == ST_RUN);
 
-  assign replay.start = (state == ST_RUN) && !coast_round && !slot_overwritten;
+  assign replay.start = (state == ST_RUN) && !coast_round;
   assign replay.block = block;
 
   // Raise interrupts
@@ -601,11 +666,11 @@ module bbp_sched
       count_high_snapshot <= '0;
       host_cfg_pending <= 1'b0;
       host_cfg_we <= 1'b0;
-      host_cfg_bank <= '0;
-      host_cfg_addr <= '0;
+      host_cfg_channel <= '0;
+      host_cfg_word <= '0;
       host_cfg_wdata <= '0;
       host_cfg_read_q <= 1'b0;
-      host_cfg_read_bank <= '0;
+      host_cfg_read_word <= '0;
     end else begin
       ack_q   <= 1'b0;
       err_q   <= 1'b0;
@@ -623,9 +688,9 @@ module bbp_sched
           end else begin
             host_cfg_pending <= 1'b1;
             host_cfg_we <= regs.we;
-            host_cfg_bank <= page_channel[CHAN_W-1:ROUND_W];
-            host_cfg_addr <= {page_channel[ROUND_W-1:0], page_offset[3:2]};
-            host_cfg_wdata <= regs.wdata & CFG_MASK[page_offset[3:2]];
+            host_cfg_channel <= CHAN_ADDR_W'(page_channel);
+            host_cfg_word <= page_offset[3:2];
+            host_cfg_wdata <= regs.wdata;
           end
         end else if (state_hit) begin
           ack_q <= 1'b1;
@@ -679,13 +744,13 @@ module bbp_sched
           ack_q <= 1'b1;
         end else begin
           host_cfg_read_q <= 1'b1;
-          host_cfg_read_bank <= host_cfg_bank;
+          host_cfg_read_word <= host_cfg_word;
         end
       end
       if (host_cfg_read_q) begin
         host_cfg_read_q <= 1'b0;
         ack_q <= 1'b1;
-        rdata_q <= cfg_rdata[host_cfg_read_bank];
+        rdata_q <= cfg_word(cfg_rdata, host_cfg_read_word);
       end
     end
   end

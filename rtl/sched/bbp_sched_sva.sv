@@ -31,11 +31,19 @@ module bbp_sched_sva
   logic [    ROUND_W-1:0] last_round;
   logic [BLOCK_NUM_W-1:0] last_block;
   logic [           15:0] round_age;
+  logic [BLOCK_NUM_W-1:0] writer_block_q1;
+  logic [BLOCK_NUM_W-1:0] writer_block_q2;
   logic [BLOCK_NUM_W-1:0] writer_lead;
   logic [BLOCK_NUM_W-1:0] complete_lead;
   logic [BLOCK_NUM_W-1:0] block_step;
 
-  assign writer_lead = writer_block - replay_block;
+  // Delay the writer's block to the point the slot check samples it
+  always_ff @(posedge clk) begin
+    writer_block_q1 <= writer_block;
+    writer_block_q2 <= writer_block_q1;
+  end
+
+  assign writer_lead = writer_block_q2 - replay_block;
   assign complete_lead = blocks_complete - replay_block;
   assign block_step = block - last_block;
 
@@ -99,7 +107,7 @@ module bbp_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (restore || run) |-> (coast & ~active) == '0);
 
-  // Replay only a complete block whose slot the writer has not entered
+  // Replay only a complete block whose slot the writer had not entered two cycles earlier
   a_replay_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     replay_start |-> !writer_lead[BLOCK_NUM_W-1] && writer_lead < BLOCK_NUM_W'(RING_BLOCKS));
@@ -110,6 +118,8 @@ module bbp_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> !replay_busy);
   a_replay_with_run :
   assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> run && coast == '0);
+  a_coast_without_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) run && !replay_start |-> coast == active);
 
   // Every round ends
   a_round_ends :

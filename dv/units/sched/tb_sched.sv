@@ -11,7 +11,7 @@ module tb_sched;
   localparam int unsigned NUM_BANDS = 2;
   localparam int unsigned NUM_SLICES = 4;
   localparam int unsigned NUM_CHANNELS = NUM_SLICES * CH_PER_SLICE;
-  localparam int unsigned SNAP_CYCLES = 6;
+  localparam int unsigned SNAP_CYCLES = NUM_SLICES + 2;
   localparam int unsigned SEED = 32'h5C4E_D001;
   localparam int unsigned OVERHEAD_CAP = 506;
   localparam longint HISTORY_LENGTH = longint'(SNAP_CYCLES) + 1;
@@ -160,6 +160,7 @@ module tb_sched;
   int replay_samples = 64;
   int ring_latency = 2;
   logic [31:0] writer_block;
+  logic [31:0] writer_history[2];
   int replay_count;
   int replay_wait;
   bit replay_pending;
@@ -426,9 +427,9 @@ module tb_sched;
     max_overhead_m = 0;
   endtask
 
-  function automatic bit writer_behind(input logic [31:0] block);
+  function automatic bit writer_behind(input logic [31:0] writer, input logic [31:0] block);
     logic signed [31:0] diff;
-    diff = writer_block - block;
+    diff = writer - block;
     return diff < 0;
   endfunction
 
@@ -537,8 +538,10 @@ module tb_sched;
       end
 
       // Run: final coast decision and replay start
+      // The scheduler sees the writer's block as it was two cycles before the run cycle.
       if (round.run) begin
-        mon_coast = (writer_block - mon_block) >= 3 && !writer_behind(mon_block);
+        mon_coast = (writer_history[1] - mon_block) >= 3 && !writer_behind(writer_history[1],
+                                                                            mon_block);
         check(replay.start == !mon_coast, $sformatf(
               "replay of block %0d started iff its slot is intact", mon_block));
         check(round.coast == (mon_coast ? mon_active : '0), "coast bits at run");
@@ -643,6 +646,8 @@ module tb_sched;
 
       mon_restore_prev = round.restore;
     end
+    writer_history[1] = writer_history[0];
+    writer_history[0] = writer_block;
   end
 
   // Wait helpers

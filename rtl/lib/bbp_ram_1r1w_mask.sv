@@ -1,0 +1,41 @@
+// One-read one-write RAM with bit mask
+
+// Both ports run on clk. Only the bits set in wmask are written. A read of the address being
+// written in the same cycle returns the old contents (read-first). rdata holds its value in
+// cycles without re.
+module bbp_ram_1r1w_mask #(
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] waddr,
+    input  logic [ WIDTH-1:0] wdata,
+    input  logic [ WIDTH-1:0] wmask,
+    input  logic              re,
+    input  logic [ADDR_W-1:0] raddr,
+    output logic [ WIDTH-1:0] rdata
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // Write port
+  always_ff @(posedge clk) begin
+    if (we) begin
+      for (int b = 0; b < WIDTH; b++) begin
+        if (wmask[b]) begin
+          mem[waddr][b] <= wdata[b];
+        end
+      end
+    end
+  end
+
+  // Read port
+  always_ff @(posedge clk) begin
+    if (re) begin
+      rdata <= mem[raddr];
+    end
+  end
+
+endmodule
