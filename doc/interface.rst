@@ -428,9 +428,10 @@ to *S* + 4,096, one per cycle with no gap, on every band in the same cycle. ``re
 from 0 to 4,091 and ``replay.last`` is high with position 4,091. ``busy`` falls in cycle
 *S* + 4,097, and a new start in that cycle is accepted.
 
-The replay of block *k* returns block *k* only if, in the start cycle, *k* is less than
-``blocks_complete`` and ``writer_block`` - *k* is at most 2. The ring does not check this, so the
-scheduler must. Once such a replay has started it stays ahead of the writer, even if the writer
+The replay of block *k* returns block *k* only if *k* is less than ``blocks_complete`` in the
+start cycle and ``writer_block`` - *k* is at most 2 two cycles before it. A writer that has just
+entered the slot needs six more samples before it writes the slot's first word, so the start may
+lag the check by those two cycles. The ring does not check this, so the scheduler must. Once such a replay has started it stays ahead of the writer, even if the writer
 enters the block's slot during it. A replay started later would return samples of a newer block,
 and the bound checker flags the start as an error.
 

@@ -26,6 +26,8 @@ module bbp_ring_sva
   localparam logic [BLOCK_POS_W-1:0] LAST_POS = BLOCK_POS_W'(BLOCK_SAMPLES - 1);
 
   logic [BLOCK_NUM_W-1:0] replay_block;
+  logic [BLOCK_NUM_W-1:0] writer_block_q1;
+  logic [BLOCK_NUM_W-1:0] writer_block_q2;
   logic [     WORD_W-1:0] words_written;
   logic                   accepted;
 
@@ -46,6 +48,12 @@ module bbp_ring_sva
     end
   end
 
+  // Delay the writer's block by the scheduler's registered slot check
+  always_ff @(posedge clk) begin
+    writer_block_q1 <= writer_block;
+    writer_block_q2 <= writer_block_q1;
+  end
+
   // Check the writer
   a_word_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) word_done |-> !write_pending || ram_write)
@@ -62,7 +70,7 @@ module bbp_ring_sva
 
   a_start_slot_not_reentered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accepted |-> (writer_block - block) < BLOCK_NUM_W'(RING_BLOCKS))
+      accepted |-> (writer_block_q2 - block) < BLOCK_NUM_W'(RING_BLOCKS))
   else $error("ring: replay of a block whose slot the writer has re-entered");
 
   a_read_not_overwritten :
