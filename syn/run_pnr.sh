@@ -1,11 +1,36 @@
 #!/usr/bin/env bash
-# Run the OpenROAD flow on the small build
+# Synthesis and global placement of the small build
 set -euo pipefail
 out=${1:-build/pnr}
 mkdir -p "$out"
+out=$(realpath "$out")
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
-echo "pnr: small build, results in $out"
-TMPDIR=/tmp make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/config.mk" \
-  WORK_HOME="$(realpath "$out")" NUM_CORES="${NUM_CORES:-2}" BBP_ROOT="$(pwd)" \
-  2>&1 | tee "$out/flow.log" | grep -E '^\[(INFO|ERROR)\] (Running|Finished)|Error' || true
-grep -q "Elapsed time" "$out/flow.log" || { echo "pnr: flow did not finish"; exit 1; }
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/config.mk" WORK_HOME="$out"
+  BBP_ROOT="$(pwd)" NUM_CORES="${NUM_CORES:-2}")
+results=$out/results/asap7/bbp_small/base
+
+# Run the stock flow up to global placement
+echo "pnr: small build up to global placement, log in $out/flow.log"
+start=$(date +%s)
+TMPDIR=/tmp "${flow[@]}" "$results/3_3_place_gp.odb" >"$out/flow.log" 2>&1 || {
+  echo "pnr: flow FAILED after $(($(date +%s) - start)) s"
+  tail -n 20 "$out/flow.log"
+  exit 1
+}
+echo "pnr: placed in $(($(date +%s) - start)) s"
+grep -E "Chip area|cells$" "$out/reports/asap7/bbp_small/base/synth_stat.txt" | tail -n 2 || true
+
+# Time the placement with estimated wires
+echo "pnr: static timing, log in $out/place_timing.log"
+TMPDIR=/tmp BBP_REPORT_DIR="$out" "${flow[@]}" run RUN_SCRIPT="$(pwd)/syn/report_place.tcl" \
+  RUN_LOG_NAME_STEM=place_timing >"$out/place_timing.out" 2>&1 || {
+  echo "pnr: static timing FAILED"
+  tail -n 20 "$out/place_timing.out"
+  exit 1
+}
+cp "$out/logs/asap7/bbp_small/base/place_timing.log" "$out/place_timing.log"
+grep -E '^(place:|group|path|worst slack|tns)' "$out/place_timing.log"
+grep -q '^group core_reg2reg' "$out/place_timing.log" || {
+  echo "pnr: timing report incomplete"
+  exit 1
+}

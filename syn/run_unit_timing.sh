@@ -23,6 +23,7 @@ case $unit in
 esac
 
 # Unpack the slow-corner RVT libraries once
+# Each run unpacks into its own temporary file because several runs can start together.
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 lib_cache=/tmp/bbp_asap7_lib
 mkdir -p "$lib_cache" "$out"
@@ -32,11 +33,11 @@ for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_2111
   lib=$lib_cache/asap7sc7p5t_$group.lib
   if [ ! -s "$lib" ]; then
     if [ -f "$lib_dir/asap7sc7p5t_$group.lib.gz" ]; then
-      zcat "$lib_dir/asap7sc7p5t_$group.lib.gz" >"$lib.tmp"
+      zcat "$lib_dir/asap7sc7p5t_$group.lib.gz" >"$lib.$$.tmp"
     else
-      cp "$lib_dir/asap7sc7p5t_$group.lib" "$lib.tmp"
+      cp "$lib_dir/asap7sc7p5t_$group.lib" "$lib.$$.tmp"
     fi
-    mv "$lib.tmp" "$lib"
+    mv "$lib.$$.tmp" "$lib"
   fi
   libs="$libs $lib"
 done

@@ -34,6 +34,13 @@ if { $unit ne $name } {
 # the mapped netlist is checked at the end instead.
 hierarchy -check -top $name
 yosys proc
+
+# Map constant tables to mux trees
+# The acquisition ROMs elaborate to selector cells with up to 2,049 entries, on which the coarse
+# passes spend minutes each. As mux trees they fold to logic at once.
+bmuxmap t:\$bmux r:S_WIDTH>=8 %i
+opt_expr
+opt_clean
 flatten
 opt_expr
 opt_clean
