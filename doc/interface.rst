@@ -62,8 +62,10 @@ Clocks
      - 40.92 MHz (4 x 10.23 MHz)
      - ``rf_i``, ``rf_q`` and the write side of the band FIFOs
 
-The core clock runs exactly nine cycles per sample. The two clocks are unrelated in phase. A block
-is 4,092 samples (100 us), so 1 ms is exactly ten blocks and one block lasts 36,828 core cycles.
+At these frequencies the core clock runs exactly nine cycles per sample. The two clocks are
+unrelated in phase, and the sample clock can run up to 12.5% fast without loss (see `Sample rate`_).
+A block is 4,092 samples (100 us), so 1 ms is exactly ten blocks and one block lasts 36,828 core
+cycles at the nominal rate.
 
 Ports
 -----
@@ -166,13 +168,13 @@ into a register. At the next edge that register is written into the band's async
 the bands cannot slip against each other.
 
 The core pops all band FIFOs in the same cycle. A pop happens in a cycle in which every band
-FIFO holds a sample and at least 9 cycles have passed since the previous pop. With
-``clk_sample`` at exactly one ninth of ``clk`` the core pops once every 9 cycles. The band enable
-is applied after the pop, so a disabled band still pops its sample and delivers zero in its
-place.
+FIFO holds a sample and at least 8 cycles have passed since the previous pop. The core therefore
+pops each sample a few cycles after it is written, and the FIFOs stay nearly empty at any sample
+rate up to one eighth of ``clk``. The band enable is applied after the pop, so a disabled band
+still pops its sample and delivers zero in its place.
 
 Each popped sample goes through its band's front end and appears on ``fe_out`` 4 cycles after
-the pop. One ``fe_out.valid`` strobe carries one sample of every band, and strobes are at least 9
+the pop. One ``fe_out.valid`` strobe carries one sample of every band, and strobes are at least 8
 cycles apart. The time base counts these strobes, so the time index of a sample is the number of
 strobes before it since the last core reset.
 
@@ -180,6 +182,47 @@ Samples are numbered in the ``clk_sample`` domain. Sample *n* is the one capture
 rising edge of ``clk_sample`` at which the front end sees ``rst_sample_n`` high, counted from 1
 after the last sample-domain reset. A core reset does not restart this count. Use
 ``SP_RESTART_SAMPLE`` and ``SP_RESTART_INDEX`` to pair a time index with a sample number.
+
+Sample rate
+-----------
+
+The sample path loses no sample while ``clk_sample`` runs at no more than one eighth of the
+``clk`` frequency, which is 46.035 MHz or 12.5% above the nominal 40.92 MHz. There is no lower
+limit, and a slow or stopped sample clock only delivers fewer samples. Every unit behind the
+FIFOs accepts a sample every 8 cycles, as the table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Unit
+     - Rate at one sample every 8 cycles
+   * - Front end (``bbp_fe``)
+     - DC removal needs 3 cycles from one sample to the next, and blanking, AGC and
+       requantization take a sample every cycle. Each notch filter needs exactly 8 cycles from one sample to the next, because its shared
+       multiplier prepares the terms for the next sample in the 6 cycles after an update. A
+       bound assertion checks that the terms are ready when the next sample arrives.
+   * - Ring writer
+     - A word is written every 48 cycles instead of every 54, and a finished word still waits at
+       most 2 cycles for the RAM port.
+   * - Time base, latch and PPS (``bbp_meas``)
+     - They count ``fe_in.valid`` strobes and take one every cycle. ``MARK_PHASE`` then reaches
+       at most 7, and a PPS ``FINE`` delay of 8 places the edge in the cycle in which the next
+       sample arrives.
+   * - Acquisition capture
+     - It takes one sample per cycle.
+   * - Scheduler
+     - Eight rounds need 8 x 4,092 replay cycles plus the round overhead, about 34,140 cycles
+       a block at full load with the overhead measured by the capacity test. A block lasts
+       4,092 x ``clk`` / ``clk_sample`` cycles, which is 36,828 at the nominal rate and 32,736
+       at the limit. Above roughly 7.9% fast the scheduler falls behind the writer and coasts
+       rounds as described in `Overrun and coasting`_, and no sample is lost.
+
+A faster sample clock fills the FIFOs. The core then pops every 8 cycles, and a sample that
+meets full FIFOs is dropped on every band as an overflow (see `Breaks in the sample stream`_).
+The samples that do arrive reach the ring at the highest rate, so the scheduler coasts rounds as
+above. While breaks follow each other within a few samples, ``SP_RESTART_SAMPLE`` can change as
+you read it and is then not reliable.
 
 Front-end arithmetic
 --------------------
@@ -366,7 +409,7 @@ A break has one of three causes.
 
 Overflow
    When the FIFOs are full at a ``clk_sample`` edge, the captured sample is dropped on every
-   band. The next sample written carries an overflow mark. When it is popped, the ``OVERFLOW``
+   band. This happens only when the sample clock runs faster than one eighth of ``clk``. The next sample written carries an overflow mark. When it is popped, the ``OVERFLOW``
    status bit is set and ``SP_OVERFLOWS`` counts up. It is then delivered with the discontinuity
    flag as above.
 
@@ -403,15 +446,42 @@ reset.
 Ring
 ----
 
-Each band has one ring of 2,048 words of 36 bits in a one-port RAM (``bbp_ram_sp``). Six
+Each band has one ring of 2,048 words of 39 bits in a one-port RAM (``bbp_ram_sp``). Six
 consecutive samples form a word, sample *p* of the word in bits 6\ *p*\ +5 to 6\ *p* as I in the
-upper three bits and Q in the lower three. A block of 4,092 samples fills 682 words. Block
-numbers count from 0 at core reset, and block *b* contains the samples with time indices
-4,092\ *b* to 4,092\ *b* + 4,091. Block *b* is stored in slot *b* mod 3 at word addresses
-682·(*b* mod 3) to 682·(*b* mod 3) + 681.
+upper three bits and Q in the lower three. Bits 38 to 36 hold the word's break mark. A block of
+4,092 samples fills 682 words. Block numbers count from 0 at core reset, and block *b* contains
+the samples with time indices 4,092\ *b* to 4,092\ *b* + 4,091. Block *b* is stored in slot
+*b* mod 3 at word addresses 682·(*b* mod 3) to 682·(*b* mod 3) + 681.
 
-The writer writes a word every 54 cycles and the replay reads one every 6 cycles. Replay reads
-take the port first, and a finished word waits at most 2 cycles for it.
+The writer writes a word every 6 samples, which is every 54 cycles at the nominal rate and never
+more often than every 48 cycles. The replay reads one word every 6 cycles. Replay reads take the
+port first, and a finished word waits at most 2 cycles for it.
+
+The break mark records which samples of the word arrived with ``fe_in.discontinuity``. Every
+band's word carries the same mark.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Mark
+     - Breaks in the word
+     - Samples replayed with ``replay.discontinuity``
+   * - 0
+     - none
+     - none
+   * - 1 to 6
+     - exactly one, on sample *p* = mark - 1
+     - sample *p*
+   * - 7
+     - two or more
+     - all six samples of the word
+
+Every break is therefore replayed, in every round, and an integration that holds a break is
+always flagged. A word with two or more breaks is marked as a whole because 3 bits cannot name
+their positions, so a channel can see the flag up to 5 samples before or after such a break.
+This needs two breaks within 6 samples of each other, which the sample path produces only
+beyond its rate limit or with sample-domain resets that close together.
 
 ``replay.writer_block`` is the block that the writer is filling. It counts up when the word
 holding position 4,091 of a block reaches the RAM, within 4 cycles of that sample's
@@ -434,11 +504,8 @@ scheduler must. Once such a replay has started it stays ahead of the writer, eve
 enters the block's slot during it. A replay started later would return samples of a newer block,
 and the bound checker flags the start as an error.
 
-Each ring keeps, per slot, the positions of the first and the last sample that arrived with
-``fe_in.discontinuity`` in that block. A replay raises ``replay.discontinuity`` on exactly those
-samples. Breaks between the first and the last of a block are not replayed. An integration lasts
-at least 1 ms (10 blocks), so an integration that holds such a break also holds the first or the
-last one and is flagged anyway.
+A replay raises ``replay.discontinuity`` on the samples that each word's break mark names, in
+the cycle in which it streams them.
 
 Registers
 ---------
@@ -795,7 +862,8 @@ this in the last snapshot cycle and again in the ``run`` cycle.
 In both cases the round coasts, so its slices advance their channels over the block without
 samples, ``irq_overrun`` pulses for one cycle and ``STATUS.overrun`` is set. Rounds of the same
 block that have already run keep their results. A coasted round takes only the slices' restore
-and save time, so the scheduler catches up with the writer after a few rounds.
+and save time, so the scheduler catches up with the writer after a few rounds. A sample clock
+more than about 7.9% fast makes rounds coast regularly (see `Sample rate`_).
 
 Configuration changes
 ---------------------
@@ -1714,9 +1782,11 @@ The block terms come from the loop with the rate: ``code_block_rem`` and ``code_
 Discontinuities
 ---------------
 
-The replay ``discontinuity`` bit marks the first sample after a break in the sample stream. The
-integration that contains that sample has ``flags.discontinuity`` set, and the channel otherwise
-carries on.
+The replay ``discontinuity`` bit marks the first sample after every break in the sample stream
+(and, rarely, its neighbours, see `Ring`_). The integration that contains a marked sample has
+``flags.discontinuity`` set, however many breaks the block holds, and the channel otherwise carries
+on. A snapshot at sample ``L`` has ``discontinuity`` set when a marked sample lies in the current
+integration at or before ``L``.
 
 Limits
 ------
