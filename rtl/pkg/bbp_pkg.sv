@@ -6,6 +6,7 @@ package bbp_pkg;
 
   // Rates and replay
   localparam int unsigned CYCLES_PER_SAMPLE = 9;
+  localparam int unsigned MIN_CYCLES_PER_SAMPLE = 8;
   localparam int unsigned BLOCK_SAMPLES = 4092;
   localparam int unsigned BLOCK_POS_W = 12;
   localparam int unsigned ROUNDS = 8;
@@ -52,8 +53,18 @@ package bbp_pkg;
   localparam int unsigned RING_WORDS = 2048;
   localparam int unsigned RING_ADDR_W = 11;
   localparam int unsigned RING_SAMPLES_PER_WORD = 6;
-  localparam int unsigned RING_WORD_W = RING_SAMPLES_PER_WORD * SAMPLE_BITS;
   localparam int unsigned RING_BLOCK_WORDS = BLOCK_SAMPLES / RING_SAMPLES_PER_WORD;
+  localparam int unsigned RING_MARK_W = 3;
+  localparam logic [RING_MARK_W-1:0] RING_MARK_NONE = 3'd0;
+  localparam logic [RING_MARK_W-1:0] RING_MARK_MANY = 3'd7;
+
+  // Mark 1 to 6 names the one break of the word as sample mark - 1.
+  typedef struct packed {
+    logic    [RING_MARK_W-1:0]           mark;
+    sample_t [RING_SAMPLES_PER_WORD-1:0] samples;
+  } ring_word_t;
+
+  localparam int unsigned RING_WORD_W = $bits(ring_word_t);
 
   // Time base
   localparam int unsigned TIME_W = 64;

@@ -7,22 +7,26 @@ module bbp_ring
     input  logic                      sample_valid,
     input  sample_t                   sample,
     input  logic                      word_done,
+    input  logic    [RING_MARK_W-1:0] word_mark,
     input  logic                      ram_en,
     input  logic                      ram_we,
     input  logic    [RING_ADDR_W-1:0] ram_addr,
     output logic    [RING_WORD_W-1:0] ram_rdata
 );
 
-  logic [RING_WORD_W-SAMPLE_BITS-1:0] pack;
-  logic [            RING_WORD_W-1:0] hold;
+  localparam int unsigned PACK_SAMPLES = RING_SAMPLES_PER_WORD - 1;
+
+  sample_t    [PACK_SAMPLES-1:0] pack;
+  ring_word_t                    hold;
 
   // Pack six samples into a word
   // Samples enter at the top and shift down, so sample 0 of a word ends in the low bits.
   always_ff @(posedge clk) begin
     if (sample_valid) begin
-      pack <= {sample, pack[RING_WORD_W-SAMPLE_BITS-1:SAMPLE_BITS]};
+      pack <= {sample, pack[PACK_SAMPLES-1:1]};
       if (word_done) begin
-        hold <= {sample, pack};
+        hold.mark    <= word_mark;
+        hold.samples <= {sample, pack};
       end
     end
   end

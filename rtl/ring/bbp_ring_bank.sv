@@ -19,7 +19,7 @@ module bbp_ring_bank
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(RING_SAMPLES_PER_WORD - 1);
   localparam logic [RING_ADDR_W-1:0] LAST_ADDR = RING_ADDR_W'(RING_BLOCKS * RING_BLOCK_WORDS - 1);
 
-  typedef logic [NUM_BANDS-1:0][RING_WORD_W-1:0] wide_word_t;
+  typedef ring_word_t [NUM_BANDS-1:0] wide_word_t;
 
   function automatic logic [RING_ADDR_W-1:0] slot_base(logic [RING_SLOT_W-1:0] slot);
     return RING_ADDR_W'(slot) * RING_ADDR_W'(RING_BLOCK_WORDS);
@@ -45,7 +45,6 @@ module bbp_ring_bank
   // Writer state
   logic       [     LANE_W-1:0] write_lane;
   logic       [BLOCK_POS_W-1:0] write_pos;
-  logic       [RING_SLOT_W-1:0] write_pos_slot;
   logic       [RING_ADDR_W-1:0] write_addr;
   logic                         write_pending;
   logic       [RING_ADDR_W-1:0] pending_addr;
@@ -54,12 +53,9 @@ module bbp_ring_bank
   logic                         ram_write;
   logic       [BLOCK_NUM_W-1:0] writer_block;
   logic       [RING_SLOT_W-1:0] writer_slot;
-
-  // Break positions per slot
-  logic       [RING_BLOCKS-1:0] disc_seen;
-  logic       [BLOCK_POS_W-1:0] disc_first        [ RING_BLOCKS];
-  logic       [BLOCK_POS_W-1:0] disc_last         [ RING_BLOCKS];
-  logic                         disc_seen_here;
+  logic       [RING_MARK_W-1:0] write_mark;
+  logic       [RING_MARK_W-1:0] mark_so_far;
+  logic       [RING_MARK_W-1:0] mark_next;
 
   // Reader state
   logic                         active;
@@ -77,37 +73,51 @@ module bbp_ring_bank
   logic                         emit;
   logic                         emit_last;
   logic                         buffer_pop;
-  logic                         replay_disc_seen;
-  logic       [BLOCK_POS_W-1:0] replay_disc_first;
-  logic       [BLOCK_POS_W-1:0] replay_disc_last;
+  logic       [RING_MARK_W-1:0] out_mark;
+
+  // Every band stores the same mark, and the replay reads it from band 0 alone.
+  /* verilator lint_off UNUSEDSIGNAL */
   wide_word_t                   ram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Count samples into words and blocks
   assign word_done = fe_in.valid && (write_lane == LAST_LANE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_lane     <= '0;
-      write_pos      <= '0;
-      write_pos_slot <= '0;
-      write_addr     <= '0;
+      write_lane <= '0;
+      write_pos  <= '0;
+      write_addr <= '0;
     end else if (fe_in.valid) begin
       write_lane <= word_done ? '0 : write_lane + 1'b1;
-      if (write_pos == LAST_POS) begin
-        write_pos <= '0;
-        write_pos_slot <= next_slot(write_pos_slot);
-      end else begin
-        write_pos <= write_pos + 1'b1;
-      end
+      write_pos <= (write_pos == LAST_POS) ? '0 : write_pos + 1'b1;
       if (word_done) begin
         write_addr <= (write_addr == LAST_ADDR) ? '0 : write_addr + 1'b1;
       end
     end
   end
 
+  // Mark the breaks of the word being filled
+  assign mark_so_far = (write_lane == '0) ? RING_MARK_NONE : write_mark;
+
+  always_comb begin
+    mark_next = mark_so_far;
+    if (fe_in.valid && fe_in.discontinuity) begin
+      mark_next = (mark_so_far == RING_MARK_NONE) ? RING_MARK_W'(write_lane) + 1'b1 : RING_MARK_MANY;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_mark <= RING_MARK_NONE;
+    end else if (fe_in.valid) begin
+      write_mark <= mark_next;
+    end
+  end
+
   // Queue the finished word
   // Replay reads take the port first. A word waits at most BUFFER_DEPTH cycles, far less than
-  // the 54 cycles until the next one.
+  // the 48 cycles until the next one at the highest sample rate.
   assign ram_write = write_pending && !ram_read;
 
   always_ff @(posedge clk) begin
@@ -138,26 +148,6 @@ module bbp_ring_bank
   assign replay.writer_block = writer_block;
   assign replay.blocks_complete = writer_block;
 
-  // Record the first and last break of each block
-  assign disc_seen_here = (write_pos != '0) && disc_seen[write_pos_slot];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      disc_seen <= '0;
-    end else if (fe_in.valid) begin
-      disc_seen[write_pos_slot] <= disc_seen_here || fe_in.discontinuity;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fe_in.valid && fe_in.discontinuity) begin
-      if (!disc_seen_here) begin
-        disc_first[write_pos_slot] <= write_pos;
-      end
-      disc_last[write_pos_slot] <= write_pos;
-    end
-  end
-
   // Band rings
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_band
     bbp_ring u_ring (
@@ -165,6 +155,7 @@ module bbp_ring_bank
         .sample_valid(fe_in.valid),
         .sample      (fe_in.sample[band]),
         .word_done   (word_done),
+        .word_mark   (mark_next),
         .ram_en      (ram_read || ram_write),
         .ram_we      (ram_write),
         .ram_addr    (ram_read ? read_addr : pending_addr),
@@ -200,15 +191,6 @@ module bbp_ring_bank
   always_ff @(posedge clk) begin
     if (replay.start && !replay.busy) begin
       read_slot <= slot_step_back(writer_slot, block_distance);
-    end
-  end
-
-  // Latch the block's break positions and first address
-  always_ff @(posedge clk) begin
-    if (setup) begin
-      replay_disc_seen  <= disc_seen[read_slot];
-      replay_disc_first <= disc_first[read_slot];
-      replay_disc_last  <= disc_last[read_slot];
     end
   end
 
@@ -261,6 +243,8 @@ module bbp_ring_bank
   end
 
   // Stream samples
+  assign out_mark = buffer[0][0].mark;
+
   always_ff @(posedge clk) begin
     if (!rst_n || setup) begin
       out_lane <= '0;
@@ -284,10 +268,10 @@ module bbp_ring_bank
   always_ff @(posedge clk) begin
     if (emit) begin
       replay.pos <= out_pos;
-      replay.discontinuity <= replay_disc_seen
-          && ((out_pos == replay_disc_first) || (out_pos == replay_disc_last));
+      replay.discontinuity <= (out_mark == RING_MARK_MANY)
+          || (out_mark == RING_MARK_W'(out_lane) + 1'b1);
       for (int band = 0; band < NUM_BANDS; band++) begin
-        replay.sample[band] <= buffer[0][band][SAMPLE_BITS*out_lane+:SAMPLE_BITS];
+        replay.sample[band] <= buffer[0][band].samples[out_lane];
       end
     end
   end

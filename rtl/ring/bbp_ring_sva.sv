@@ -3,11 +3,16 @@
 module bbp_ring_sva
   import bbp_pkg::*;
 #(
+    parameter int unsigned NUM_BANDS = 3,
     localparam int unsigned WORD_W = $clog2(RING_BLOCK_WORDS + 1),
     localparam int unsigned REPLAY_LATENCY = 5
 ) (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   read_returning,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ring_word_t [NUM_BANDS-1:0] ram_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                   word_done,
     input logic                   write_pending,
     input logic                   ram_write,
@@ -28,6 +33,7 @@ module bbp_ring_sva
   logic [BLOCK_NUM_W-1:0] replay_block;
   logic [     WORD_W-1:0] words_written;
   logic                   accepted;
+  logic                   marks_agree;
 
   assign accepted = start && !busy;
 
@@ -50,6 +56,18 @@ module bbp_ring_sva
   a_word_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) word_done |-> !write_pending || ram_write)
   else $error("ring: finished word overwrote a pending one");
+
+  // Check that every band read back the same break mark
+  always_comb begin
+    marks_agree = 1'b1;
+    for (int band = 1; band < NUM_BANDS; band++) begin
+      if (ram_rdata[band].mark != ram_rdata[0].mark) marks_agree = 1'b0;
+    end
+  end
+
+  a_marks_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) read_returning |-> marks_agree)
+  else $error("ring: bands read back different break marks");
 
   // Check replay requests
   a_start_when_idle :
@@ -94,9 +112,13 @@ module bbp_ring_sva
 
 endmodule
 
-bind bbp_ring_bank bbp_ring_sva u_ring_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
+bind bbp_ring_bank bbp_ring_sva #(
+    .NUM_BANDS(NUM_BANDS)
+) u_ring_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .read_returning(read_returning),
+    .ram_rdata     (ram_rdata),
     .word_done    (word_done),
     .write_pending(write_pending),
     .ram_write    (ram_write),

@@ -6,6 +6,8 @@ module tb_ring;
   localparam int unsigned NUM_BANDS = 3;
   localparam int unsigned SEED_SAMPLES = 32'h0a1e_0001;
   localparam int unsigned SEED_BREAKS = 32'h0a1e_0002;
+  localparam int unsigned SEED_SPACING = 32'h0a1e_0003;
+  localparam int unsigned TRIPLE_BLOCK = 3;
   localparam int unsigned REPLAY_LATENCY = 5;
   localparam int unsigned ROUNDS_PER_BLOCK = 8;
 
@@ -20,11 +22,15 @@ module tb_ring;
   int unsigned failed = 0;
   int unsigned rng_samples = SEED_SAMPLES;
   int unsigned rng_breaks = SEED_BREAKS;
+  int unsigned rng_spacing = SEED_SPACING;
 
   // Model: every sample written since the last core reset
   sample_t [NUM_BANDS-1:0] written[$];
   bit written_break[$];
-  int unsigned phase = 0;
+  int unsigned wait_cycles = 0;
+  int unsigned spacing_min = '1;
+  int unsigned spacing_max = 0;
+  int unsigned since_write = 0;
   int unsigned replays = 0;
   int unsigned flags_seen = 0;
 
@@ -64,24 +70,30 @@ module tb_ring;
     case (block)
       1: return pos == 0;
       2: return pos == BLOCK_SAMPLES - 1;
-      3: return pos == 100 || pos == 2000 || pos == 3000;
+      TRIPLE_BLOCK: return pos == 100 || pos == 2000 || pos == 3000;
       4: return pos == 777;
       5: return pos == 5 || pos == 6;
+      6: return pos == 12 || pos == 15 || pos == 30 || pos == 31 || pos == 35 || pos == 4091;
       default: return (next_random(rng_breaks) % 5000) == 0;
     endcase
   endfunction
 
-  // Write one sample every nine cycles
+  // Write at the highest sample rate, one sample every 8 cycles, with a few longer gaps
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase <= 0;
+      wait_cycles <= 0;
       fe.valid <= 1'b0;
     end else if (write_run) begin
-      phase <= (phase == CYCLES_PER_SAMPLE - 1) ? 0 : phase + 1;
       fe.valid <= 1'b0;
-      if (phase == 0) begin
+      if (wait_cycles != 0) begin
+        wait_cycles <= wait_cycles - 1;
+      end else begin
         sample_t [NUM_BANDS-1:0] value;
         bit mark;
+        int unsigned spacing;
+        spacing = MIN_CYCLES_PER_SAMPLE;
+        if (next_random(rng_spacing) % 8 == 0) spacing += next_random(rng_spacing) % 3;
+        wait_cycles <= spacing - 1;
         check(replay.writer_block == 32'(written.size() / BLOCK_SAMPLES), $sformatf(
               "writer_block %0d after %0d samples", replay.writer_block, written.size()));
         check(replay.blocks_complete == replay.writer_block, "blocks_complete");
@@ -100,22 +112,46 @@ module tb_ring;
     end
   end
 
-  // Expected break flags of one block: its first and last break
-  task automatic block_breaks(input int unsigned block, output int first, output int last);
-    first = -1;
-    last  = -1;
-    for (int pos = 0; pos < int'(BLOCK_SAMPLES); pos++) begin
-      if (written_break[block*BLOCK_SAMPLES+pos]) begin
-        if (first < 0) first = pos;
-        last = pos;
+  // Check the spacing of the writes
+  always @(posedge clk) begin
+    if (!rst_n || !write_run) begin
+      since_write <= 0;
+    end else if (fe.valid) begin
+      if (since_write != 0) begin
+        if (since_write < spacing_min) spacing_min = since_write;
+        if (since_write > spacing_max) spacing_max = since_write;
+      end
+      since_write <= 1;
+    end else if (since_write != 0) begin
+      since_write <= since_write + 1;
+    end
+  end
+
+  // Expected break flags of one block
+  // A word with one break flags that sample, and a word with two or more flags all six.
+  task automatic block_flags(input int unsigned block, output bit flags[BLOCK_SAMPLES],
+                             output int unsigned breaks);
+    breaks = 0;
+    for (int word = 0; word < int'(RING_BLOCK_WORDS); word++) begin
+      int unsigned count;
+      count = 0;
+      for (int lane = 0; lane < int'(RING_SAMPLES_PER_WORD); lane++) begin
+        count += written_break[block*BLOCK_SAMPLES+word*RING_SAMPLES_PER_WORD+lane];
+      end
+      breaks += count;
+      for (int lane = 0; lane < int'(RING_SAMPLES_PER_WORD); lane++) begin
+        int unsigned pos;
+        pos = word * RING_SAMPLES_PER_WORD + lane;
+        flags[pos] = (count > 1) || written_break[block*BLOCK_SAMPLES+pos];
       end
     end
   endtask
 
   // Replay one block and compare it with the model
   task automatic replay_block(input int unsigned block);
-    int first;
-    int last;
+    bit expected_flags[BLOCK_SAMPLES];
+    bit seen_flags[BLOCK_SAMPLES];
+    int unsigned breaks;
     int unsigned cycles;
     int unsigned received;
     int unsigned mismatches;
@@ -123,7 +159,7 @@ module tb_ring;
     bit order_ok;
 
     while (replay.busy) @(posedge clk);
-    block_breaks(block, first, last);
+    block_flags(block, expected_flags, breaks);
     replay.start <= 1'b1;
     replay.block <= block;
     @(posedge clk);
@@ -140,13 +176,14 @@ module tb_ring;
     flag_errors = 0;
     order_ok = 1'b1;
     while (replay.valid) begin
-      bit expected_flag;
       check(replay.busy, "busy low while streaming");
       if (replay.pos != BLOCK_POS_W'(received)) order_ok = 1'b0;
       if (replay.last != (received == BLOCK_SAMPLES - 1)) order_ok = 1'b0;
       if (replay.sample != written[block*BLOCK_SAMPLES+received]) mismatches++;
-      expected_flag = (int'(received) == first) || (int'(received) == last);
-      if (replay.discontinuity != expected_flag) flag_errors++;
+      if (received < BLOCK_SAMPLES) begin
+        if (replay.discontinuity != expected_flags[received]) flag_errors++;
+        seen_flags[received] = replay.discontinuity;
+      end
       if (replay.discontinuity) flags_seen++;
       received++;
       @(posedge clk);
@@ -155,8 +192,23 @@ module tb_ring;
     check(order_ok, $sformatf("block %0d: positions or last out of order", block));
     check(mismatches == 0, $sformatf("block %0d: %0d samples differ", block, mismatches));
     check(flag_errors == 0, $sformatf(
-          "block %0d: %0d break flags wrong (first %0d last %0d)", block, flag_errors, first, last
-          ));
+          "block %0d: %0d break flags wrong for %0d breaks", block, flag_errors, breaks));
+
+    // Give each break of the triple block its own integration, as three channels with
+    // boundaries between the breaks would, and require every integration to see its break.
+    if (block == TRIPLE_BLOCK) begin
+      int unsigned windows[3][2] = '{'{0, 1000}, '{1500, 2500}, '{2600, BLOCK_SAMPLES}};
+      for (int w = 0; w < 3; w++) begin
+        int unsigned flagged;
+        flagged = 0;
+        for (int unsigned pos = windows[w][0]; pos < windows[w][1]; pos++) begin
+          flagged += seen_flags[pos];
+        end
+        check(flagged == 1, $sformatf(
+              "block %0d: integration %0d to %0d sees %0d break flags", block, windows[w][0],
+              windows[w][1] - 1, flagged));
+      end
+    end
     check(!replay.busy, $sformatf("block %0d: busy after the last sample", block));
     replays++;
   endtask
@@ -173,7 +225,7 @@ module tb_ring;
   initial begin
     int unsigned block;
 
-    $display("tb_ring: seeds %08h %08h", SEED_SAMPLES, SEED_BREAKS);
+    $display("tb_ring: seeds %08h %08h %08h", SEED_SAMPLES, SEED_BREAKS, SEED_SPACING);
     replay.start = 1'b0;
     replay.block = '0;
     fe.valid = 1'b0;
@@ -243,6 +295,9 @@ module tb_ring;
       replay_block(block);
     end
     $display("core reset: %0d passed, %0d failed", passed, failed);
+
+    $display("write spacing %0d to %0d cycles", spacing_min, spacing_max);
+    check(spacing_min == MIN_CYCLES_PER_SAMPLE, "writes never reached the highest rate");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -22,6 +22,9 @@ module tb_slice;
   localparam int RANDOM_FIRST = 40;
   localparam int RANDOM_BLOCKS = 30;
   localparam int DISC_SAMPLE = 4 * 4092 + 777;
+  localparam int TRIPLE_BLOCK = 14;
+  localparam int TRIPLE_POS[3] = '{500, 1800, 3000};
+  localparam int TRIPLE_LATCH_POS = 2200;
   localparam int WATCHDOG_CYCLES = 8_000_000;
 
   typedef struct {
@@ -62,6 +65,7 @@ module tb_slice;
 
   plan_t plan[NUM_CHANNELS];
   longint latch_times[$];
+  bit break_at[longint];
 
   // Stimulus functions shared by the driver and the reference
   function automatic bit [31:0] mix32(input bit [31:0] x);
@@ -516,7 +520,7 @@ module tb_slice;
         end else begin
           for (int pos = 0; pos < 4092; pos++) begin
             process_sample(s0 + pos, sample_at(s0 + pos, int'(p.cfg.band)),
-                           (s0 + pos) == DISC_SAMPLE, has_latch && (s0 + pos) == latch_at);
+                           break_at.exists(s0 + pos), has_latch && (s0 + pos) == latch_at);
           end
         end
       end
@@ -715,7 +719,7 @@ module tb_slice;
           replay_bus.valid <= 1'b1;
           replay_bus.pos   <= 12'(pos);
           for (int b = 0; b < int'(NUM_BANDS); b++) replay_bus.sample[b] <= sample_at(n, b);
-          replay_bus.discontinuity <= n == DISC_SAMPLE;
+          replay_bus.discontinuity <= break_at.exists(n);
           replay_bus.last <= pos == 4091;
           pos++;
         end
@@ -849,6 +853,29 @@ module tb_slice;
       latch_times.push_back(longint'(RANDOM_FIRST + int'(draw(RANDOM_BLOCKS
                             ))) * 4092 + longint'(draw(4092)));
     end
+
+    // Draw three breaks in one block and a few scattered ones
+    begin
+      longint base;
+      base = longint'(RANDOM_FIRST + 6 + int'(draw(RANDOM_BLOCKS - 6))) * 4092;
+      for (int i = 0; i < 3; i++) break_at[base+longint'(draw(4092))] = 1;
+      for (int i = 0; i < 4; i++) begin
+        break_at[longint'(RANDOM_FIRST + int'(draw(RANDOM_BLOCKS))) * 4092 +
+                 longint'(draw(4092))] = 1;
+      end
+    end
+  endfunction
+
+  // Breaks of the triple block that fall in [first, last]
+  function automatic int triple_breaks(longint first, longint last);
+    int mask;
+    mask = 0;
+    for (int i = 0; i < 3; i++) begin
+      longint n;
+      n = longint'(TRIPLE_BLOCK) * 4092 + longint'(TRIPLE_POS[i]);
+      if (n >= first && n <= last) mask |= 1 << i;
+    end
+    return mask;
   endfunction
 
   function automatic void make_plans();
@@ -1003,8 +1030,16 @@ module tb_slice;
     latch_times.push_back(6 * 4092 + 4000);
     latch_times.push_back(8 * 4092 + 100);
     latch_times.push_back(9 * 4092 + 1);
+    latch_times.push_back(longint'(TRIPLE_BLOCK) * 4092 + longint'(TRIPLE_LATCH_POS));
     latch_times.push_back(12 * 4092);
     latch_times.push_back(20 * 4092 + 4091);
+
+    // Place one early break and three in one block
+    // Channel 6 has a boundary between the first two and channel 7 one between the latch and the
+    // last, so each of the three is the only one of its block in some integration or snapshot.
+    break_at.delete();
+    break_at[DISC_SAMPLE] = 1;
+    foreach (TRIPLE_POS[i]) break_at[longint'(TRIPLE_BLOCK)*4092+longint'(TRIPLE_POS[i])] = 1;
   endfunction
 
   // Compare the design against the reference
@@ -1120,6 +1155,44 @@ module tb_slice;
         models[7].dumps.size() > 1 && models[7].dumps[0].flags.start &&
           models[7].dumps[0].flags.overrun,
         "channel 7 starts in a coasted round");
+
+    // Each break of the triple block is alone in some channel's integration or snapshot
+    begin
+      bit alone[3];
+      int latch_index;
+      alone = '{0, 0, 0};
+      latch_index = 0;
+      foreach (latch_times[i]) begin
+        if (latch_times[i] < longint'(TRIPLE_BLOCK) * 4092) latch_index++;
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        longint open_from;
+        open_from = -1;
+        for (int i = 0; i < models[c].dumps.size(); i++) begin
+          longint boundary;
+          int mask;
+          boundary = longint'(models[c].dumps[i].boundary_time);
+          if (open_from >= 0) begin
+            mask = triple_breaks(open_from, boundary - 1);
+            for (int b = 0; b < 3; b++) begin
+              if (mask == (1 << b) && models[c].dumps[i].flags.discontinuity) alone[b] = 1;
+            end
+          end
+          if (boundary <= longint'(TRIPLE_BLOCK) * 4092 + longint'(TRIPLE_LATCH_POS) &&
+              models[c].snaps.size() > latch_index) begin
+            mask = triple_breaks(boundary, longint'(TRIPLE_BLOCK) * 4092 +
+                                 longint'(TRIPLE_LATCH_POS));
+            if (mask == 2 && models[c].snaps[latch_index].discontinuity) alone[1] = 1;
+          end
+          open_from = boundary;
+        end
+      end
+      $display("tb_slice: triple block %0d: break alone in an integration or snapshot %0d %0d %0d",
+               TRIPLE_BLOCK, alone[0], alone[1], alone[2]);
+      check(alone[0], "first break of the triple block alone in a flagged integration");
+      check(alone[1], "middle break of the triple block alone in a flagged snapshot");
+      check(alone[2], "last break of the triple block alone in a flagged integration");
+    end
 
     $display(
         "tb_slice: longest wait from restore to ready %0d cycles, from run to saved in a coast %0d, from the last sample to saved %0d",
