@@ -63,7 +63,8 @@ Clocks
      - ``rf_i``, ``rf_q`` and the write side of the band FIFOs
 
 At these frequencies the core clock runs exactly nine cycles per sample. The two clocks are
-unrelated in phase, and the sample clock can run up to 12.5% fast without loss (see `Sample rate`_).
+unrelated in phase, and the sample clock can run almost 12.5% fast without loss (see
+`Sample rate`_).
 A block is 4,092 samples (100 us), so 1 ms is exactly ten blocks and one block lasts 36,828 core
 cycles at the nominal rate.
 
@@ -170,7 +171,7 @@ the bands cannot slip against each other.
 The core pops all band FIFOs in the same cycle. A pop happens in a cycle in which every band
 FIFO holds a sample and at least 8 cycles have passed since the previous pop. The core therefore
 pops each sample a few cycles after it is written, and the FIFOs stay nearly empty at any sample
-rate up to one eighth of ``clk``. The band enable is applied after the pop, so a disabled band
+rate below one eighth of ``clk``. The band enable is applied after the pop, so a disabled band
 still pops its sample and delivers zero in its place.
 
 Each popped sample goes through its band's front end and appears on ``fe_out`` 4 cycles after
@@ -186,10 +187,12 @@ after the last sample-domain reset. A core reset does not restart this count. Us
 Sample rate
 -----------
 
-The sample path loses no sample while ``clk_sample`` runs at no more than one eighth of the
-``clk`` frequency, which is 46.035 MHz or 12.5% above the nominal 40.92 MHz. There is no lower
-limit, and a slow or stopped sample clock only delivers fewer samples. Every unit behind the
-FIFOs accepts a sample every 8 cycles, as the table shows.
+The sample path loses no sample while ``clk_sample`` runs below one eighth of the ``clk``
+frequency, which is 46.035 MHz or 12.5% above the nominal 40.92 MHz. The limit itself is
+excluded because the clock crossing can delay a sample by a cycle, and the core recovers that
+cycle only while samples arrive more than 8 cycles apart on average. There is no lower limit, and
+a slow or stopped sample clock only delivers fewer samples. Every unit behind the FIFOs accepts a
+sample every 8 cycles, as the table shows.
 
 .. list-table::
    :header-rows: 1
@@ -628,11 +631,12 @@ Checks and tests
 ----------------
 
 The bound checkers ``bbp_afifo_sva``, ``bbp_frontend_sva`` and ``bbp_ring_sva`` assert that no
-FIFO is written when full or read when empty, that all bands are popped and delivered together,
-that each notch filter has its terms ready before the next sample reaches it, that replay
-requests meet the rule above, that no replay reads a word after the writer has
-overwritten it, and that every replay stream starts 5 cycles after its start, runs in order
-without a gap and ends with ``last`` on position 4,091.
+FIFO is written when full or read when empty, that all bands are popped and delivered together
+and pops are at least 8 cycles apart, that each notch filter has its terms ready before the next
+sample reaches it, that replay requests meet the rule above, that no replay reads a word after
+the writer has overwritten it, that every band reads back the same break mark, and that every
+replay stream starts 5 cycles after its start, runs in order without a gap and ends with ``last``
+on position 4,091.
 
 .. list-table::
    :header-rows: 1
@@ -652,14 +656,18 @@ without a gap and ends with ``last`` on position 4,091.
      - Every band output matches a behavioural model of the arithmetic above, bit for bit, under
        several configurations, a disabled band and pulse blanking with and without hold. The DC
        estimates, blanking counts and AGC statistics read back equal to the model.
-       Sample-domain resets at every phase of the 9-cycle pop pattern, overflows from a sample
-       clock 0.1% fast, and core resets in mid-traffic each give the flags, counters, interrupts
-       and restart registers given above, with the bands still aligned. The register bus
+       Sample-domain resets at every phase of the 9-cycle pattern (with sample periods of 9 to 17
+       cycles), and core resets in mid-traffic each give the flags, counters, interrupts and
+       restart registers given above, with the bands still aligned. A sample clock at 8.02
+       cycles per sample loses nothing over 16,000 samples and brings deliveries down to 8
+       cycles apart, and one at 7.9 cycles per sample overflows, with every overflow flagged
+       and counted. The register bus
        answers in the first cycle after a core reset. ``tb_frontend_one`` runs the same test on
        a one-band build.
    * - ``tb_notch``
      - Every band output of a three-band build matches a behavioural model of the notch
        arithmetic, bit for bit, and the zeros and lock bits read back equal to the model. The
+       sample clock runs at 8.02 cycles per sample, so most samples are popped 8 cycles apart. The
        jammers are fixed tones with and without noise, a sweeping tone, a hopping tone and two
        tones at once, mixed (except in the noise-free case) with a wideband sequence of ±1 LSB
        chips. Seeded and frozen zeros, pole shifts 0 and 3 to 7, blanking, disabling and
@@ -670,14 +678,18 @@ without a gap and ends with ``last`` on position 4,091.
        change by at most 0.5 dB, and every settled zero to lie within 0.002 cycles per sample of
        its jammer.
    * - ``tb_ring``
-     - Eight replays of every block at the sample rate return the written samples with the
-       stated latency and break flags. Blocks two behind the writer replay correctly, one started
+     - Eight replays of every block return the written samples with the stated latency and break
+       flags, while the writer takes a sample every 8 cycles with a few gaps of 9 and 10. The
+       breaks include three in one block, each seen in its own integration window, two and three
+       in one word, and breaks on the first and last sample of a word and of a block. Blocks two
+       behind the writer replay correctly, one started
        just before the writer enters its slot still returns the old block, and blocks three behind
        are seen as overrun from ``writer_block``. A core reset in mid-replay leaves the ring idle,
        and writing resumes in the first cycle after it.
 
 The table below gives the figures measured by ``tb_notch`` (seeds 0x0A0F0101 to 0x0A0F0303),
-with the filters at the reset step shift or close to it. Frequencies are in cycles per sample
+with the filters at the reset step shift or close to it. The values depend on the sample clock
+only through where each phase starts in the noise sequence. Frequencies are in cycles per sample
 and amplitudes in LSB of the 4-bit input. Every phase runs for 16,000 samples, except the
 frozen seed with 8,000.
 
@@ -703,23 +715,23 @@ frozen seed with 8,000.
    * - Fixed
      - 0.31, amplitude 4
      - 1.5
-     - 35.1 dB
+     - 35.2 dB
      - 0.08 dB
    * - Sweep
      - from 0.02, rising by 4·10\ :sup:`-6` per sample
      - 1.0
-     - 31.8 dB
-     - -0.07 dB
+     - 36.7 dB
+     - -0.04 dB
    * - Hop
      - -0.17 to 0.23, amplitude 5
      - 2.0
-     - 46.1 dB
-     - 0.10 dB
+     - 42.3 dB
+     - 0.21 dB
    * - Two tones
      - 0.11 at 4 and -0.27 at 3
      - 1.5
-     - 36.8 and 43.7 dB
-     - 0.30 dB
+     - 30.5 and 34.7 dB
+     - 0.31 dB
    * - No jammer
      - none
      - 1.5 to 2.5
@@ -728,7 +740,7 @@ frozen seed with 8,000.
    * - Frozen seed, *s* = 7
      - 0.13, amplitude 5
      - 1.5
-     - 42.7 dB
+     - 41.6 dB
      - not measured
 
 Scheduling

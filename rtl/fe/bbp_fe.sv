@@ -440,8 +440,9 @@ module bbp_fe
     end
 
     // Sequence the shared multiplier
-    // The products are recomputed after every update and every register write, so the terms
-    // for the next sample are ready six cycles later, within the nine-cycle sample period.
+    // The products are recomputed after every update and every register write. The terms for
+    // the next sample are ready in exactly the cycle in which a sample popped 8 cycles after
+    // this one reaches the filter, so pops must never come closer than that.
     always_ff @(posedge clk) begin
       if (!rst_n || !filter_on) begin
         running  <= 1'b0;
@@ -542,7 +543,7 @@ module bbp_fe
   end
 
   // Round DC estimate for the next sample
-  // The rounded copy lags dc_acc by one cycle. Samples arrive at least nine cycles apart, so
+  // The rounded copy lags dc_acc by one cycle. Samples arrive at least eight cycles apart, so
   // every sample sees the estimate left by the one before it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin

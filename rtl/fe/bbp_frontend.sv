@@ -18,7 +18,7 @@ module bbp_frontend
 
   localparam int unsigned FIFO_DEPTH_LOG2 = 3;
   localparam int unsigned FIFO_W = 2 + $bits(rf_sample_t);
-  localparam int unsigned GAP_W = $clog2(CYCLES_PER_SAMPLE);
+  localparam int unsigned GAP_W = $clog2(MIN_CYCLES_PER_SAMPLE);
   localparam int unsigned DC_SHIFT_W = 4;
   localparam int unsigned THRESH_W = 8;
   localparam int unsigned DC_W = RF_W + 16 + 2;
@@ -234,13 +234,15 @@ module bbp_frontend
   end
 
   // Pop all bands together
+  // The core pops faster than the nominal rate, so a sample clock up to one eighth of clk never
+  // fills the FIFOs.
   assign pop = !(|band_empty) && (pop_gap == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pop_gap <= '0;
     end else if (pop) begin
-      pop_gap <= GAP_W'(CYCLES_PER_SAMPLE - 1);
+      pop_gap <= GAP_W'(MIN_CYCLES_PER_SAMPLE - 1);
     end else if (pop_gap != '0) begin
       pop_gap <= pop_gap - 1'b1;
     end

@@ -44,7 +44,7 @@ module bbp_frontend_sva
   else $error("frontend: bands popped out of step");
 
   a_pop_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |=> !pop [* (CYCLES_PER_SAMPLE - 1)])
+  assert property (@(posedge clk) disable iff (!rst_n) pop |=> !pop [* (MIN_CYCLES_PER_SAMPLE - 1)])
   else $error("frontend: pops closer than one sample period");
 
   // Check delivery

@@ -90,7 +90,11 @@ module bbp_ring_bank
       write_addr <= '0;
     end else if (fe_in.valid) begin
       write_lane <= word_done ? '0 : write_lane + 1'b1;
-      write_pos <= (write_pos == LAST_POS) ? '0 : write_pos + 1'b1;
+      if (write_pos == LAST_POS) begin
+        write_pos <= '0;
+      end else begin
+        write_pos <= write_pos + 1'b1;
+      end
       if (word_done) begin
         write_addr <= (write_addr == LAST_ADDR) ? '0 : write_addr + 1'b1;
       end

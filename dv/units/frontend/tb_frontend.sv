@@ -9,9 +9,10 @@ module tb_frontend
   localparam int unsigned SEED_RF = 32'h0fe0_0001;
   localparam int unsigned SEED_TEST = 32'h0fe0_0002;
   localparam realtime CLK_HALF = 1.3575;
-  // The sample clock runs 0.1% fast, so the core pops fall behind, the pop pattern slides across
-  // the sample edges and the FIFOs overflow now and then.
+  // The sample clock runs 0.1% fast, so the pop pattern slides across the sample edges.
   localparam realtime SAMPLE_HALF = 12.205;
+  localparam realtime FAST_HALF = 8.02 * CLK_HALF;
+  localparam realtime OVERFLOW_HALF = 7.9 * CLK_HALF;
   localparam int unsigned RESTART_SAMPLE = 1;
   localparam logic [11:0] LAST_PAGE = 12'((NUM_BANDS - 1) * 256);
 
@@ -67,6 +68,7 @@ module tb_frontend
   logic clk_sample = 1'b0;
   logic rst_sample_n = 1'b0;
   logic sample_run = 1'b1;
+  realtime sample_half = SAMPLE_HALF;
   logic [NUM_BANDS-1:0][RF_W-1:0] rf_i = '0;
   logic [NUM_BANDS-1:0][RF_W-1:0] rf_q = '0;
   logic irq_disc;
@@ -100,7 +102,10 @@ module tb_frontend
   int unsigned irq_count = 0;
   int unsigned sample_resets = 0;
   int unsigned overflow_breaks = 0;
+  int unsigned flagged_cleared = 0;
+  int unsigned overflows_cleared = 0;
   int unsigned since_valid = 0;
+  int unsigned strobe_gap_min = '1;
   bit phase_covered[CYCLES_PER_SAMPLE];
   output_t out_queue[$];
   bit bus_busy = 1'b0;
@@ -144,7 +149,7 @@ module tb_frontend
   always #(CLK_HALF * 1ns) clk = !clk;
 
   always begin
-    #(SAMPLE_HALF * 1ns);
+    #(sample_half * 1ns);
     if (sample_run || clk_sample) clk_sample = !clk_sample;
   end
 
@@ -167,6 +172,9 @@ module tb_frontend
   // Collect delivered samples
   always @(posedge clk) begin
     since_valid <= fe.valid ? 0 : since_valid + 1;
+    if (rst_n && fe.valid && !first_after_core_reset && since_valid + 1 < strobe_gap_min) begin
+      strobe_gap_min = since_valid + 1;
+    end
     if (rst_n && fe.valid) begin
       out_queue.push_back('{discontinuity: fe.discontinuity, sample : fe.sample, index: delivered
                           });
@@ -444,14 +452,9 @@ module tb_frontend
     sample_run = 1'b1;
   endtask
 
-  // Reset the sample domain at a chosen phase of the pop pattern
-  task automatic sample_reset_at(input int unsigned phase, input int unsigned cycles);
-    int unsigned tries;
-    tries = 0;
-    do begin
-      @(posedge clk_sample);
-      tries++;
-    end while ((since_valid % CYCLES_PER_SAMPLE) != phase && tries < 4000);
+  // Reset the sample domain for a number of sample edges
+  task automatic sample_reset(input int unsigned cycles);
+    @(posedge clk_sample);
     rst_sample_n <= 1'b0;
     last_reset_cycles = cycles;
     repeat (cycles) @(posedge clk_sample);
@@ -477,6 +480,8 @@ module tb_frontend
     irq_count = 0;
     sample_resets = 0;
     overflow_breaks = 0;
+    flagged_cleared = 0;
+    overflows_cleared = 0;
     rst_n <= 1'b1;
     in_core_reset = 1'b0;
     reg_read(SP_CONFIG, value);
@@ -502,9 +507,11 @@ module tb_frontend
           overflow_breaks
           ));
     reg_read(SP_STATUS, value);
-    check(value[1] == (flagged != 0), {name, ": discontinuity status"});
-    check(value[0] == (overflow_breaks != 0), {name, ": overflow status"});
+    check(value[1] == (flagged != flagged_cleared), {name, ": discontinuity status"});
+    check(value[0] == (overflow_breaks != overflows_cleared), {name, ": overflow status"});
     reg_write(SP_STATUS, 32'h3);
+    flagged_cleared = flagged;
+    overflows_cleared = overflow_breaks;
     expect_read(SP_STATUS, 32'h0, {name, ": status after clear"});
     sample_run = 1'b1;
     $display("%s: %0d samples, %0d breaks (%0d resets, %0d overflows), %0d passed, %0d failed",
@@ -640,12 +647,17 @@ module tb_frontend
              state_model[0].blanked, passed, failed);
 
     // Sample-domain resets at every phase of the pop pattern
+    // Pops follow the writes closely, so the sample period is stepped from 9 to 17 cycles to
+    // move the reset across the cycles between two deliveries.
     for (int round = 0; round < 3; round++) begin
-      for (int phase = 0; phase < int'(CYCLES_PER_SAMPLE); phase++) begin
-        sample_reset_at(phase, 1 + next_random(rng_test) % 24);
+      for (int period = 9; period < 18; period++) begin
+        sample_half = (real'(period) + 0.31 * real'(round)) * CLK_HALF;
+        run_samples(20);
+        sample_reset(1 + next_random(rng_test) % 24);
         run_samples(150 + next_random(rng_test) % 300);
       end
     end
+    sample_half = SAMPLE_HALF;
     for (int phase = 0; phase < int'(CYCLES_PER_SAMPLE); phase++) begin
       check(phase_covered[phase], $sformatf("no sample reset at pop phase %0d", phase));
     end
@@ -653,10 +665,23 @@ module tb_frontend
     $display("first sample after a sample reset: numbers %0d to %0d", restart_seen_min,
              restart_seen_max);
 
-    // Long run for overflows
+    // Run just inside the rate limit without a loss
+    sample_half = FAST_HALF;
+    $display("fast clock: %0.2f cycles per sample", FAST_HALF / CLK_HALF);
+    run_samples(16000);
+    check_counters("fast clock");
+    check(overflow_breaks == 0, "overflow inside the rate limit");
+
+    // Run beyond the limit for overflows
+    sample_half = OVERFLOW_HALF;
+    $display("overflow run: %0.2f cycles per sample", OVERFLOW_HALF / CLK_HALF);
     run_samples(16000);
     check_counters("overflow run");
-    check(overflow_breaks != 0, "no overflow in the long run");
+    check(overflow_breaks != 0, "no overflow beyond the rate limit");
+    $display("closest strobes %0d cycles apart", strobe_gap_min);
+    check(strobe_gap_min == MIN_CYCLES_PER_SAMPLE, $sformatf(
+          "closest strobes %0d cycles apart", strobe_gap_min));
+    sample_half = SAMPLE_HALF;
 
     // Core resets in mid-traffic
     for (int round = 0; round < 4; round++) begin

@@ -9,7 +9,9 @@ module tb_notch
   localparam int unsigned JAMMERS = 2;
   localparam int unsigned SEED_BAND[NUM_BANDS] = '{32'h0a0f_0101, 32'h0a0f_0202, 32'h0a0f_0303};
   localparam realtime CLK_HALF = 1.3575;
-  localparam realtime SAMPLE_HALF = 9 * CLK_HALF;
+  // Run the sample clock just inside the rate limit, so most samples are popped 8 cycles apart
+  // and meet the notch terms just in time.
+  localparam realtime SAMPLE_HALF = 8.02 * CLK_HALF;
   localparam int unsigned PHASE_SAMPLES = 16000;
   localparam real TWO_PI = 6.283185307179586;
 
