@@ -67,7 +67,7 @@ module bbp_ring_bank
   logic                         ram_read;
   logic                         read_returning;
   logic       [            1:0] buffer_count;
-  wide_word_t                   buffer            [BUFFER_DEPTH];
+  wide_word_t                   buffer         [BUFFER_DEPTH];
   logic       [     LANE_W-1:0] out_lane;
   logic       [BLOCK_POS_W-1:0] out_pos;
   logic                         emit;
@@ -107,7 +107,8 @@ module bbp_ring_bank
   always_comb begin
     mark_next = mark_so_far;
     if (fe_in.valid && fe_in.discontinuity) begin
-      mark_next = (mark_so_far == RING_MARK_NONE) ? RING_MARK_W'(write_lane) + 1'b1 : RING_MARK_MANY;
+      mark_next = (mark_so_far == RING_MARK_NONE) ? RING_MARK_W'(write_lane) + 1'b1
+          : RING_MARK_MANY;
     end
   end
 

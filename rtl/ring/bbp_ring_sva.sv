@@ -7,25 +7,25 @@ module bbp_ring_sva
     localparam int unsigned WORD_W = $clog2(RING_BLOCK_WORDS + 1),
     localparam int unsigned REPLAY_LATENCY = 5
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   read_returning,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         read_returning,
     /* verilator lint_off UNUSEDSIGNAL */
-    input ring_word_t [NUM_BANDS-1:0] ram_rdata,
+    input ring_word_t [  NUM_BANDS-1:0] ram_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                   word_done,
-    input logic                   write_pending,
-    input logic                   ram_write,
-    input logic                   ram_read,
-    input logic                   pending_last,
-    input logic [     WORD_W-1:0] words_issued,
-    input logic [BLOCK_NUM_W-1:0] writer_block,
-    input logic                   start,
-    input logic [BLOCK_NUM_W-1:0] block,
-    input logic                   busy,
-    input logic                   valid,
-    input logic [BLOCK_POS_W-1:0] pos,
-    input logic                   last
+    input logic                         word_done,
+    input logic                         write_pending,
+    input logic                         ram_write,
+    input logic                         ram_read,
+    input logic                         pending_last,
+    input logic       [     WORD_W-1:0] words_issued,
+    input logic       [BLOCK_NUM_W-1:0] writer_block,
+    input logic                         start,
+    input logic       [BLOCK_NUM_W-1:0] block,
+    input logic                         busy,
+    input logic                         valid,
+    input logic       [BLOCK_POS_W-1:0] pos,
+    input logic                         last
 );
 
   localparam logic [BLOCK_POS_W-1:0] LAST_POS = BLOCK_POS_W'(BLOCK_SAMPLES - 1);
@@ -119,17 +119,17 @@ bind bbp_ring_bank bbp_ring_sva #(
     .rst_n         (rst_n),
     .read_returning(read_returning),
     .ram_rdata     (ram_rdata),
-    .word_done    (word_done),
-    .write_pending(write_pending),
-    .ram_write    (ram_write),
-    .ram_read     (ram_read),
-    .pending_last (pending_last),
-    .words_issued (words_issued),
-    .writer_block (writer_block),
-    .start        (replay.start),
-    .block        (replay.block),
-    .busy         (replay.busy),
-    .valid        (replay.valid),
-    .pos          (replay.pos),
-    .last         (replay.last)
+    .word_done     (word_done),
+    .write_pending (write_pending),
+    .ram_write     (ram_write),
+    .ram_read      (ram_read),
+    .pending_last  (pending_last),
+    .words_issued  (words_issued),
+    .writer_block  (writer_block),
+    .start         (replay.start),
+    .block         (replay.block),
+    .busy          (replay.busy),
+    .valid         (replay.valid),
+    .pos           (replay.pos),
+    .last          (replay.last)
 );

@@ -510,7 +510,7 @@ module tb_frontend
     check(value[1] == (flagged != flagged_cleared), {name, ": discontinuity status"});
     check(value[0] == (overflow_breaks != overflows_cleared), {name, ": overflow status"});
     reg_write(SP_STATUS, 32'h3);
-    flagged_cleared = flagged;
+    flagged_cleared   = flagged;
     overflows_cleared = overflow_breaks;
     expect_read(SP_STATUS, 32'h0, {name, ": status after clear"});
     sample_run = 1'b1;

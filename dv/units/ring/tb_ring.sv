@@ -205,8 +205,12 @@ module tb_ring;
           flagged += seen_flags[pos];
         end
         check(flagged == 1, $sformatf(
-              "block %0d: integration %0d to %0d sees %0d break flags", block, windows[w][0],
-              windows[w][1] - 1, flagged));
+              "block %0d: integration %0d to %0d sees %0d break flags",
+              block,
+              windows[w][0],
+              windows[w][1] - 1,
+              flagged
+              ));
       end
     end
     check(!replay.busy, $sformatf("block %0d: busy after the last sample", block));

@@ -519,8 +519,8 @@ module tb_slice;
           coast_block(s0, has_latch);
         end else begin
           for (int pos = 0; pos < 4092; pos++) begin
-            process_sample(s0 + pos, sample_at(s0 + pos, int'(p.cfg.band)),
-                           break_at.exists(s0 + pos), has_latch && (s0 + pos) == latch_at);
+            process_sample(s0 + pos, sample_at(s0 + pos, int'(p.cfg.band)), break_at.exists(s0 + pos
+                           ), has_latch && (s0 + pos) == latch_at);
           end
         end
       end
@@ -860,8 +860,7 @@ module tb_slice;
       base = longint'(RANDOM_FIRST + 6 + int'(draw(RANDOM_BLOCKS - 6))) * 4092;
       for (int i = 0; i < 3; i++) break_at[base+longint'(draw(4092))] = 1;
       for (int i = 0; i < 4; i++) begin
-        break_at[longint'(RANDOM_FIRST + int'(draw(RANDOM_BLOCKS))) * 4092 +
-                 longint'(draw(4092))] = 1;
+        break_at[longint'(RANDOM_FIRST+int'(draw(RANDOM_BLOCKS)))*4092+longint'(draw(4092))] = 1;
       end
     end
   endfunction
@@ -1180,8 +1179,8 @@ module tb_slice;
           end
           if (boundary <= longint'(TRIPLE_BLOCK) * 4092 + longint'(TRIPLE_LATCH_POS) &&
               models[c].snaps.size() > latch_index) begin
-            mask = triple_breaks(boundary, longint'(TRIPLE_BLOCK) * 4092 +
-                                 longint'(TRIPLE_LATCH_POS));
+            mask =
+                triple_breaks(boundary, longint'(TRIPLE_BLOCK) * 4092 + longint'(TRIPLE_LATCH_POS));
             if (mask == 2 && models[c].snaps[latch_index].discontinuity) alone[1] = 1;
           end
           open_from = boundary;
