@@ -202,9 +202,10 @@ sample every 8 cycles, as the table shows.
      - Rate at one sample every 8 cycles
    * - Front end (``bbp_fe``)
      - DC removal needs 3 cycles from one sample to the next, and blanking, AGC and
-       requantization take a sample every cycle. Each notch filter needs exactly 8 cycles from one sample to the next, because its shared
-       multiplier prepares the terms for the next sample in the 6 cycles after an update. A
-       bound assertion checks that the terms are ready when the next sample arrives.
+       requantization take a sample every cycle. Each notch filter needs exactly 8 cycles from
+       one sample to the next, because its shared multiplier prepares the terms for the next
+       sample in the 6 cycles after an update. A bound assertion checks that the terms are ready
+       when the next sample arrives.
    * - Ring writer
      - A word is written every 48 cycles instead of every 54, and a finished word still waits at
        most 2 cycles for the RAM port.
@@ -484,7 +485,7 @@ Every break is therefore replayed, in every round, and an integration that holds
 always flagged. A word with two or more breaks is marked as a whole because 3 bits cannot name
 their positions, so a channel can see the flag up to 5 samples before or after such a break.
 This needs two breaks within 6 samples of each other, which the sample path produces only
-beyond its rate limit or with sample-domain resets that close together.
+beyond its rate limit or with sample-domain resets that come close together.
 
 ``replay.writer_block`` is the block that the writer is filling. It counts up when the word
 holding position 4,091 of a block reaches the RAM, within 4 cycles of that sample's
