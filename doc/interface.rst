@@ -918,8 +918,7 @@ Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offs
    * - 0x000
      - ``CFG_SIGNAL``
      - RW
-     - [1:0] ``band``; [13:8] ``slot``; [18:16] ``rep_profile``; [22:20] ``loop_profile``;
-       [24] ``data_en``; [25] ``corr_rec_en``
+     - [1:0] ``band``; [13:8] ``slot``; [18:16] ``rep_profile``; [24] ``data_en``
    * - 0x004
      - ``CFG_CODE``
      - RW
@@ -1598,6 +1597,9 @@ boundary:
 * The step from ``S(m)`` to ``S(m+1)`` already uses the entry's ``code_rate_int`` and
   ``code_rate_rem``.
 * The entry's ``code_block_int`` and ``code_block_rem`` replace the block terms.
+* If the entry is an ``SH_UPDATE`` with ``ovl_set`` high, its ``ovl_index`` replaces the overlay
+  index at step ``m``, after the epoch count of that step. The dump of this boundary, and every
+  overlay bit from step ``m`` on, use the new index.
 * Its ``seq`` becomes the last applied one.
 
 No entry is applied at the steps from ``s - tap_prompt`` to ``s`` of a channel started at sample
@@ -1780,7 +1782,9 @@ Dumps and snapshots
 
 Each slice holds a two-entry dump buffer toward ``bbp_dump_if`` and one snapshot register toward
 ``bbp_latch_if``. Both use ``valid`` and ``ready``. An entry stays valid until the cycle in which
-``ready`` is high, and the oldest dump leaves first. A channel makes at most one dump per round
+``ready`` is high, and the oldest dump leaves first. On the dump port ``ready`` comes from a
+register in the loop engine and may be high in a cycle in which ``valid`` is low, in which case
+nothing is transferred (see `Dump queue`_). A channel makes at most one dump per round
 and at most one overrun dump per coast, so the buffer overflows only if the loop stops taking
 dumps for two rounds. A dump or snapshot that finds its buffer full is dropped and counted inside
 the slice (the count is not visible to firmware), and an assertion in the bound checker fails.
@@ -1844,6 +1848,19 @@ A channel is in one of three states, kept in the loop engine with its generation
      - at least one dump of the current generation has been processed
 
 Reset puts every channel in the stopped state with generation 0.
+
+Dump queue
+~~~~~~~~~~
+
+The queue takes one dump per cycle from the slices' ports. In every cycle the arbiter picks the
+next slice after the last one granted, in round-robin order, among the slices whose ``valid`` is
+high, and raises that slice's ``ready`` in the following cycle from a register. A dump is
+transferred in a cycle in which ``valid[s]`` and ``ready[s]`` are both high. The arbiter never
+picks the slice whose ``ready`` is high in the same cycle, so no slice sees ``ready`` in two
+cycles in a row, and it picks none while the queue, counting the transfer in progress, is full.
+A slice that holds ``valid`` until ``ready``, as the slice does, therefore always has ``valid``
+high when ``ready`` arrives. Note that ``ready`` is never a function of ``valid`` in the same
+cycle.
 
 Dump processing
 ~~~~~~~~~~~~~~~
@@ -1923,8 +1940,9 @@ The angle table ``A[i] = round(2^20 atan(2^-i) / (2 pi))`` is:
 Discriminators
 ~~~~~~~~~~~~~~
 
-Let ``phi_p`` and ``mag_p`` be the CORDIC outputs for P, and ``mag_e``, ``mag_l`` and ``mag_n``
-the magnitudes of E, L and N. The loop profile selects the phase discriminator. The function
+Let ``phi_p`` and ``mag_p`` be the CORDIC outputs for the prompt that the profile selects for the
+PLL, and ``mag_e``, ``mag_l`` and ``mag_n`` the magnitudes of E, L and N. The loop profile selects
+the phase discriminator. The function
 ``fold(a)`` maps a 16-bit phase to the half-cycle range: it returns ``a - 2^15`` if
 ``a >= 2^14``, ``a + 2^15`` if ``a < -2^14``, and ``a`` otherwise.
 
@@ -1949,6 +1967,27 @@ the magnitudes of E, L and N. The loop profile selects the phase discriminator. 
 
 ``prev`` is the unfolded ``phi_p`` of the channel's previous full update, in both modes. It is
 invalid after a start and after a retune, and the update that finds it invalid uses ``dph = 0``.
+
+CBOC-matched prompt
+~~~~~~~~~~~~~~~~~~~
+
+The prompt correlator of an E1 channel tracked with TM6 carries the pure BOC(1,1) prompt ``P``, and
+``CORR_B61`` carries the BOC(6,1) prompt ``B``. The engine forms the prompt matched to the CBOC
+pilot from the two with the profile's signed weights ``V`` and ``W`` (``PROF_CBOC``), for I and Q
+alike:
+
+``C = S32[floor((V P + W B) / 2^15)]``
+
+The products and the sum are exact. The E1 pilot is V' BOC(1,1) - W' BOC(6,1) with
+V' = sqrt(10/11) and W' = sqrt(1/11), so for it you set ``V = 31243`` and ``W = -9880``. Keep ``V^2 + W^2`` close to 2^30,
+because the noise in ``C`` then has the power of the noise in one correlator, which the C/N0
+estimate assumes.
+
+Two bits of ``PROF_MODE`` choose the prompt. ``prompt_pll`` selects ``C`` instead of ``P`` for the
+phase and frequency discriminators, so ``phi_p`` and ``prev`` are angles of ``C``. ``prompt_cn0``
+selects ``C`` instead of ``P`` for the magnitude passed to the lock engine. The CORDIC runs on
+``C`` only when one of the bits is set, and ``C`` is then run directly after ``P``. An update that
+uses ``C`` takes 17 cycles more than one that does not.
 
 The code discriminator is ``e = (mag_e - mag_l) / (mag_e + mag_l)`` in units of 2^-15, truncated
 toward zero. With ``num = mag_e - mag_l`` and ``den = mag_e + mag_l``: ``e = 0`` if ``den = 0``,
@@ -2004,8 +2043,9 @@ Shadow entries
 
 Every served update writes one ``SH_UPDATE`` entry to the scheduler with the channel's
 generation, a sequence number one above the channel's previous entry (modulo 256), ``carr_fcw =
-fcw`` and the four code rate terms. Its ``start_block``, ``code_chip``, ``code_frac`` and
-``ovl_index`` are zero. A start writes sequence number 0, and every later entry of that
+fcw`` and the four code rate terms. Its ``start_block``, ``code_chip`` and ``code_frac`` are
+zero. ``ovl_set`` and ``ovl_index`` are zero unless the update serves a secondary-index command
+(see `Secondary index`_). A start writes sequence number 0, and every later entry of that
 generation counts up from it.
 
 An update is late if, between the dump's arrival in the queue and the cycle its entry is
@@ -2060,6 +2100,10 @@ command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c`
      - ``ARG_EPOCH``
      - RW
      - 31:0 epoch count of the secondary-index command
+   * - 0x120
+     - ``ARG_OVERLAY``
+     - RW
+     - 11:0 pilot overlay length ``L``, 23:16 integration periods ``N``
    * - 0x140
      - ``CMD``
      - WO
@@ -2072,10 +2116,16 @@ command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c`
      - ``CHAN_CTRL``
      - RW
      - 0 ``corr_rec_en``
+   * - 0x14C
+     - ``CMD_EPOCH``
+     - RO
+     - 31:0 epoch count of the dump whose update completed the last command
 
 The argument registers keep their values after a command. They are not reset, so a read before
-the first write returns an undefined value. ``CMD_STATUS`` reads 0 after reset (nothing pending,
-no result, generation 0, stopped). The loop engine takes
+the first write returns an undefined value. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
+(nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
+``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a
+secondary-index command. Offsets 0x124 to 0x13C answer SLVERR. The loop engine takes
 the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values
 there as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time.
 It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are
@@ -2090,7 +2140,7 @@ written.
      - Served
    * - 1
      - start
-     - all except ``ARG_EPOCH``
+     - all except ``ARG_EPOCH`` and ``ARG_OVERLAY``
      - at once
    * - 2
      - stop
@@ -2102,8 +2152,8 @@ written.
      - at the next update
    * - 4
      - secondary index
-     - ``ARG_CODE`` bits 26:16 and ``ARG_EPOCH``
-     - not built, refused at once
+     - ``ARG_CODE`` bits 26:16, ``ARG_EPOCH`` and ``ARG_OVERLAY``
+     - at the update before the boundary it names
    * - 5
      - profile switch
      - ``ARG_CONFIG`` bits 26:24
@@ -2134,6 +2184,10 @@ completes at once with result rejected. When a command completes, its result is 
      - generation number
    * - 21:20
      - channel state
+   * - 22
+     - the last command was completed by the update of a dump
+   * - 31:24
+     - sequence number of the shadow entry written when the last command completed
 
 Start
 ~~~~~
@@ -2171,15 +2225,84 @@ A retune replaces the filter result of its update: ``w' = fcw = ARG_FCW`` and ``
 previous phase is marked invalid. The DLL term of that update still applies. A profile switch applies from the
 update after the one that serves it.
 
-A deferred command is served at the first full, on-time update whose processing starts after the
-command was written. Replay runs up to three blocks behind the time base, so this is the first
-boundary at or after the write only if no boundary of the channel lies in the three blocks
-before the write. Write commands in the middle of an integration when you need that.
+Secondary index
+~~~~~~~~~~~~~~~
+
+The secondary-index command sets the pilot overlay index of a running channel. ``ARG_EPOCH``
+names an epoch count ``E`` of the channel and ``ARG_CODE`` bits 26:16 the overlay index ``I``
+that the channel must have at that epoch. ``L`` and ``N`` come from ``ARG_OVERLAY``, and ``N = 0``
+is taken as 1. The engine checks the command at every full, on-time update while it is pending.
+With ``e`` the epoch count of the update's dump, the entry lands at the next boundary, whose epoch
+count is ``e + N``, and ``d = S32[E - e - N]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - ``L = 0``, ``I >= L``, ``d < 0`` or ``d >= 65536``
+     - refused (result 3), the entry is an ordinary update
+   * - ``N <= d < 65536``
+     - the command stays pending, the entry is an ordinary update
+   * - ``0 <= d < N``
+     - done (result 1), the entry has ``ovl_set = 1`` and ``ovl_index = (I - d) mod L``
+
+The index therefore changes at the last boundary at or before epoch ``E``, and the channel has
+index ``I`` at epoch ``E`` whenever the command is issued. Only the refusal depends on the time of
+the write. The command is refused if the update of the boundary before that one was made before the
+write, was late, or was skipped because its dump carried a flag. While the command waits, the
+channel accepts no other command, so name an epoch no more than a few integrations ahead.
+
+When the landing boundary falls in a coasted block, the slice applies the entry at its next
+boundary instead, and the index is then ``N`` epochs behind. The dump of the coasted boundary has
+``flags.overrun`` set, so you can detect this and issue the command again.
+
+Command timing
+~~~~~~~~~~~~~~
+
+The table gives, for each command, the update that serves it and the point at which it takes
+effect. Block ``k_w`` is the block of the time base in which the ``CMD`` write is acknowledged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Served by
+     - Takes effect
+   * - start
+     - the engine, before it takes the next dump from the queue
+     - at the first sample of block ``ARG_START_BLOCK``
+   * - stop of a starting channel
+     - the engine, before it takes the next dump from the queue
+     - the start is cancelled if its block has not been restored, otherwise the channel stops at
+       its next restore
+   * - stop, retune or profile switch of a running channel
+     - the first full, on-time update of the channel whose processing starts after the write
+     - stop at the channel's next restore, retune at the next boundary (the entry's rates), profile
+       switch from the next update on
+   * - secondary index
+     - the full, on-time update whose next boundary is the last one at or before ``E``
+     - at that boundary
+
+Replay of a block ends one to three blocks after the time base has left it, and its dumps can wait
+in the queue for up to two rounds. The update that serves a stop, retune or profile switch
+therefore belongs to a boundary in block ``k_w - 3`` or later, and at the latest to the first
+boundary in block ``k_w`` or later whose dump gives a full, on-time update. Write a command in
+the middle of an integration, at least four blocks after the channel's previous boundary, when
+you need it served at the next boundary.
+
+When a command completes, ``CMD_STATUS`` bits 31:24 give the sequence number of the shadow entry
+written at that point (0 for a start, that of the ``SH_STOP`` entry for a stop) and bit 22 is set
+if a dump's update completed it. ``CMD_EPOCH`` then holds the dump's epoch count, which with the
+generation in ``CMD_STATUS`` identifies the boundary. A command rejected or refused at once,
+and a refused start, clear bit 22 and both values. The correlation record of the serving update
+also carries the command (see `Correlation records`_), so a scoreboard can apply it in a model at
+the same boundary.
 
 Correlation records
 -------------------
 
-When ``corr_rec_en`` is set, every dump that is not stale gives one correlation record of five
+When ``corr_rec_en`` is set, every dump that is not stale gives one correlation record of six
 beats (type 1) from producer 0. The engine holds one record in its own buffer and waits for the
 buffer to be empty before it offers the next record. The host takes every record within a bounded
 time (it discards a record that does not fit its FIFO), so the wait is short and dumps meanwhile
@@ -2193,7 +2316,7 @@ wait in the queue. The loop engine itself never drops a record.
    * - 0, 7:0
      - type 1
    * - 0, 15:8
-     - length 5
+     - length 6
    * - 0, 23:16
      - channel
    * - 0, 31:24
@@ -2205,6 +2328,20 @@ wait in the queue. The loop engine itself never drops a record.
    * - 1 to 4
      - beat n holds sums 2n-2 and 2n-1 in correlator order (VE, E, P, L, VL, DP, B61, N): bits
        31:0 I and 63:32 Q of the first, 95:64 I and 127:96 Q of the second
+   * - 5, 7:0
+     - sequence number of the shadow entry written by this update, 0 if none was written
+   * - 5, 11:8
+     - generation of the dump
+   * - 5, 23:16
+     - ``seq`` of the dump (the last entry applied at its boundary)
+   * - 5, 26:24
+     - opcode of the command this update completed, 0 if none
+   * - 5, 29:28
+     - result of that command
+   * - 5, 42:32
+     - ``ovl_index`` of the dump
+   * - 5, 95:64 and 127:96
+     - I and Q of the CBOC-matched prompt ``C`` when the profile selects it for either use, else 0
 
 .. list-table::
    :header-rows: 1
@@ -2222,7 +2359,7 @@ wait in the queue. The loop engine itself never drops a record.
    * - 4
      - the update of this dump was late and discarded
    * - 5
-     - a command was served by this update
+     - a command was completed by this update
    * - 6
      - no update was made (any of bits 1 to 3 set)
    * - 7
@@ -2233,7 +2370,9 @@ Lock engine
 
 The loop engine passes every full update (late or not) to the lock engine with the channel, the
 boundary time, ``ph``, ``dph`` with its validity, ``mag_p``, ``mag_n`` and the lock settings of the
-channel's profile. A start passes a clear, which zeroes every field below and both results.
+channel's profile. The ``mag_prompt`` field of ``bbp_lock_if`` carries the magnitude of the prompt
+that the profile selects for C/N0 (``P`` or ``C``), and ``phase`` the ``ph`` of the prompt selected
+for the PLL. A start passes a clear, which zeroes every field below and both results.
 
 C/N0
 ~~~~
@@ -2368,7 +2507,8 @@ which leaves the loops open. Unused offsets answer SLVERR.
    * - 0x100 + 0x20 p
      - ``PROF_MODE``
      - RW
-     - 0 phase discriminator (0 atan2, 1 arctan), 12:8 ``s_pll_a``, 31:16 ``c_pll_a``
+     - 0 phase discriminator (0 atan2, 1 arctan), 1 ``prompt_pll``, 2 ``prompt_cn0``,
+       12:8 ``s_pll_a``, 31:16 ``c_pll_a``
    * - 0x104 + 0x20 p
      - ``PROF_PLL_P``
      - RW
@@ -2397,6 +2537,10 @@ which leaves the loops open. Unused offsets answer SLVERR.
      - ``PROF_SLIP``
      - RW
      - 15:0 ``slip_threshold``
+   * - 0x200 + 4 p
+     - ``PROF_CBOC``
+     - RW
+     - 15:0 ``V``, 31:16 ``W`` (both signed)
 
 The counters are 32 bits and wrap. Profile p runs from 0 to 7.
 
@@ -2446,9 +2590,7 @@ shows the figure of the last update in ``UPDATE_CYCLES``. The budget is 255 and 
 Not built
 ---------
 
-The following parts are not built: the secondary-index command (refused), bit and symbol
-synchronization, and the CBOC-weighted prompt. The PLL uses the pilot
-prompt in both discriminator modes.
+Bit and symbol synchronization are not built.
 
 Measurements, time base and PPS
 ===============================
