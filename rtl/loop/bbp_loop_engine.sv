@@ -99,11 +99,6 @@ module bbp_loop_engine
   localparam logic [1:0] RESULT_DONE = 2'd1;
   localparam logic [1:0] RESULT_REFUSED = 2'd3;
 
-  localparam int unsigned AID_W = 54;
-  localparam int unsigned DIVISOR_W = LOOP_MAG_W + 2;
-  localparam int unsigned DIV_COUNT_W = 6;
-  localparam int unsigned BLOCK_PRODUCT_W = 24;
-  localparam int unsigned DLL_BITS = 15;
   localparam int unsigned SUM_W = LOOP_MAG_W + 1;
 
   typedef enum logic [1:0] {
@@ -111,47 +106,6 @@ module bbp_loop_engine
     JOB_START,
     JOB_STOP
   } job_e;
-
-  typedef enum logic [5:0] {
-    E_IDLE,
-    E_ARG,
-    E_ARG_LAST,
-    E_START_CHECK,
-    E_STOP_WAIT,
-    E_DUMP_WAIT,
-    E_STATE_WAIT,
-    E_CORDIC_P,
-    E_FILTER0,
-    E_FILTER1,
-    E_FILTER2,
-    E_FILTER3,
-    E_FILTER4,
-    E_FILTER5,
-    E_FILTER6,
-    E_FILTER7,
-    E_FILTER8,
-    E_FILTER9,
-    E_AID0,
-    E_AID1,
-    E_AID2,
-    E_DIV_CODE,
-    E_DLL0,
-    E_DLL1,
-    E_DLL2,
-    E_DLL_DIV,
-    E_DLL3,
-    E_DLL4,
-    E_DLL5,
-    E_DLL6,
-    E_BLOCK0,
-    E_BLOCK1,
-    E_BLOCK2,
-    E_BLOCK3,
-    E_SHADOW,
-    E_COMMIT,
-    E_LOCK,
-    E_RECORD
-  } engine_state_e;
 
   typedef struct packed {
     logic signed [FCW_W-1:0]        rate;
@@ -166,7 +120,7 @@ module bbp_loop_engine
 
   localparam int unsigned STATE_W = $bits(loop_state_t);
 
-  engine_state_e                       state;
+  loop_step_e                          state;
   job_e                                job;
   logic          [         CHAN_W-1:0] channel;
   logic          [       CH_IDX_W-1:0] channel_index;
@@ -206,55 +160,24 @@ module bbp_loop_engine
   logic          [     LOOP_MAG_W-1:0] mag_late;
   logic          [     LOOP_MAG_W-1:0] mag_noise;
 
-  // Discriminators and filters
+  // Filters and code aiding
   logic signed   [   LOOP_PHASE_W-1:0] phase_disc;
   logic signed   [   LOOP_PHASE_W-1:0] freq_disc;
   logic signed   [   LOOP_PHASE_W-1:0] phase_next;
   logic signed   [   LOOP_PHASE_W-1:0] freq_next;
-  logic signed   [    LOOP_COEF_W-1:0] mul_a;
-  logic signed   [    LOOP_COEF_W-1:0] mul_b;
-  logic          [   LOOP_SHIFT_W-1:0] mul_shift;
-  logic signed   [  2*LOOP_COEF_W-1:0] product;
-  logic          [   LOOP_SHIFT_W-1:0] product_shift;
-  logic signed   [          FCW_W-1:0] scaled;
-  logic signed   [          FCW_W-1:0] accum;
   logic signed   [          FCW_W-1:0] w_next;
   logic signed   [          FCW_W-1:0] rate_next;
-  logic signed   [          FCW_W-1:0] proportional;
   logic signed   [          FCW_W-1:0] fcw;
   logic signed   [          FCW_W-1:0] dll_term;
-  logic signed   [          SUM_W-1:0] dll_num;
+  logic                                dll_direct;
   logic          [          SUM_W-1:0] dll_den;
   logic          [          SUM_W-1:0] dll_abs;
-  logic                                dll_neg;
-  logic signed   [   LOOP_PHASE_W-1:0] dll_error;
-
-  // Code aiding
-  logic signed   [            FCW_W:0] aid_diff;
-  logic          [          AID_W-1:0] aid_dividend;
-  logic          [    CODE_FRAC_W-1:0] rate_q;
-  logic          [     CODE_DIV_W-1:0] rate_r;
+  logic                                div_done;
+  logic          [   LOOP_PHASE_W-1:0] div_quotient_low;
   logic          [    CODE_FRAC_W-1:0] rate_int;
-  logic          [BLOCK_PRODUCT_W-1:0] block_product;
-  logic          [   CODE_BLOCK_W-1:0] block_base;
+  logic          [     CODE_DIV_W-1:0] rate_r;
   logic          [   CODE_BLOCK_W-1:0] block_int;
   logic          [     CODE_DIV_W-1:0] block_rem;
-  logic          [                7:0] band_k;
-  logic          [          FCW_W-1:0] band_fcw_if;
-
-  // Divider
-  logic                                div_start;
-  logic          [      DIVISOR_W-1:0] div_rem_init;
-  logic          [          AID_W-1:0] div_dividend;
-  logic          [      DIVISOR_W-1:0] div_divisor;
-  logic          [    DIV_COUNT_W-1:0] div_count;
-  logic                                div_done;
-  // Quotient bits above 48 and remainder bits above 12 exist only for the DLL division or an
-  // unusable divider, so they are dropped by the modular arithmetic.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [          AID_W-1:0] div_quotient;
-  logic          [      DIVISOR_W-1:0] div_remainder;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // State RAM
   logic                                ram_en;
@@ -274,15 +197,6 @@ module bbp_loop_engine
   logic          [    BLOCK_NUM_W-1:0] start_margin;
 
 
-  function automatic logic signed [FCW_W-1:0] scale_term(input logic signed [2*LOOP_COEF_W-1:0] p,
-                                                         input logic [LOOP_SHIFT_W-1:0] s);
-    logic signed [63:0] wide;
-    wide = 64'(p);
-    wide = wide <<< s;
-    wide = wide >>> 16;
-    return wide[FCW_W-1:0];
-  endfunction
-
   // Decide job checks
   assign channel_index = CH_IDX_W'(channel);
   assign imm_index = CH_IDX_W'(imm_channel);
@@ -298,28 +212,6 @@ module bbp_loop_engine
   assign start_margin = arg_start_block - block_plus_two;
   assign start_refused = (arg_div == '0) || (arg_band == 2'd3) ||
       (block_valid && start_margin[BLOCK_NUM_W-1]);
-
-  always_comb begin
-    unique case (chan_loop.band)
-      BAND_L1E1: begin
-        band_k = 8'(BAND_K_L1E1);
-        band_fcw_if = fcw_if[0];
-      end
-      BAND_L5E5A: begin
-        band_k = 8'(BAND_K_L5E5A);
-        band_fcw_if = fcw_if[1];
-      end
-      BAND_L2: begin
-        band_k = 8'(BAND_K_L2);
-        band_fcw_if = fcw_if[2];
-      end
-      default: begin
-        band_k = 8'd0;
-        band_fcw_if = '0;
-      end
-    endcase
-  end
-
 
   // Sequence jobs
   always_ff @(posedge clk) begin
@@ -418,7 +310,7 @@ module bbp_loop_engine
         E_DLL1: state <= E_DLL2;
 
         E_DLL2: begin
-          if ((dll_den == '0) || (dll_abs >= dll_den)) begin
+          if (dll_direct) begin
             state <= E_DLL3;
           end else begin
             state <= E_DLL_DIV;
@@ -572,172 +464,54 @@ module bbp_loop_engine
       .mag_noise   (mag_noise)
   );
 
-  // Multiply and scale, one product per cycle
-  always_ff @(posedge clk) begin
-    product <= mul_a * mul_b;
-    product_shift <= mul_shift;
-    scaled <= scale_term(product, product_shift);
-  end
-
-  always_ff @(posedge clk) begin
-    mul_a <= '0;
-    mul_b <= '0;
-    mul_shift <= '0;
-    unique case (state)
-      E_FILTER0: begin
-        mul_a <= phase_disc;
-        mul_b <= prof.pll_i.coef;
-        mul_shift <= prof.pll_i.shift;
-      end
-      E_FILTER1: begin
-        mul_a <= freq_disc;
-        mul_b <= prof.fll.coef;
-        mul_shift <= prof.fll.shift;
-      end
-      E_FILTER2: begin
-        mul_a <= phase_disc;
-        mul_b <= prof.pll_p.coef;
-        mul_shift <= prof.pll_p.shift;
-      end
-      E_FILTER3: begin
-        mul_a <= phase_disc;
-        mul_b <= prof.pll_a.coef;
-        mul_shift <= prof.pll_a.shift;
-      end
-      E_DLL3: begin
-        mul_a <= dll_error;
-        mul_b <= prof.dll.coef;
-        mul_shift <= prof.dll.shift;
-      end
-      default: ;
-    endcase
-  end
-
-  // Filter the carrier
-  always_ff @(posedge clk) begin
-    unique case (state)
-      E_CORDIC_P: begin
-        phase_disc <= phase_next;
-        freq_disc  <= freq_next;
-      end
-      E_FILTER3: accum <= chan_loop.w + scaled;
-      E_FILTER4: accum <= accum + scaled;
-      E_FILTER5: proportional <= scaled;
-      E_FILTER6: rate_next <= chan_loop.rate + scaled;
-      E_FILTER7: w_next <= accum + rate_next;
-      E_FILTER8: fcw <= w_next + proportional;
-      E_FILTER9: begin
-        if (cmd_serve && (cmd_op == OP_RETUNE)) begin
-          w_next <= arg_fcw;
-          fcw <= arg_fcw;
-          rate_next <= '0;
-        end
-      end
-      E_START_CHECK: begin
-        w_next <= arg_fcw;
-        fcw <= arg_fcw;
-        dll_term <= '0;
-      end
-      E_DLL6: dll_term <= scaled;
-      default: ;
-    endcase
-  end
-
-  // Form the normalized early-minus-late error
-  always_ff @(posedge clk) begin
-    unique case (state)
-      E_DLL0: begin
-        dll_num <= SUM_W'(mag_early) - SUM_W'(mag_late);
-        dll_den <= SUM_W'(mag_early) + SUM_W'(mag_late);
-      end
-      E_DLL1: begin
-        dll_neg <= dll_num < 0;
-        dll_abs <= (dll_num < 0) ? SUM_W'(-dll_num) : SUM_W'(dll_num);
-      end
-      E_DLL2: begin
-        if (dll_den == '0) begin
-          dll_error <= '0;
-        end else if (dll_abs >= dll_den) begin
-          dll_error <= dll_neg ? -16'sd32767 : 16'sd32767;
-        end
-      end
-      E_DLL_DIV: begin
-        if (div_done) begin
-          dll_error <= dll_neg ? -$signed(div_quotient[LOOP_PHASE_W-1:0]) :
-              $signed(div_quotient[LOOP_PHASE_W-1:0]);
-        end
-      end
-      default: ;
-    endcase
-  end
+  // Filter the carrier and form the DLL term
+  bbp_loop_filter u_filter (
+      .clk         (clk),
+      .step        (state),
+      .pll_p       (prof.pll_p),
+      .pll_i       (prof.pll_i),
+      .pll_a       (prof.pll_a),
+      .fll         (prof.fll),
+      .dll         (prof.dll),
+      .phase_next  (phase_next),
+      .freq_next   (freq_next),
+      .mag_early   (mag_early),
+      .mag_late    (mag_late),
+      .phase_disc  (phase_disc),
+      .freq_disc   (freq_disc),
+      .chan_w      (chan_loop.w),
+      .chan_rate   (chan_loop.rate),
+      .retune      (cmd_serve && (cmd_op == OP_RETUNE)),
+      .arg_fcw     (arg_fcw),
+      .dll_direct  (dll_direct),
+      .dll_abs     (dll_abs),
+      .dll_den     (dll_den),
+      .div_done    (div_done),
+      .div_quotient(div_quotient_low),
+      .fcw         (fcw),
+      .w_next      (w_next),
+      .rate_next   (rate_next),
+      .dll_term    (dll_term)
+  );
 
   // Aid the code rate with the carrier
-  always_ff @(posedge clk) begin
-    unique case (state)
-      E_AID0: aid_diff <= {fcw[FCW_W-1], fcw} - {band_fcw_if[FCW_W-1], band_fcw_if};
-      E_AID1: aid_dividend <= {band_k, 46'd0} + {{(AID_W - FCW_W - 1) {aid_diff[FCW_W]}}, aid_diff};
-      E_DIV_CODE: begin
-        if (div_done) begin
-          rate_q <= div_quotient[CODE_FRAC_W-1:0];
-          rate_r <= div_remainder[CODE_DIV_W-1:0];
-        end
-      end
-      E_BLOCK0: begin
-        rate_int <= rate_q + dll_term;
-        block_product <= {rate_r, 12'd0} - {10'd0, rate_r, 2'd0};
-      end
-      E_BLOCK1: block_base <= {rate_int, 12'd0} - {10'd0, rate_int, 2'd0};
-      E_BLOCK2: begin
-        if (div_done) begin
-          block_rem <= div_remainder[CODE_DIV_W-1:0];
-          block_int <= CODE_BLOCK_W'(div_quotient[BLOCK_PRODUCT_W-1:0]);
-        end
-      end
-      E_BLOCK3: block_int <= block_base + block_int;
-      default: ;
-    endcase
-  end
-
-  // Share the divider
-  always_comb begin
-    div_start = 1'b0;
-    div_rem_init = '0;
-    div_dividend = aid_dividend;
-    div_divisor = DIVISOR_W'(chan_loop.div);
-    div_count = DIV_COUNT_W'(AID_W);
-    unique case (state)
-      E_AID2:  div_start = 1'b1;
-      E_DLL2: begin
-        div_start = (dll_den != '0) && (dll_abs < dll_den);
-        div_rem_init = DIVISOR_W'(dll_abs);
-        div_dividend = '0;
-        div_divisor = DIVISOR_W'(dll_den);
-        div_count = DIV_COUNT_W'(DLL_BITS);
-      end
-      E_BLOCK1: begin
-        div_start = 1'b1;
-        div_dividend = {block_product, (AID_W - BLOCK_PRODUCT_W)'(0)};
-        div_count = DIV_COUNT_W'(BLOCK_PRODUCT_W);
-      end
-      default: ;
-    endcase
-  end
-
-  bbp_loop_div #(
-      .DIVIDEND_W(AID_W),
-      .DIVISOR_W (DIVISOR_W),
-      .COUNT_W   (DIV_COUNT_W)
-  ) u_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (div_start),
-      .remainder_init(div_rem_init),
-      .dividend      (div_dividend),
-      .divisor       (div_divisor),
-      .count         (div_count),
-      .done          (div_done),
-      .quotient      (div_quotient),
-      .remainder     (div_remainder)
+  bbp_loop_aid u_aid (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .step            (state),
+      .band            (chan_loop.band),
+      .code_div        (chan_loop.div),
+      .fcw_if          (fcw_if),
+      .fcw             (fcw),
+      .dll_term        (dll_term),
+      .dll_abs         (dll_abs),
+      .dll_den         (dll_den),
+      .div_done        (div_done),
+      .div_quotient_low(div_quotient_low),
+      .rate_int        (rate_int),
+      .rate_rem        (rate_r),
+      .block_int       (block_int),
+      .block_rem       (block_rem)
   );
 
   // Write the shadow entry

@@ -282,6 +282,48 @@ package bbp_pkg;
     logic [LOOP_PHASE_W-1:0]        slip_threshold;
   } loop_profile_t;
 
+  // Loop engine steps, shared by the sequencer and its datapath units
+  typedef enum logic [5:0] {
+    E_IDLE,
+    E_ARG,
+    E_ARG_LAST,
+    E_START_CHECK,
+    E_STOP_WAIT,
+    E_DUMP_WAIT,
+    E_STATE_WAIT,
+    E_CORDIC_P,
+    E_FILTER0,
+    E_FILTER1,
+    E_FILTER2,
+    E_FILTER3,
+    E_FILTER4,
+    E_FILTER5,
+    E_FILTER6,
+    E_FILTER7,
+    E_FILTER8,
+    E_FILTER9,
+    E_AID0,
+    E_AID1,
+    E_AID2,
+    E_DIV_CODE,
+    E_DLL0,
+    E_DLL1,
+    E_DLL2,
+    E_DLL_DIV,
+    E_DLL3,
+    E_DLL4,
+    E_DLL5,
+    E_DLL6,
+    E_BLOCK0,
+    E_BLOCK1,
+    E_BLOCK2,
+    E_BLOCK3,
+    E_SHADOW,
+    E_COMMIT,
+    E_LOCK,
+    E_RECORD
+  } loop_step_e;
+
   typedef struct packed {
     logic [CN0_W-1:0]               cn0;
     logic signed [PLI_W-1:0]        pli;

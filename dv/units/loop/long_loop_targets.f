@@ -13,6 +13,8 @@ rtl/loop/bbp_loop_div.sv
 rtl/loop/bbp_loop_disc.sv
 rtl/loop/bbp_loop_queue.sv
 rtl/loop/bbp_loop_regs.sv
+rtl/loop/bbp_loop_filter.sv
+rtl/loop/bbp_loop_aid.sv
 rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
 rtl/loop/bbp_loop.sv
