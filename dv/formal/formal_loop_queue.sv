@@ -45,6 +45,9 @@ module formal_loop_queue
   logic                        track_popped;
   logic                        track_done;
   logic  [NUM_SLICES-1:0][3:0] waited;
+  logic  [NUM_SLICES-1:0]      offer_past;
+  logic  [NUM_SLICES-1:0]      grant_past;
+  logic                        room_past;
 
   // Fill only the channel and sequence fields, because the queue copies the rest untouched
   always_comb begin
@@ -153,12 +156,19 @@ module formal_loop_queue
     end
   end
 
+  // Remember the offers, grants and room of the previous cycle
+  always_ff @(posedge clk) begin
+    offer_past <= rst_n ? valid : '0;
+    grant_past <= rst_n ? dump.ready : '0;
+    room_past  <= rst_n && dut.room;
+  end
+
   // Count cycles an offer waits while the queue has room
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (!rst_n || !valid[s] || taken[s]) begin
         waited[s] <= '0;
-      end else if (count < COUNT_W'(DEPTH) && !(&waited[s])) begin
+      end else if (dut.room && !(&waited[s])) begin
         waited[s] <= waited[s] + 1'b1;
       end
     end
@@ -169,10 +179,12 @@ module formal_loop_queue
     if (started && rst_n) begin
       a_one_grant : assert ((taken & (taken - 1'b1)) == '0);
       a_grant_offered : assert ((dump.ready & ~dump.valid) == '0);
+      a_grant_registered : assert ((dump.ready & ~offer_past) == '0);
+      a_grant_single : assert ((dump.ready & grant_past) == '0);
       a_room : assert (count <= COUNT_W'(DEPTH));
       a_last_grant : assert (dut.last_grant < 2'(NUM_SLICES));
       a_count : assert (count == COUNT_W'(accept_count - pop_count));
-      a_grant_with_room : assert (valid == '0 || count == COUNT_W'(DEPTH) || taken != '0);
+      a_grant_with_room : assert ((offer_past & ~grant_past) == '0 || !room_past || taken != '0);
       a_pop_accepted : assert (!pop || INDEX_W'(accept_count - pop_count) > INDEX_W'(inflight));
       a_write_pointer : assert (dut.write_ptr == PTR_W'(accept_count - INDEX_W'(dut.write_valid)));
       a_read_pointer : assert (dut.read_ptr == PTR_W'(pop_count));
@@ -200,8 +212,8 @@ module formal_loop_queue
 
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
-        a_wait_bound : assert (waited[s] < 4'(NUM_SLICES));
-        a_wait_turn : assert (!valid[s] || waited[s] + turn <= 4'(NUM_SLICES));
+        a_wait_bound : assert (waited[s] <= 4'(NUM_SLICES));
+        a_wait_turn : assert (!valid[s] || dump.ready[s] || waited[s] + turn <= 4'(NUM_SLICES));
       end
     end
   end

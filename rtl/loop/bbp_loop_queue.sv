@@ -25,10 +25,14 @@ module bbp_loop_queue
   localparam int unsigned SLICE_IDX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam int unsigned ENTRY_W = $bits(dump_t) + TAG_W;
 
+  logic  [ NUM_SLICES-1:0] grant_next;
+  logic  [SLICE_IDX_W-1:0] pick_index;
+  logic                    pick_any;
   logic  [ NUM_SLICES-1:0] grant;
   logic  [SLICE_IDX_W-1:0] grant_index;
-  logic                    grant_any;
   logic  [SLICE_IDX_W-1:0] last_grant;
+  logic  [ NUM_SLICES-1:0] candidates;
+  logic                    room;
   logic                    write_valid;
   dump_t                   write_dump;
   logic  [      TAG_W-1:0] write_tag;
@@ -38,41 +42,56 @@ module bbp_loop_queue
   logic                    accept;
   dump_t                   granted_dump;
 
-  // Pick the next slice after the last grant
+  // Pick the next slice after the last grant for the following cycle
+  assign candidates = dump.valid & ~grant;
+  assign room = ({1'b0, count} + (COUNT_W + 1)'(accept)) < (COUNT_W + 1)'(DEPTH);
+
   always_comb begin
-    grant = '0;
-    grant_index = '0;
-    grant_any = 1'b0;
+    grant_next = '0;
+    pick_index = '0;
+    pick_any = 1'b0;
     for (int step = 1; step <= NUM_SLICES; step++) begin
       logic [SLICE_IDX_W:0] candidate;
       candidate = {1'b0, last_grant} + (SLICE_IDX_W + 1)'(step);
       if (candidate >= (SLICE_IDX_W + 1)'(NUM_SLICES)) begin
         candidate = candidate - (SLICE_IDX_W + 1)'(NUM_SLICES);
       end
-      if (!grant_any && dump.valid[candidate[SLICE_IDX_W-1:0]]) begin
-        grant_any   = 1'b1;
-        grant_index = candidate[SLICE_IDX_W-1:0];
+      if (!pick_any && candidates[candidate[SLICE_IDX_W-1:0]]) begin
+        pick_any   = 1'b1;
+        pick_index = candidate[SLICE_IDX_W-1:0];
       end
     end
-    if (rst_n && grant_any && (count < COUNT_W'(DEPTH))) begin
-      grant[grant_index] = 1'b1;
+    if (pick_any && room) begin
+      grant_next[pick_index] = 1'b1;
     end
   end
 
-  assign accept = |grant;
-  assign dump.ready = grant;
+  // Register the grant, so ready never depends on valid in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant <= '0;
+      grant_index <= '0;
+      last_grant <= SLICE_IDX_W'(NUM_SLICES - 1);
+    end else begin
+      grant <= grant_next;
+      if (|grant_next) begin
+        grant_index <= pick_index;
+        last_grant  <= pick_index;
+      end
+    end
+  end
+
+  // Gate the grant with reset so no transfer is taken in the first cycle of a reset
+  assign accept = rst_n && |(grant & dump.valid);
+  assign dump.ready = rst_n ? grant : '0;
   assign granted_dump = dump.dump[grant_index];
 
   // Register the granted dump
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_valid <= 1'b0;
-      last_grant  <= SLICE_IDX_W'(NUM_SLICES - 1);
     end else begin
       write_valid <= accept;
-      if (accept) begin
-        last_grant <= grant_index;
-      end
     end
   end
 

@@ -42,7 +42,17 @@ module bbp_loop_sva
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dump_ready));
 
-  a_grant_valid :
+  // Grants are registered, follow an offer and never repeat back to back
+  a_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dump_ready != '0) |-> ((dump_ready & ~$past(dump_valid)) == '0));
+
+  a_grant_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dump_ready != '0) |=> ((dump_ready & $past(dump_ready)) == '0));
+
+  // A slice holds its offer until the grant, so every grant meets a valid dump
+  a_grant_meets_offer :
   assert property (@(posedge clk) disable iff (!rst_n) (dump_ready & ~dump_valid) == '0);
 
   a_pop_not_empty :
