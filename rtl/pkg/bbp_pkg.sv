@@ -182,9 +182,7 @@ package bbp_pkg;
     logic [OVL_W-1:0]               ovl_data_base;
     logic [CODE_DIV_W-1:0]          code_div;
     logic [REP_PROFILE_W-1:0]       rep_profile;
-    logic [2:0]                     loop_profile;
     logic [INT_PERIODS_W-1:0]       int_periods;
-    logic                           corr_rec_en;
   } chan_cfg_t;
 
   // Dumps

@@ -46,7 +46,7 @@ module bbp_sched
 
   // Defined bits of the channel configuration words
   localparam logic [CFG_WORDS-1:0][31:0] CFG_MASK = {
-    32'h00FF_07FF, 32'h0FFF_0FFF, 32'h0FFF_3FFF, 32'h0377_3F03
+    32'h00FF_07FF, 32'h0FFF_0FFF, 32'h0FFF_3FFF, 32'h0107_3F03
   };
 
   typedef enum logic [2:0] {
@@ -304,9 +304,7 @@ module bbp_sched
             cfg_hold[s].band <= cfg_rdata[s][1:0];
             cfg_hold[s].slot <= cfg_rdata[s][13:8];
             cfg_hold[s].rep_profile <= cfg_rdata[s][18:16];
-            cfg_hold[s].loop_profile <= cfg_rdata[s][22:20];
             cfg_hold[s].data_en <= cfg_rdata[s][24];
-            cfg_hold[s].corr_rec_en <= cfg_rdata[s][25];
           end
           3'd2: begin
             cfg_hold[s].code_len <= cfg_rdata[s][13:0];

@@ -74,9 +74,7 @@ module tb_sched;
     value.band = words[0][1:0];
     value.slot = words[0][13:8];
     value.rep_profile = words[0][18:16];
-    value.loop_profile = words[0][22:20];
     value.data_en = words[0][24];
-    value.corr_rec_en = words[0][25];
     value.code_len = words[1][13:0];
     value.code_div = words[1][27:16];
     value.ovl_pilot_len = words[2][11:0];
@@ -88,7 +86,7 @@ module tb_sched;
 
   function automatic logic [31:0] cfg_mask(input int word);
     case (word)
-      0: return 32'h0377_3F03;
+      0: return 32'h0107_3F03;
       1: return 32'h0FFF_3FFF;
       2: return 32'h0FFF_0FFF;
       default: return 32'h00FF_07FF;
