@@ -183,7 +183,8 @@ static void build_mix(const bbp_analytic *an, chip_mix *mix) {
 
   switch (an->kind) {
     case BBP_SIG_CBOC: {
-      /* Early and late take TM6(alpha) with the pilot's negative BOC(6,1), prompt BOC(1,1) */
+      /* Early and late take TM6(alpha) with the pilot's negative BOC(6,1), prompt BOC(1,1).
+         B61 has no group sign, as in the slice, so it sees the pilot's BOC(6,1) negated. */
       mix->count = 2;
       for (int c = 0; c < 2; c++) {
         chip_class *cls = &mix->classes[c];
@@ -197,7 +198,7 @@ static void build_mix(const bbp_analytic *an, chip_mix *mix) {
         }
         set_all(cls->replica[BBP_CORR_P], 0, 1, 0, 0);
         set_all(cls->replica[BBP_CORR_DP], 0, v, w, 0);
-        set_all(cls->replica[BBP_CORR_B61], 0, 0, -1, 0);
+        set_all(cls->replica[BBP_CORR_B61], 0, 0, 1, 0);
         set_all(cls->replica[BBP_CORR_N], 0, 0, 0, 0);
       }
       break;

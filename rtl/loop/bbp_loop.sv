@@ -27,7 +27,7 @@ module bbp_loop
   localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned TAG_W = 4;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned ARG_ADDR_W = $clog2(NUM_CH) + 3;
+  localparam int unsigned ARG_ADDR_W = $clog2(NUM_CH) + 4;
 
   loop_profile_t [ LOOP_PROFILES-1:0]            profile;
   logic          [     MAX_BANDS-1:0][FCW_W-1:0] fcw_if;
@@ -46,6 +46,10 @@ module bbp_loop
   logic                                          event_gen_inc;
   logic                                          event_complete;
   logic          [               1:0]            event_result;
+  logic                                          event_entry;
+  logic                                          event_by_update;
+  logic          [         SEQ_W-1:0]            event_seq;
+  logic          [       EPOCH_W-1:0]            event_epoch;
 
   logic                                          arg_req;
   logic          [    ARG_ADDR_W-1:0]            arg_addr;
@@ -72,6 +76,13 @@ module bbp_loop
   logic          [       EPOCH_W-1:0]            record_epoch;
   logic          [        TIME_W-1:0]            record_time;
   corr_sum_t     [      NUM_CORR-1:0]            record_sums;
+  logic          [         SEQ_W-1:0]            record_entry_seq;
+  logic          [         GEN_W-1:0]            record_gen;
+  logic          [         SEQ_W-1:0]            record_dump_seq;
+  logic          [               2:0]            record_cmd_op;
+  logic          [               1:0]            record_cmd_result;
+  logic          [         OVL_W-1:0]            record_ovl_index;
+  corr_sum_t                                     record_cboc;
 
   logic                                          engine_idle;
 
@@ -162,6 +173,10 @@ module bbp_loop
       .event_gen_inc (event_gen_inc),
       .event_complete(event_complete),
       .event_result  (event_result),
+      .event_entry   (event_entry),
+      .event_by_update(event_by_update),
+      .event_seq     (event_seq),
+      .event_epoch   (event_epoch),
       .arg_req       (arg_req),
       .arg_addr      (arg_addr),
       .arg_rdata     (arg_rdata),
@@ -222,6 +237,10 @@ module bbp_loop
       .event_gen_inc      (event_gen_inc),
       .event_complete     (event_complete),
       .event_result       (event_result),
+      .event_entry        (event_entry),
+      .event_by_update    (event_by_update),
+      .event_seq          (event_seq),
+      .event_epoch        (event_epoch),
       .arg_req            (arg_req),
       .arg_addr           (arg_addr),
       .arg_rdata          (arg_rdata),
@@ -252,6 +271,13 @@ module bbp_loop
       .record_epoch       (record_epoch),
       .record_time        (record_time),
       .record_sums        (record_sums),
+      .record_entry_seq   (record_entry_seq),
+      .record_gen         (record_gen),
+      .record_dump_seq    (record_dump_seq),
+      .record_cmd_op      (record_cmd_op),
+      .record_cmd_result  (record_cmd_result),
+      .record_ovl_index   (record_ovl_index),
+      .record_cboc        (record_cboc),
       .count_update       (count_update),
       .count_stale        (count_stale),
       .count_late         (count_late),
@@ -272,6 +298,13 @@ module bbp_loop
       .epoch        (record_epoch),
       .boundary_time(record_time),
       .sums         (record_sums),
+      .entry_seq    (record_entry_seq),
+      .gen          (record_gen),
+      .dump_seq     (record_dump_seq),
+      .cmd_op       (record_cmd_op),
+      .cmd_result   (record_cmd_result),
+      .ovl_index    (record_ovl_index),
+      .cboc         (record_cboc),
       .busy         (record_busy),
       .records      (records)
   );

@@ -7,7 +7,7 @@ module bbp_loop_engine
     parameter  int unsigned TAG_W      = 4,
     localparam int unsigned NUM_CH     = NUM_SLICES * CH_PER_SLICE,
     localparam int unsigned CH_IDX_W   = $clog2(NUM_CH),
-    localparam int unsigned ARG_ADDR_W = CH_IDX_W + 3
+    localparam int unsigned ARG_ADDR_W = CH_IDX_W + 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +40,10 @@ module bbp_loop_engine
     output logic                event_gen_inc,
     output logic                event_complete,
     output logic [         1:0] event_result,
+    output logic                event_entry,
+    output logic                event_by_update,
+    output logic [   SEQ_W-1:0] event_seq,
+    output logic [ EPOCH_W-1:0] event_epoch,
 
     // argument RAM
     output logic                  arg_req,
@@ -78,6 +82,13 @@ module bbp_loop_engine
     output logic      [ EPOCH_W-1:0] record_epoch,
     output logic      [  TIME_W-1:0] record_time,
     output corr_sum_t [NUM_CORR-1:0] record_sums,
+    output logic      [   SEQ_W-1:0] record_entry_seq,
+    output logic      [   GEN_W-1:0] record_gen,
+    output logic      [   SEQ_W-1:0] record_dump_seq,
+    output logic      [         2:0] record_cmd_op,
+    output logic      [         1:0] record_cmd_result,
+    output logic      [   OVL_W-1:0] record_ovl_index,
+    output corr_sum_t                record_cboc,
 
     // counters and status
     output logic        count_update,
@@ -95,6 +106,7 @@ module bbp_loop_engine
   localparam logic [2:0] OP_START = 3'd1;
   localparam logic [2:0] OP_STOP = 3'd2;
   localparam logic [2:0] OP_RETUNE = 3'd3;
+  localparam logic [2:0] OP_SECONDARY = 3'd4;
   localparam logic [2:0] OP_PROFILE = 3'd5;
   localparam logic [1:0] RESULT_DONE = 2'd1;
   localparam logic [1:0] RESULT_REFUSED = 2'd3;
@@ -126,7 +138,7 @@ module bbp_loop_engine
   logic          [       CH_IDX_W-1:0] channel_index;
   logic          [       CH_IDX_W-1:0] imm_index;
   logic          [       CH_IDX_W-1:0] head_index;
-  // The dump is held whole, but its channel copy, sequence number and overlay index go unused.
+  // The dump is held whole, but its channel copy goes unused.
   /* verilator lint_off UNUSEDSIGNAL */
   dump_t                               dump;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -139,9 +151,9 @@ module bbp_loop_engine
   logic          [               15:0] cycle_count;
 
   // Arguments
-  logic          [                2:0] arg_index;
+  logic          [                3:0] arg_index;
   logic                                arg_capture;
-  logic          [                2:0] arg_capture_index;
+  logic          [                3:0] arg_capture_index;
   logic          [    BLOCK_NUM_W-1:0] arg_start_block;
   logic          [         CHIP_W-1:0] arg_chip;
   logic          [          OVL_W-1:0] arg_ovl;
@@ -150,6 +162,14 @@ module bbp_loop_engine
   logic          [     CODE_DIV_W-1:0] arg_div;
   logic          [         BAND_W-1:0] arg_band;
   logic          [ LOOP_PROFILE_W-1:0] arg_profile;
+  logic                                index_refused;
+  logic                                index_wait;
+  logic          [          OVL_W-1:0] index_value;
+  logic                                cmd_index;
+  logic                                cmd_complete;
+  logic          [                1:0] cmd_result;
+  logic                                entry_written;
+  corr_sum_t                           sum_cboc;
 
   // CORDIC chain
   logic                                chain_done;
@@ -194,7 +214,6 @@ module bbp_loop_engine
   logic                                late_now;
   logic                                start_refused;
   logic                                flagged_dump;
-  logic          [    BLOCK_NUM_W-1:0] start_margin;
 
 
   // Decide job checks
@@ -207,11 +226,14 @@ module bbp_loop_engine
   assign stale = (dump.gen != chan_gen[channel_index]) || (chan_state[channel_index] == CH_STOPPED);
   assign flagged = dump.flags.overrun || dump.flags.discontinuity || dump.flags.late_code;
   assign deferred_op = chan_pending[channel_index] && ((chan_op[channel_index] == OP_STOP) ||
-      (chan_op[channel_index] == OP_RETUNE) || (chan_op[channel_index] == OP_PROFILE));
+      (chan_op[channel_index] == OP_RETUNE) || (chan_op[channel_index] == OP_PROFILE) ||
+      (chan_op[channel_index] == OP_SECONDARY));
   assign late_now = (restore_count[channel[ROUND_W-1:0]] != tag);
-  assign start_margin = arg_start_block - block_plus_two;
-  assign start_refused = (arg_div == '0) || (arg_band == 2'd3) ||
-      (block_valid && start_margin[BLOCK_NUM_W-1]);
+
+  // A secondary index that names a later boundary leaves its command pending
+  assign cmd_index = cmd_serve && (cmd_op == OP_SECONDARY);
+  assign cmd_complete = cmd_serve && !(cmd_index && index_wait);
+  assign cmd_result = (cmd_index && index_refused) ? RESULT_REFUSED : RESULT_DONE;
 
   // Sequence jobs
   always_ff @(posedge clk) begin
@@ -242,7 +264,7 @@ module bbp_loop_engine
 
         E_ARG: begin
           arg_index <= arg_index + 1'b1;
-          if (arg_index == 3'd7) begin
+          if (arg_index == 4'd7) begin
             state <= E_ARG_LAST;
           end
         end
@@ -268,12 +290,12 @@ module bbp_loop_engine
             state <= E_RECORD;
           end else begin
             state <= E_CORDIC_P;
-            arg_index <= 3'd4;
+            arg_index <= 4'd1;
           end
         end
 
         E_CORDIC_P: begin
-          if (arg_index != 3'd7) begin
+          if (arg_index != 4'd9) begin
             arg_index <= arg_index + 1'b1;
           end
           if (prompt_done) begin
@@ -406,7 +428,7 @@ module bbp_loop_engine
   end
 
   // Read arguments
-  assign arg_req  = (state == E_ARG) || ((state == E_CORDIC_P) && cmd_serve && (arg_index != 3'd7));
+  assign arg_req  = (state == E_ARG) || ((state == E_CORDIC_P) && cmd_serve && (arg_index != 4'd9));
   assign arg_addr = {channel_index, arg_index};
 
   always_ff @(posedge clk) begin
@@ -419,29 +441,31 @@ module bbp_loop_engine
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (arg_capture) begin
-      unique case (arg_capture_index)
-        3'd0: arg_start_block <= arg_rdata;
-        3'd1: begin
-          arg_chip <= arg_rdata[CHIP_W-1:0];
-          arg_ovl  <= arg_rdata[16+:OVL_W];
-        end
-        3'd2: arg_frac[31:0] <= arg_rdata;
-        3'd3: arg_frac[CODE_FRAC_W-1:32] <= arg_rdata[CODE_FRAC_W-33:0];
-        3'd4: arg_fcw[31:0] <= arg_rdata;
-        3'd5: arg_fcw[FCW_W-1:32] <= arg_rdata[FCW_W-33:0];
-        3'd6: begin
-          arg_div <= arg_rdata[CODE_DIV_W-1:0];
-          arg_band <= arg_rdata[16+:BAND_W];
-          arg_profile <= arg_rdata[24+:LOOP_PROFILE_W];
-        end
-        default: ;
-      endcase
-    end
-  end
+  bbp_loop_command u_command (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .step             (state),
+      .arg_capture      (arg_capture),
+      .arg_capture_index(arg_capture_index),
+      .arg_rdata        (arg_rdata),
+      .block_valid      (block_valid),
+      .block_plus_two   (block_plus_two),
+      .dump_epoch       (dump.epoch),
+      .arg_start_block  (arg_start_block),
+      .arg_chip         (arg_chip),
+      .arg_ovl          (arg_ovl),
+      .arg_frac         (arg_frac),
+      .arg_fcw          (arg_fcw),
+      .arg_div          (arg_div),
+      .arg_band         (arg_band),
+      .arg_profile      (arg_profile),
+      .start_refused    (start_refused),
+      .index_refused    (index_refused),
+      .index_wait       (index_wait),
+      .index_value      (index_value)
+  );
 
-  // Run the CORDIC over P, E, L and N
+  // Run the CORDIC over P, C, E, L and N
   bbp_loop_disc u_disc (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -450,7 +474,12 @@ module bbp_loop_engine
       .sum_early   (dump.sums[CORR_E]),
       .sum_late    (dump.sums[CORR_L]),
       .sum_noise   (dump.sums[CORR_N]),
+      .sum_boc61   (dump.sums[CORR_B61]),
       .arctan      (prof.arctan),
+      .prompt_pll  (prof.prompt_pll),
+      .prompt_cn0  (prof.prompt_cn0),
+      .weight_v    (prof.cboc_v),
+      .weight_w    (prof.cboc_w),
       .prev_phase  (chan_loop.prev_phase),
       .have_prev   (chan_loop.have_prev),
       .prompt_done (prompt_done),
@@ -461,7 +490,8 @@ module bbp_loop_engine
       .mag_prompt  (mag_prompt),
       .mag_early   (mag_early),
       .mag_late    (mag_late),
-      .mag_noise   (mag_noise)
+      .mag_noise   (mag_noise),
+      .sum_cboc    (sum_cboc)
   );
 
   // Filter the carrier and form the DLL term
@@ -528,6 +558,10 @@ module bbp_loop_engine
       shadow_entry.code_rate_rem = rate_r;
       shadow_entry.code_block_int = block_int;
       shadow_entry.code_block_rem = block_rem;
+      if (cmd_index && !index_wait && !index_refused) begin
+        shadow_entry.ovl_set = 1'b1;
+        shadow_entry.ovl_index = index_value;
+      end
     end
     if (job == JOB_START) begin
       shadow_entry.kind = SH_START;
@@ -604,6 +638,10 @@ module bbp_loop_engine
     event_gen_inc = 1'b0;
     event_complete = 1'b0;
     event_result = RESULT_DONE;
+    event_entry = 1'b0;
+    event_by_update = 1'b0;
+    event_seq = shadow_entry.seq;
+    event_epoch = '0;
     if ((state == E_START_CHECK) && start_refused) begin
       event_valid = 1'b1;
       event_complete = 1'b1;
@@ -611,6 +649,7 @@ module bbp_loop_engine
     end else if ((state == E_COMMIT) && !late) begin
       event_valid = 1'b1;
       event_state_we = 1'b1;
+      event_entry = 1'b1;
       unique case (job)
         JOB_START: begin
           event_state = CH_STARTING;
@@ -622,7 +661,10 @@ module bbp_loop_engine
           event_complete = 1'b1;
         end
         default: begin
-          event_complete = cmd_serve;
+          event_complete = cmd_complete;
+          event_result = cmd_result;
+          event_by_update = 1'b1;
+          event_epoch = dump.epoch;
           if (cmd_serve && (cmd_op == OP_STOP)) begin
             event_state = CH_STOPPED;
           end
@@ -653,7 +695,7 @@ module bbp_loop_engine
   assign record_flags = {
     1'b0,
     flagged_dump,
-    cmd_serve && !late && !flagged_dump,
+    cmd_complete && !late && !flagged_dump,
     late && !flagged_dump,
     dump.flags.late_code,
     dump.flags.discontinuity,
@@ -664,6 +706,14 @@ module bbp_loop_engine
   assign record_epoch = dump.epoch;
   assign record_time = dump.boundary_time;
   assign record_sums = dump.sums;
+  assign entry_written = (job == JOB_DUMP) && !late && !flagged_dump;
+  assign record_entry_seq = entry_written ? chan_loop.seq + 1'b1 : '0;
+  assign record_gen = dump.gen;
+  assign record_dump_seq = dump.seq;
+  assign record_cmd_op = (cmd_complete && !late && !flagged_dump) ? cmd_op : '0;
+  assign record_cmd_result = (cmd_complete && !late && !flagged_dump) ? cmd_result : '0;
+  assign record_ovl_index = dump.ovl_index;
+  assign record_cboc = flagged_dump ? '0 : sum_cboc;
 
   // Count and report
   assign count_update = (state == E_COMMIT) && (job == JOB_DUMP);

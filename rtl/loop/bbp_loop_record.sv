@@ -13,11 +13,19 @@ module bbp_loop_record
     input  logic                  [ EPOCH_W-1:0] epoch,
     input  logic                  [  TIME_W-1:0] boundary_time,
     input  corr_sum_t             [NUM_CORR-1:0] sums,
+    input  logic                  [   SEQ_W-1:0] entry_seq,
+    input  logic                  [   GEN_W-1:0] gen,
+    input  logic                  [   SEQ_W-1:0] dump_seq,
+    input  logic                  [         2:0] cmd_op,
+    input  logic                  [         1:0] cmd_result,
+    input  logic                  [   OVL_W-1:0] ovl_index,
+    input  corr_sum_t                            cboc,
     output logic                                 busy,
            bbp_record_if.producer                records
 );
 
-  localparam int unsigned BEATS = 1 + NUM_CORR / 2;
+  localparam int unsigned SUM_BEATS = NUM_CORR / 2;
+  localparam int unsigned BEATS = SUM_BEATS + 2;
   localparam int unsigned BEAT_W = $clog2(BEATS);
 
   logic                     full;
@@ -27,6 +35,7 @@ module bbp_loop_record
   logic      [ EPOCH_W-1:0] held_epoch;
   logic      [  TIME_W-1:0] held_time;
   corr_sum_t [NUM_CORR-1:0] held_sums;
+  logic      [  REC_W-1:0] held_tail;
   logic      [   REC_W-1:0] beat_data;
   logic                     take;
 
@@ -63,6 +72,20 @@ module bbp_loop_record
       held_time <= boundary_time;
       held_sums <= sums;
       held_flags <= flags;
+      held_tail <= {
+        cboc.q,
+        cboc.i,
+        21'd0,
+        ovl_index,
+        2'd0,
+        cmd_result,
+        1'b0,
+        cmd_op,
+        dump_seq,
+        4'd0,
+        gen,
+        entry_seq
+      };
     end
   end
 
@@ -70,6 +93,8 @@ module bbp_loop_record
   always_comb begin
     if (beat == '0) begin
       beat_data = {held_time, held_epoch, held_flags, 8'(held_channel), 8'(BEATS), 8'(REC_CORR)};
+    end else if (beat == BEAT_W'(BEATS - 1)) begin
+      beat_data = held_tail;
     end else begin
       beat_data = {
         held_sums[2*int'(beat)-1].q,

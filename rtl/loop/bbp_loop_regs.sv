@@ -6,7 +6,7 @@ module bbp_loop_regs
     parameter int unsigned NUM_SLICES = 16,
     localparam int unsigned NUM_CH    = NUM_SLICES * CH_PER_SLICE,
     localparam int unsigned CH_IDX_W = $clog2(NUM_CH),
-    localparam int unsigned ARG_ADDR_W = CH_IDX_W + 3
+    localparam int unsigned ARG_ADDR_W = CH_IDX_W + 4
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -33,6 +33,10 @@ module bbp_loop_regs
     input logic                event_gen_inc,
     input logic                event_complete,
     input logic [         1:0] event_result,
+    input logic                event_entry,
+    input logic                event_by_update,
+    input logic [   SEQ_W-1:0] event_seq,
+    input logic [ EPOCH_W-1:0] event_epoch,
 
     // argument RAM port of the engine
     input  logic                  arg_req,
@@ -55,10 +59,10 @@ module bbp_loop_regs
   localparam logic [1:0] CH_STARTING = 2'd1;
   localparam logic [2:0] OP_START = 3'd1;
   localparam logic [2:0] OP_STOP = 3'd2;
-  localparam logic [2:0] OP_SECONDARY = 3'd4;
   localparam logic [1:0] RESULT_REJECTED = 2'd2;
-  localparam logic [1:0] RESULT_REFUSED = 2'd3;
   localparam int unsigned PROFILE_WORDS = 8;
+  localparam int unsigned ARG_WORDS = 16;
+  localparam int unsigned SERVED_W = 1 + SEQ_W + EPOCH_W;
 
   typedef enum logic [2:0] {
     BUS_IDLE,
@@ -80,9 +84,13 @@ module bbp_loop_regs
 
   logic       [ LOOP_PROFILES-1:0][PROFILE_WORDS-1:0][REG_DATA_W-1:0] profile_word;
   logic       [     MAX_BANDS-1:0][              1:0][REG_DATA_W-1:0] fcw_if_word;
+  logic       [ LOOP_PROFILES-1:0][REG_DATA_W-1:0]                    cboc_word;
 
   logic       [        NUM_CH-1:0][              2:0]                 last_op;
   logic       [        NUM_CH-1:0][              1:0]                 last_result;
+  logic       [        NUM_CH-1:0]                                    served_valid;
+  logic                                                               served_read_valid;
+  logic       [      SERVED_W-1:0]                                    served_rdata;
 
   logic       [              31:0]                                    update_count;
   logic       [              31:0]                                    stale_count;
@@ -103,6 +111,8 @@ module bbp_loop_regs
   logic                                                               cmd_hit;
   logic                                                               status_hit;
   logic                                                               ctrl_hit;
+  logic                                                               epoch_hit;
+  logic                                                               cboc_hit;
   logic                                                               profile_hit;
   logic                                                               fcw_if_hit;
   logic                                                               counter_hit;
@@ -129,7 +139,7 @@ module bbp_loop_regs
 
   function automatic logic [REG_DATA_W-1:0] profile_mask(input logic [2:0] field);
     unique case (field)
-      3'd0: return 32'hFFFF_1F01;
+      3'd0: return 32'hFFFF_1F07;
       3'd1, 3'd2, 3'd3, 3'd4: return 32'h001F_FFFF;
       3'd5: return 32'hFFFF_000F;
       3'd6: return 32'hFFFF_FFFF;
@@ -145,13 +155,15 @@ module bbp_loop_regs
   assign event_index = event_channel;
   assign page_hit = (bus_addr[REG_ADDR_W-1:16] == REG_CHAN_BASE[REG_ADDR_W-1:16]) &&
       (int'(page_channel) < NUM_CH) && (page_offset[8:7] == 2'b10);
-  assign arg_hit = page_hit && (page_offset[6:5] == 2'b00);
+  assign arg_hit = page_hit && ((page_offset[6:5] == 2'b00) || (page_offset[6:0] == 7'h20));
   assign cmd_hit = page_hit && (page_offset[6:0] == 7'h40);
   assign status_hit = page_hit && (page_offset[6:0] == 7'h44);
   assign ctrl_hit = page_hit && (page_offset[6:0] == 7'h48);
+  assign epoch_hit = page_hit && (page_offset[6:0] == 7'h4C);
   assign profile_hit = region_hit && (region_offset[11:8] == 4'h1);
   assign profile_index = region_offset[7:5];
   assign profile_field = region_offset[4:2];
+  assign cboc_hit = region_hit && (region_offset[11:5] == 7'h10);
   assign fcw_if_hit = region_hit && (region_offset[11:5] == 7'h00) && (region_offset[4:3] != 2'b11);
   assign fcw_if_band = region_offset[4:3];
   assign counter_hit = region_hit && (region_offset[11:5] == 7'h01) &&
@@ -172,9 +184,6 @@ module bbp_loop_regs
       if ((chan_state[page_index] == CH_STOPPED) && (command != OP_START)) begin
         issue_complete = 1'b1;
         issue_result   = RESULT_REJECTED;
-      end else if (command == OP_SECONDARY) begin
-        issue_complete = 1'b1;
-        issue_result   = RESULT_REFUSED;
       end else begin
         issue_pending = 1'b1;
       end
@@ -234,6 +243,10 @@ module bbp_loop_regs
               };
             end else if (ctrl_hit) begin
               bus_rdata <= {31'd0, chan_rec_en[page_index]};
+            end else if (epoch_hit) begin
+              bus_err <= bus_we;
+            end else if (cboc_hit) begin
+              bus_rdata <= cboc_word[profile_field];
             end else if (profile_hit) begin
               bus_rdata <= profile_word[profile_index][profile_field];
             end else if (fcw_if_hit) begin
@@ -284,6 +297,16 @@ module bbp_loop_regs
       if ((bus_state == BUS_ACK) && arg_hit && !bus_we && !bus_err) begin
         regs.rdata <= ram_rdata;
       end
+
+      // Merge the served update into command status reads
+      if ((bus_state == BUS_ACK) && !bus_we && !bus_err && served_read_valid) begin
+        if (status_hit) begin
+          regs.rdata <= bus_rdata | {served_rdata[EPOCH_W+:SEQ_W], 1'b0,
+                                     served_rdata[SERVED_W-1], 22'd0};
+        end else if (epoch_hit) begin
+          regs.rdata <= served_rdata[EPOCH_W-1:0];
+        end
+      end
     end
   end
 
@@ -304,7 +327,7 @@ module bbp_loop_regs
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
-    ram_addr = {page_index, page_offset[4:2]};
+    ram_addr = {page_index, page_offset[5:2]};
     ram_wdata = (bus_wstrb == 4'hF) ? bus_wdata : merge_data;
     if (arg_req) begin
       ram_en   = 1'b1;
@@ -318,7 +341,7 @@ module bbp_loop_regs
   end
 
   bbp_ram_sp #(
-      .DEPTH(NUM_CH * 8),
+      .DEPTH(NUM_CH * ARG_WORDS),
       .WIDTH(REG_DATA_W)
   ) u_args (
       .clk  (clk),
@@ -336,7 +359,12 @@ module bbp_loop_regs
     if (!rst_n) begin
       profile_word <= '0;
       fcw_if_word  <= '0;
+      cboc_word    <= '0;
     end else if ((bus_state == BUS_DECODE) && bus_we) begin
+      if (cboc_hit) begin
+        cboc_word[profile_field] <= (cboc_word[profile_field] & ~strobe_mask) |
+            (bus_wdata & strobe_mask);
+      end
       if (profile_hit) begin
         profile_word[profile_index][profile_field] <=
             ((profile_word[profile_index][profile_field] & ~strobe_mask) |
@@ -353,6 +381,10 @@ module bbp_loop_regs
   // Unpack tables
   for (genvar p = 0; p < LOOP_PROFILES; p++) begin : g_profile
     assign profile[p].arctan = profile_word[p][0][0];
+    assign profile[p].prompt_pll = profile_word[p][0][1];
+    assign profile[p].prompt_cn0 = profile_word[p][0][2];
+    assign profile[p].cboc_v = cboc_word[p][15:0];
+    assign profile[p].cboc_w = cboc_word[p][31:16];
     assign profile[p].pll_p = {profile_word[p][1][15:0], profile_word[p][1][20:16]};
     assign profile[p].pll_i = {profile_word[p][2][15:0], profile_word[p][2][20:16]};
     assign profile[p].pll_a = {profile_word[p][0][31:16], profile_word[p][0][12:8]};
@@ -412,6 +444,37 @@ module bbp_loop_regs
       end
     end
   end
+
+  // Keep the update that completed each channel's last command
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      served_valid <= '0;
+      served_read_valid <= 1'b0;
+    end else begin
+      if (issue_valid && !issue_pending) begin
+        served_valid[page_index] <= 1'b0;
+      end
+      if (event_valid && event_complete) begin
+        served_valid[event_index] <= event_entry;
+      end
+      if (bus_state == BUS_DECODE) begin
+        served_read_valid <= served_valid[page_index];
+      end
+    end
+  end
+
+  bbp_ram_1r1w #(
+      .DEPTH(NUM_CH),
+      .WIDTH(SERVED_W)
+  ) u_served (
+      .clk  (clk),
+      .we   (event_valid && event_complete && event_entry),
+      .waddr(event_index),
+      .wdata({event_by_update, event_seq, event_epoch}),
+      .re   (bus_state == BUS_DECODE),
+      .raddr(page_index),
+      .rdata(served_rdata)
+  );
 
   // Pick one command to serve at once
   always_ff @(posedge clk) begin

@@ -28,7 +28,12 @@ module bbp_loop_sva
     input logic                                     record_valid,
     input logic                                     record_ready,
     input logic                                     record_last,
-    input logic                                     regs_ack
+    input logic                                     regs_ack,
+    input logic                                     shadow_ovl_set,
+    input logic                                     cboc_done,
+    input logic         [           2:0]            cordic_index,
+    input logic                                     index_busy,
+    input logic                                     engine_shadow_step
 );
 
   // Queue never overflows
@@ -82,6 +87,17 @@ module bbp_loop_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       (record_valid && !(record_ready && record_last)) |=> record_valid);
 
+  // Side results are ready before they are used
+  a_cboc_during_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) cboc_done |-> (cordic_index == 3'd0));
+
+  a_index_before_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_shadow_step |-> !index_busy);
+
+  a_index_on_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (shadow_valid && shadow_ovl_set) |-> (shadow_kind == SH_UPDATE));
+
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_ack |=> !regs_ack);
 
@@ -110,5 +126,10 @@ bind bbp_loop bbp_loop_sva #(
     .record_valid   (records.valid[PROD_INDEX]),
     .record_ready   (records.ready[PROD_INDEX]),
     .record_last    (records.last[PROD_INDEX]),
-    .regs_ack       (regs.ack)
+    .regs_ack       (regs.ack),
+    .shadow_ovl_set (shadow.entry.ovl_set),
+    .cboc_done      (u_engine.u_disc.cboc_done),
+    .cordic_index   (u_engine.u_disc.cordic_index),
+    .index_busy     (u_engine.u_command.u_index_div.busy),
+    .engine_shadow_step(u_engine.state == E_SHADOW)
 );

@@ -163,6 +163,7 @@ package bbp_pkg;
     logic [BLOCK_NUM_W-1:0]         start_block;
     logic [CHIP_W-1:0]              code_chip;
     logic [CODE_FRAC_W-1:0]         code_frac;
+    logic                           ovl_set;
     logic [OVL_W-1:0]               ovl_index;
     logic signed [FCW_W-1:0]        carr_fcw;
     logic [CODE_FRAC_W-1:0]         code_rate_int;
@@ -268,6 +269,10 @@ package bbp_pkg;
 
   typedef struct packed {
     logic                           arctan;
+    logic                           prompt_pll;
+    logic                           prompt_cn0;
+    logic signed [LOOP_COEF_W-1:0]  cboc_v;
+    logic signed [LOOP_COEF_W-1:0]  cboc_w;
     loop_coef_t                     pll_p;
     loop_coef_t                     pll_i;
     loop_coef_t                     pll_a;

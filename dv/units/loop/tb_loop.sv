@@ -18,7 +18,9 @@ module tb_loop;
   localparam int BASE_BLOCK = 100;
 
   typedef logic [REC_W-1:0] beat_t;
-  typedef logic [5*REC_W-1:0] record_t;
+  localparam int REC_BEATS = 6;
+
+  typedef logic [REC_BEATS*REC_W-1:0] record_t;
 
   typedef struct {
     longint w;
@@ -34,6 +36,13 @@ module tb_loop;
     int     pending_op;
     longint pending_fcw;
     int     pending_profile;
+    longint pending_epoch;
+    int     pending_ovl;
+    int     pending_len;
+    int     pending_periods;
+    int     served_seq;
+    bit     served_by_update;
+    longint served_epoch;
   } model_chan_t;
 
   typedef struct {
@@ -347,13 +356,42 @@ module tb_loop;
   endfunction
 
   // Reference record
-  function automatic record_t model_record(input dump_t d, input logic [7:0] flags);
+  function automatic record_t model_record(input dump_t d, input logic [7:0] flags,
+                                           input int entry_seq = 0, input int cmd_op = 0,
+                                           input int cmd_result = 0,
+                                           input corr_sum_t cboc = '0);
     record_t rec;
-    rec[REC_W-1:0] = {d.boundary_time, d.epoch, flags, 8'(d.channel), 8'd5, 8'd1};
+    rec[REC_W-1:0] = {d.boundary_time, d.epoch, flags, 8'(d.channel), 8'(REC_BEATS), 8'd1};
     for (int n = 1; n <= 4; n++) begin
       rec[n*REC_W+:REC_W] = {d.sums[2*n-1].q, d.sums[2*n-1].i, d.sums[2*n-2].q, d.sums[2*n-2].i};
     end
+    rec[5*REC_W+:REC_W] = {
+      cboc.q,
+      cboc.i,
+      21'd0,
+      d.ovl_index,
+      2'd0,
+      2'(cmd_result),
+      1'b0,
+      3'(cmd_op),
+      d.seq,
+      4'd0,
+      d.gen,
+      8'(entry_seq)
+    };
     return rec;
+  endfunction
+
+  // Reference CBOC-matched prompt
+  function automatic corr_sum_t model_cboc(input corr_sum_t p, input corr_sum_t b,
+                                           input loop_profile_t prof);
+    corr_sum_t c;
+    longint total;
+    total = longint'(p.i) * longint'(prof.cboc_v) + longint'(b.i) * longint'(prof.cboc_w);
+    c.i = ACC_W'(total >>> 15);
+    total = longint'(p.q) * longint'(prof.cboc_v) + longint'(b.q) * longint'(prof.cboc_w);
+    c.q = ACC_W'(total >>> 15);
+    return c;
   endfunction
 
   // Reference dump processing; returns 1 when the dump is expected to give a full update
@@ -361,8 +399,10 @@ module tb_loop;
     int ch;
     loop_profile_t prof;
     longint mag_p, mag_e, mag_l, mag_n, num, den, w_next, fcw, dll, rate_next;
-    int phi_p, phase_e, ph, dph, e;
-    bit served, flagged, had_prev;
+    longint mag_pilot, mag_c, landing, distance;
+    int phi_p, phi_pilot, phi_c, phase_e, ph, dph, e, periods, result, index, op;
+    bit served, complete, flagged, had_prev, index_set;
+    corr_sum_t cboc;
     shadow_t entry;
     logic [7:0] flags;
     ch = int'(d.channel);
@@ -380,7 +420,16 @@ module tb_loop;
     // Discriminators
     prof = profiles[mch[ch].profile];
     had_prev = mch[ch].have_prev;
-    model_cordic(d.sums[CORR_P].i, d.sums[CORR_P].q, mag_p, phi_p);
+    model_cordic(d.sums[CORR_P].i, d.sums[CORR_P].q, mag_pilot, phi_pilot);
+    cboc = '0;
+    mag_c = 0;
+    phi_c = 0;
+    if (prof.prompt_pll || prof.prompt_cn0) begin
+      cboc = model_cboc(d.sums[CORR_P], d.sums[CORR_B61], prof);
+      model_cordic(cboc.i, cboc.q, mag_c, phi_c);
+    end
+    phi_p = prof.prompt_pll ? phi_c : phi_pilot;
+    mag_p = prof.prompt_cn0 ? mag_c : mag_pilot;
     model_cordic(d.sums[CORR_E].i, d.sums[CORR_E].q, mag_e, phase_e);
     model_cordic(d.sums[CORR_L].i, d.sums[CORR_L].q, mag_l, phase_e);
     model_cordic(d.sums[CORR_N].i, d.sums[CORR_N].q, mag_n, phase_e);
@@ -401,7 +450,27 @@ module tb_loop;
     fcw = sext48(w_next + term(ph, prof.pll_p));
     dll = term(e, prof.dll);
     served = (mch[ch].pending_op == OP_STOP) || (mch[ch].pending_op == OP_RETUNE) ||
-        (mch[ch].pending_op == OP_PROFILE);
+        (mch[ch].pending_op == OP_PROFILE) || (mch[ch].pending_op == OP_SECONDARY);
+    complete = served;
+    op = mch[ch].pending_op;
+    result = 1;
+    index_set = 1'b0;
+    index = 0;
+    if (mch[ch].pending_op == OP_SECONDARY) begin
+      periods = (mch[ch].pending_periods == 0) ? 1 : mch[ch].pending_periods;
+      landing = (longint'(d.epoch) + longint'(periods)) & 64'hFFFF_FFFF;
+      distance = (mch[ch].pending_epoch - landing) & 64'hFFFF_FFFF;
+      if ((mch[ch].pending_len == 0) || (mch[ch].pending_ovl >= mch[ch].pending_len) ||
+          (distance >= 64'd65536)) begin
+        result = 3;
+      end else if (distance >= longint'(periods)) begin
+        complete = 1'b0;
+      end else begin
+        index_set = 1'b1;
+        index = (mch[ch].pending_ovl - int'(distance % longint'(mch[ch].pending_len)) +
+                 mch[ch].pending_len) % mch[ch].pending_len;
+      end
+    end
     if (served && (mch[ch].pending_op == OP_RETUNE)) begin
       w_next = mch[ch].pending_fcw;
       fcw = mch[ch].pending_fcw;
@@ -417,6 +486,8 @@ module tb_loop;
     end else begin
       entry.kind = SH_UPDATE;
       model_aid(mch[ch].band, mch[ch].div, fcw, dll, entry);
+      entry.ovl_set = index_set;
+      entry.ovl_index = OVL_W'(index);
     end
     if (!late) begin
       exp_shadow[ch].push_back(entry);
@@ -428,11 +499,20 @@ module tb_loop;
       if (served && (mch[ch].pending_op == OP_PROFILE)) mch[ch].profile = mch[ch].pending_profile;
       if (served && (mch[ch].pending_op == OP_STOP)) mch[ch].state = 0;
       else mch[ch].state = 2;
-      if (served) mch[ch].pending_op = 0;
+      if (complete) begin
+        mch[ch].pending_op = 0;
+        mch[ch].served_seq = int'(entry.seq);
+        mch[ch].served_by_update = 1'b1;
+        mch[ch].served_epoch = longint'(d.epoch);
+      end
     end
     flags[4] = late;
-    flags[5] = served && !late;
-    if (rec_en) exp_record[ch].push_back(model_record(d, flags));
+    flags[5] = complete && !late;
+    if (rec_en) begin
+      exp_record[ch].push_back(model_record(d, flags, late ? 0 : int'(entry.seq),
+                                            (complete && !late) ? op : 0,
+                                            (complete && !late) ? result : 0, cboc));
+    end
     model_lock(ch, mag_p, mag_n, ph, dph, had_prev, late, d.boundary_time, prof);
     return 1'b1;
   endfunction
@@ -494,7 +574,8 @@ module tb_loop;
   task automatic set_profile(input int p, input loop_profile_t prof);
     int unsigned base = int'(REG_LOOP_BASE) + 'h100 + 32 * p;
     profiles[p] = prof;
-    loop_write(base + 0, {prof.pll_a.coef, 3'd0, prof.pll_a.shift, 7'd0, prof.arctan});
+    loop_write(base + 0, {prof.pll_a.coef, 3'd0, prof.pll_a.shift, 5'd0, prof.prompt_cn0,
+                          prof.prompt_pll, prof.arctan});
     loop_write(base + 4, {11'd0, prof.pll_p.shift, prof.pll_p.coef});
     loop_write(base + 8, {11'd0, prof.pll_i.shift, prof.pll_i.coef});
     loop_write(base + 12, {11'd0, prof.fll.shift, prof.fll.coef});
@@ -502,6 +583,7 @@ module tb_loop;
     loop_write(base + 20, {prof.cn0_offset, 12'd0, prof.avg_shift});
     loop_write(base + 24, {prof.pli_threshold, prof.cn0_threshold});
     loop_write(base + 28, {16'd0, prof.slip_threshold});
+    loop_write(int'(REG_LOOP_BASE) + 'h200 + 4 * p, {prof.cboc_w, prof.cboc_v});
   endtask
 
   task automatic set_fcw_if(input int band, input longint value);
@@ -539,6 +621,9 @@ module tb_loop;
       mch[ch].band = band;
       mch[ch].div = div;
       mch[ch].pending_op = 0;
+      mch[ch].served_seq = 0;
+      mch[ch].served_by_update = 1'b0;
+      mch[ch].served_epoch = 0;
       entry = '0;
       entry.kind = SH_START;
       entry.gen = GEN_W'(mch[ch].gen);
@@ -574,6 +659,38 @@ module tb_loop;
         mch[ch].gen,
         mch[ch].state
         ));
+  endtask
+
+  // Check the update that completed the last command
+  task automatic expect_served(input int ch, input bit valid, input string what);
+    logic [31:0] status;
+    logic [31:0] epoch;
+    int exp_seq;
+    longint exp_epoch;
+    bit exp_by_update;
+    exp_seq = valid ? mch[ch].served_seq : 0;
+    exp_by_update = valid && mch[ch].served_by_update;
+    exp_epoch = valid ? mch[ch].served_epoch : 0;
+    loop_read(page(ch, 'h144), status);
+    loop_read(page(ch, 'h14C), epoch);
+    check((int'(status[31:24]) == exp_seq) && (status[22] == exp_by_update) &&
+          (longint'(epoch) == exp_epoch), $sformatf(
+          "%s: served seq %0d by update %0d epoch %0d, expected %0d %0d %0d", what, status[31:24],
+          status[22], epoch, exp_seq, exp_by_update, exp_epoch));
+  endtask
+
+  // Issue a secondary-index command and note it in the model
+  task automatic secondary_index(input int ch, input longint epoch, input int index,
+                                 input int length, input int periods);
+    mch[ch].pending_op = OP_SECONDARY;
+    mch[ch].pending_epoch = epoch;
+    mch[ch].pending_ovl = index;
+    mch[ch].pending_len = length;
+    mch[ch].pending_periods = periods;
+    loop_write(page(ch, 'h104), {5'd0, 11'(index), 16'd0});
+    loop_write(page(ch, 'h11C), 32'(epoch));
+    loop_write(page(ch, 'h120), {8'd0, 8'(periods), 4'd0, 12'(length)});
+    command(ch, OP_SECONDARY);
   endtask
 
   // Wait for the expected outputs to drain
@@ -782,10 +899,14 @@ module tb_loop;
           check(1'b0, $sformatf("unexpected record on channel %0d", ch));
         end else begin
           expected = exp_record[ch].pop_front();
-          same = (record_beats.size() == 5);
-          for (int n = 0; n < 5 && same; n++) same = (record_beats[n] == expected[n*REC_W+:REC_W]);
+          same = (record_beats.size() == REC_BEATS);
+          for (int n = 0; n < REC_BEATS && same; n++) begin
+            same = (record_beats[n] == expected[n*REC_W+:REC_W]);
+          end
           check(same, $sformatf(
-                "record ch %0d: header %h, expected %h", ch, record_beats[0], expected[REC_W-1:0]));
+                "record ch %0d: header %h tail %h, expected %h tail %h", ch, record_beats[0],
+                record_beats[record_beats.size()-1], expected[REC_W-1:0],
+                expected[(REC_BEATS-1)*REC_W+:REC_W]));
         end
         record_beats.delete();
       end
@@ -817,6 +938,7 @@ module tb_loop;
 
   loop_profile_t track;
   loop_profile_t open_loop;
+  loop_profile_t cboc;
 
   initial begin
     logic [31:0] value;
@@ -824,6 +946,7 @@ module tb_loop;
     int cmd_irqs_before;
     longint t;
     dump_t d;
+    real angle;
 
     void'($urandom(SEED));
     $display("tb_loop: seed %0d", SEED);
@@ -951,8 +1074,82 @@ module tb_loop;
       drain("profile update");
     end
     expect_status(5, 1'b0, OP_PROFILE, 1, "profile served");
-    command(5, OP_SECONDARY);
-    expect_status(5, 1'b0, OP_SECONDARY, 3, "secondary index refused");
+    expect_served(5, 1'b1, "profile switch served by an update");
+
+    // Secondary index: wait for its boundary, then convert the index
+    $display("step: secondary index");
+    secondary_index(5, t / 4092 + 10 + 25, 3, 4, 10);
+    for (int k = 0; k < 2; k++) begin
+      send_dump(make_dump(5, t, 20000, 0.01, 0.0));
+      t += 40920;
+      drain("secondary index waits");
+      expect_status(5, 1'b1, OP_PROFILE, 1, "secondary index still pending");
+    end
+    send_dump(make_dump(5, t, 20000, 0.01, 0.0));
+    t += 40920;
+    drain("secondary index served");
+    expect_status(5, 1'b0, OP_SECONDARY, 1, "secondary index done");
+    expect_served(5, 1'b1, "secondary index served by an update");
+    secondary_index(5, t / 4092 + 10, 1500, 2000, 10);
+    send_dump(make_dump(5, t, 20000, 0.01, 0.0));
+    t += 40920;
+    drain("secondary index at the landing boundary");
+    expect_status(5, 1'b0, OP_SECONDARY, 1, "secondary index at the landing boundary");
+    secondary_index(5, t / 4092 + 9, 2, 4, 10);
+    send_dump(make_dump(5, t, 20000, 0.01, 0.0));
+    t += 40920;
+    drain("secondary index already past");
+    expect_status(5, 1'b0, OP_SECONDARY, 3, "secondary index already past refused");
+    expect_served(5, 1'b1, "refused secondary index reports its update");
+    secondary_index(5, t / 4092 + 10, 0, 0, 10);
+    send_dump(make_dump(5, t, 20000, 0.01, 0.0));
+    t += 40920;
+    drain("secondary index without overlay");
+    expect_status(5, 1'b0, OP_SECONDARY, 3, "secondary index without overlay refused");
+    secondary_index(5, t / 4092 + 10 + 70000, 0, 25, 10);
+    send_dump(make_dump(5, t, 20000, 0.01, 0.0));
+    t += 40920;
+    drain("secondary index too far ahead");
+    expect_status(5, 1'b0, OP_SECONDARY, 3, "secondary index too far ahead refused");
+
+    // CBOC-matched prompt for the PLL and for C/N0, then for C/N0 alone
+    $display("step: CBOC-matched prompt");
+    cboc = track;
+    cboc.prompt_pll = 1'b1;
+    cboc.prompt_cn0 = 1'b1;
+    cboc.cboc_v = 16'sd31243;
+    cboc.cboc_w = -16'sd9880;
+    set_profile(2, cboc);
+    cboc.prompt_pll = 1'b0;
+    cboc.cboc_v = 16'sd20000;
+    cboc.cboc_w = 16'sd25000;
+    set_profile(3, cboc);
+    chan_rec_en[6] = 1'b1;
+    loop_write(page(6, 'h148), 32'd1);
+    chan_rec_en[7] = 1'b1;
+    loop_write(page(7, 'h148), 32'd1);
+    start_channel(6, 1000, 48'sh0A3D_70A3_D70A + 48'sd6878000 * 900, 0, 1540, 2);
+    start_channel(7, 1000, 48'sh0A3D_70A3_D70A - 48'sd6878000 * 300, 0, 1540, 3);
+    repeat (400) @(negedge clk);
+    for (int k = 0; k < 6; k++) begin
+      for (int ch = 6; ch <= 7; ch++) begin
+        d = make_dump(ch, 1000 * 4092 + 40920 * k + 13, 30000, 0.05 - 0.02 * k, 0.02);
+        angle = 2.0 * 3.14159265358979 * (0.05 - 0.02 * k);
+        d.sums[CORR_B61].i = d.sums[CORR_B61].i - ACC_W'(int'(9000.0 * $cos(angle)));
+        d.sums[CORR_B61].q = d.sums[CORR_B61].q - ACC_W'(int'(9000.0 * $sin(angle)));
+        if (k == 5) d.sums[CORR_B61] = '{i: 32'sh7FFF_FFFF, q: -32'sh8000_0000};
+        send_dump(d);
+      end
+      drain("CBOC updates");
+      check_query(6, 1000 * 4092 + 40920 * k + 13, "lock result from the CBOC prompt");
+      check_query(7, 1000 * 4092 + 40920 * k + 13, "lock result from the CBOC C/N0 prompt");
+    end
+    send_dump(make_dump(6, 1000 * 4092 + 40920 * 6 + 13, 30000, 0.0, 0.0));
+    drain("CBOC update for the cycle count");
+    loop_read(int'(REG_LOOP_BASE) + 'h30, value);
+    $display("result: an update with the CBOC prompt in the PLL took %0d cycles in the engine",
+             value[15:0]);
+    check(value[15:0] <= 16'd200, $sformatf("CBOC update within 200 cycles: %0d", value[15:0]));
 
     // Stale generation after a restart
     $display("step: stale dump after a restart");
@@ -979,16 +1176,20 @@ module tb_loop;
     repeat (300) @(negedge clk);
     drain("stop of waiting start");
     expect_status(40, 1'b0, OP_STOP, 1, "stop served at once");
+    mch[40].served_seq = 1;
+    expect_served(40, 1'b1, "stop served without an update");
     send_dump(make_dump(40, t, 20000, 0.0, 0.0));
     drain("dump after stop");
     command(40, OP_RETUNE);
     expect_status(40, 1'b0, OP_RETUNE, 2, "retune after stop rejected");
+    expect_served(40, 1'b0, "rejected command clears the served update");
 
     // Refuse a start too close to the block in replay
     $display("step: refused start");
     start_channel(41, BASE_BLOCK + 1, 48'sh0123_4567, 1, 115, 0, 0, 0, 0, 1'b0);
     repeat (300) @(negedge clk);
     expect_status(41, 1'b0, OP_START, 3, "start refused");
+    expect_served(41, 1'b0, "refused start reports no update");
     start_channel(42, 5000, 48'sh0123_4567, 3, 1540, 0, 0, 0, 0, 1'b0);
     repeat (300) @(negedge clk);
     expect_status(42, 1'b0, OP_START, 3, "start on band 3 refused");

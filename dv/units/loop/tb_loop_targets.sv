@@ -56,6 +56,11 @@ module tb_loop_targets #(
   localparam int SLIP_THRESHOLD = 16384;
   localparam real B_PLL = 10.0;
 
+  // CBOC weights matched to the E1 pilot, V BOC(1,1) - W BOC(6,1), with V^2 + W^2 = 2^30
+  localparam int CBOC_V = 31243;
+  localparam int CBOC_W = -9880;
+  localparam real CBOC_NOISE_GAIN = 0.99999889;
+
   // Dynamics
   localparam real DOPPLER_HZ = 1500.0;
   localparam real DOPPLER_RATE = 0.5;
@@ -540,10 +545,11 @@ module tb_loop_targets #(
              cn0, real'(cn0[15:0]) / 256.0, lock_bits, counts);
   endtask
 
-  // Total C/N0 that puts the pilot prompt at a given C/N0.
+  // Total C/N0 that puts the PLL's prompt at a given C/N0.
   // Formula (13) is compared at the C/N0 of the prompt that the coherent PLL correlates, which
-  // leaves out the data share and the prompt's CBOC and band-limit losses.
-  function automatic real total_for_prompt(input real prompt_dbhz);
+  // leaves out the data share and the prompt's CBOC and band-limit losses. The CBOC-matched
+  // prompt is the weighted sum of P and B61, whose noise has the gain CBOC_NOISE_GAIN.
+  function automatic real total_for_prompt(input real prompt_dbhz, input bit use_cboc);
     real prompt, cn0_prompt;
     void'(bbp_model_analytic_set(model, "cn0_dbhz", 45.0));
     void'(bbp_model_analytic_set(model, "samples", 40920.0));
@@ -553,6 +559,11 @@ module tb_loop_targets #(
     void'(bbp_model_analytic_set(model, "mp_amp", 0.0));
     void'(bbp_model_analytic_run(model));
     prompt = bbp_model_analytic_real(model, int'(CORR_P), 0);
+    if (use_cboc) begin
+      prompt = (real'(CBOC_V) * prompt +
+                real'(CBOC_W) * bbp_model_analytic_real(model, int'(CORR_B61), 0)) / 32768.0 /
+          CBOC_NOISE_GAIN;
+    end
     cn0_prompt = (prompt / (SUM_SCALE * NOISE_RMS * 40920.0)) ** 2 * FS / 2.0;
     return prompt_dbhz + 45.0 - 10.0 * $log10(cn0_prompt);
   endfunction
@@ -560,9 +571,73 @@ module tb_loop_targets #(
   real sigma_cycles, sigma_formula, sigma_ratio, excursion_45, excursion_27, worst_m;
   int slips_45, slips_27;
 
+  // Select the PLL and C/N0 prompt of the profile
+  task automatic select_prompt(input bit use_cboc);
+    reg_write(loop_reg('h100 + 'h20 * PROFILE), {29'h0, use_cboc, use_cboc, 1'b0});
+    reg_write(loop_reg('h200 + 'h4 * PROFILE), {16'(CBOC_W), 16'(CBOC_V)});
+  endtask
+
+  // Measure the phase noise at 45 dB-Hz and count slips at 27 dB-Hz on one prompt
+  task automatic carrier_runs(input bit use_cboc, input string name);
+    scenario_t sc;
+    real total_45, total_27;
+    string label;
+    select_prompt(use_cboc);
+    total_45 = total_for_prompt(45.0, use_cboc);
+    total_27 = total_for_prompt(27.0, use_cboc);
+    $display("carrier: %s at 45 dB-Hz needs %.2f dB-Hz total, at 27 dB-Hz %.2f", name,
+             total_45, total_27);
+    sc = '{
+        cn0_total: total_45,
+        mp_delay: 0.0,
+        mp_phase: 0.0,
+        code_error0: START_CODE_ERROR,
+        noise: 1'b1,
+        seed: SEED_PHASE_45
+    };
+    label = $sformatf("phase 45 %s", name);
+    track(sc, SETTLE_EPOCHS + MEASURE_EPOCHS, label);
+    report_lock(label);
+    sigma_cycles  = std_of(phase_error, SETTLE_EPOCHS, MEASURE_EPOCHS);
+    sigma_formula = $sqrt(B_PLL / (10.0 ** 4.5)) / (2.0 * 3.14159265358979);
+    sigma_ratio   = sigma_cycles / sigma_formula;
+    count_slips(SETTLE_EPOCHS, MEASURE_EPOCHS, slips_45, excursion_45);
+    $display("%s: std %.5f cycle (%.3f mm), formula (13) %.5f cycle (%.3f mm), ratio %.3f", label,
+             sigma_cycles, sigma_cycles * LIGHT / F_RF * 1e3, sigma_formula,
+             sigma_formula * LIGHT / F_RF * 1e3, sigma_ratio);
+    $display("%s: largest excursion %.3f cycle, %0d slips", label, excursion_45, slips_45);
+    $display("%s: formula (13) at the total C/N0 of %.2f dB-Hz gives %.5f cycle, ratio %.3f",
+             label, total_45, sigma_formula * 10.0 ** ((45.0 - total_45) / 20.0),
+             sigma_ratio * 10.0 ** ((total_45 - 45.0) / 20.0));
+    check(sigma_ratio >= 1.0 - SIGMA_TOLERANCE && sigma_ratio <= 1.0 + SIGMA_TOLERANCE, $sformatf(
+          "%s: phase std within %.0f%% of formula (13): ratio %.3f over %0d epochs",
+          label,
+          SIGMA_TOLERANCE * 100.0,
+          sigma_ratio,
+          MEASURE_EPOCHS
+          ));
+
+    sc = '{
+        cn0_total: total_27,
+        mp_delay: 0.0,
+        mp_phase: 0.0,
+        code_error0: START_CODE_ERROR,
+        noise: 1'b1,
+        seed: SEED_SLIP_27
+    };
+    label = $sformatf("slip 27 %s", name);
+    track(sc, SETTLE_EPOCHS + MEASURE_EPOCHS, label);
+    report_lock(label);
+    count_slips(SETTLE_EPOCHS, MEASURE_EPOCHS, slips_27, excursion_27);
+    $display("%s: std %.4f cycle, largest excursion %.3f cycle, %0d slips", label, std_of(
+             phase_error, SETTLE_EPOCHS, MEASURE_EPOCHS), excursion_27, slips_27);
+    check(slips_27 == 0, $sformatf(
+          "%s: no cycle slip over %0d epochs (%0d seen)", label, MEASURE_EPOCHS, slips_27));
+  endtask
+
   initial begin
     scenario_t sc;
-    real total_45, total_27, bias, envelope, diff, drift;
+    real bias, envelope, diff, drift;
     int first, cases;
     string label;
 
@@ -625,55 +700,10 @@ module tb_loop_targets #(
     reg_write(loop_reg('h11C + 'h20 * PROFILE), {16'h0, 16'(SLIP_THRESHOLD)});
     run_idle_blocks(2);
 
-    // Carrier phase noise at 45 dB-Hz
-    total_45 = total_for_prompt(45.0);
-    total_27 = total_for_prompt(27.0);
-    $display("carrier: pilot prompt at 45 dB-Hz needs %.2f dB-Hz total, at 27 dB-Hz %.2f",
-             total_45, total_27);
-    sc = '{
-        cn0_total: total_45,
-        mp_delay: 0.0,
-        mp_phase: 0.0,
-        code_error0: START_CODE_ERROR,
-        noise: 1'b1,
-        seed: SEED_PHASE_45
-    };
-    track(sc, SETTLE_EPOCHS + MEASURE_EPOCHS, "phase 45");
-    report_lock("phase 45");
-    sigma_cycles  = std_of(phase_error, SETTLE_EPOCHS, MEASURE_EPOCHS);
-    sigma_formula = $sqrt(B_PLL / (10.0 ** 4.5)) / (2.0 * 3.14159265358979);
-    sigma_ratio   = sigma_cycles / sigma_formula;
-    count_slips(SETTLE_EPOCHS, MEASURE_EPOCHS, slips_45, excursion_45);
-    $display("phase 45: std %.5f cycle (%.3f mm), formula (13) %.5f cycle (%.3f mm), ratio %.3f",
-             sigma_cycles, sigma_cycles * LIGHT / F_RF * 1e3, sigma_formula,
-             sigma_formula * LIGHT / F_RF * 1e3, sigma_ratio);
-    $display("phase 45: largest excursion %.3f cycle, %0d slips", excursion_45, slips_45);
-    $display("phase 45: formula (13) at the total C/N0 of %.2f dB-Hz gives %.5f cycle, ratio %.3f",
-             total_45, sigma_formula * 10.0 ** ((45.0 - total_45) / 20.0),
-             sigma_ratio * 10.0 ** ((total_45 - 45.0) / 20.0));
-    check(sigma_ratio >= 1.0 - SIGMA_TOLERANCE && sigma_ratio <= 1.0 + SIGMA_TOLERANCE, $sformatf(
-          "phase std at 45 dB-Hz within %.0f%% of formula (13): ratio %.3f over %0d epochs",
-          SIGMA_TOLERANCE * 100.0,
-          sigma_ratio,
-          MEASURE_EPOCHS
-          ));
-
-    // Cycle slips at 27 dB-Hz
-    sc = '{
-        cn0_total: total_27,
-        mp_delay: 0.0,
-        mp_phase: 0.0,
-        code_error0: START_CODE_ERROR,
-        noise: 1'b1,
-        seed: SEED_SLIP_27
-    };
-    track(sc, SETTLE_EPOCHS + MEASURE_EPOCHS, "slip 27");
-    report_lock("slip 27");
-    count_slips(SETTLE_EPOCHS, MEASURE_EPOCHS, slips_27, excursion_27);
-    $display("slip 27: std %.4f cycle, largest excursion %.3f cycle, %0d slips", std_of(
-             phase_error, SETTLE_EPOCHS, MEASURE_EPOCHS), excursion_27, slips_27);
-    check(slips_27 == 0, $sformatf(
-          "no cycle slip at 27 dB-Hz over %0d epochs (%0d seen)", MEASURE_EPOCHS, slips_27));
+    // Carrier phase noise and slips on the pilot prompt, then on the CBOC-matched prompt
+    carrier_runs(1'b0, "pilot prompt");
+    carrier_runs(1'b1, "CBOC prompt");
+    select_prompt(1'b0);
 
     // Converged DLL bias against the multipath error envelope
     void'(bbp_model_analytic_set(model, "mp_amp", MP_AMP));

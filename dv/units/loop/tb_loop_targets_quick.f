@@ -10,9 +10,11 @@ rtl/lib/bbp_ram_sp.sv
 rtl/lib/bbp_ram_1r1w.sv
 rtl/loop/bbp_loop_cordic.sv
 rtl/loop/bbp_loop_div.sv
+rtl/loop/bbp_loop_cboc.sv
 rtl/loop/bbp_loop_disc.sv
 rtl/loop/bbp_loop_queue.sv
 rtl/loop/bbp_loop_regs.sv
+rtl/loop/bbp_loop_command.sv
 rtl/loop/bbp_loop_filter.sv
 rtl/loop/bbp_loop_aid.sv
 rtl/loop/bbp_loop_engine.sv
