@@ -1857,10 +1857,10 @@ next slice after the last one granted, in round-robin order, among the slices wh
 high, and raises that slice's ``ready`` in the following cycle from a register. A dump is
 transferred in a cycle in which ``valid[s]`` and ``ready[s]`` are both high. The arbiter never
 picks the slice whose ``ready`` is high in the same cycle, so no slice sees ``ready`` in two
-cycles in a row, and it picks none while the queue, counting the transfer in progress, is full.
-A slice that holds ``valid`` until ``ready``, as the slice does, therefore always has ``valid``
-high when ``ready`` arrives. Note that ``ready`` is never a function of ``valid`` in the same
-cycle.
+cycles in a row, and it picks none while the queue, counting the slice that holds ``ready`` in
+that cycle, is full. A slice that holds ``valid`` until ``ready``, as the slice does, therefore
+always has ``valid`` high when ``ready`` arrives. Note that ``ready`` is never a function of
+``valid`` in the same cycle, and that it is low in every cycle in which ``rst_n`` is low.
 
 Dump processing
 ~~~~~~~~~~~~~~~

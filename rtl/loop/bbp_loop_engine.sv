@@ -215,7 +215,6 @@ module bbp_loop_engine
   logic                                start_refused;
   logic                                flagged_dump;
 
-
   // Decide job checks
   assign channel_index = CH_IDX_W'(channel);
   assign imm_index = CH_IDX_W'(imm_channel);

@@ -42,9 +42,10 @@ module bbp_loop_queue
   logic                    accept;
   dump_t                   granted_dump;
 
-  // Pick the next slice after the last grant for the following cycle
+  // Pick the next slice after the last grant for the following cycle. The room check counts the
+  // grant now on ready rather than the transfer, to keep valid out of that path.
   assign candidates = dump.valid & ~grant;
-  assign room = ({1'b0, count} + (COUNT_W + 1)'(accept)) < (COUNT_W + 1)'(DEPTH);
+  assign room = ({1'b0, count} + (COUNT_W + 1)'(|grant)) < (COUNT_W + 1)'(DEPTH);
 
   always_comb begin
     grant_next = '0;
