@@ -79,7 +79,8 @@ list carries the same entry.
      - medium
      - The command names the epoch count at which the index applies, and a count already past is
        refused.
-     - not built yet
+     - ``tb_loop`` (secondary index waiting for its boundary, served and refused); the slice does
+       not yet apply the overlay index of an entry, so no top-level case covers it
    * - R9
      - Acquisition surfaces are far larger than the record FIFO, so the drop rule made the
        diagnostic mode impossible.

@@ -5,12 +5,12 @@ module bbp_loop_aid
 #(
     localparam int unsigned SUM_W = LOOP_MAG_W + 1
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input loop_step_e                                 step,
-    input logic       [   BAND_W-1:0]                 band,
-    input logic       [CODE_DIV_W-1:0]                code_div,
-    input logic       [MAX_BANDS-1:0][FCW_W-1:0]      fcw_if,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input loop_step_e                             step,
+    input logic       [    BAND_W-1:0]            band,
+    input logic       [CODE_DIV_W-1:0]            code_div,
+    input logic       [ MAX_BANDS-1:0][FCW_W-1:0] fcw_if,
 
     // filter results
     input logic signed [FCW_W-1:0] fcw,
@@ -35,24 +35,24 @@ module bbp_loop_aid
   localparam int unsigned BLOCK_PRODUCT_W = 24;
   localparam int unsigned DLL_BITS = 15;
 
-  logic signed [           FCW_W:0] aid_diff;
-  logic        [         AID_W-1:0] aid_dividend;
-  logic        [   CODE_FRAC_W-1:0] rate_q;
+  logic signed [            FCW_W:0] aid_diff;
+  logic        [          AID_W-1:0] aid_dividend;
+  logic        [    CODE_FRAC_W-1:0] rate_q;
   logic        [BLOCK_PRODUCT_W-1:0] block_product;
-  logic        [  CODE_BLOCK_W-1:0] block_base;
-  logic        [               7:0] band_k;
-  logic        [         FCW_W-1:0] band_fcw_if;
+  logic        [   CODE_BLOCK_W-1:0] block_base;
+  logic        [                7:0] band_k;
+  logic        [          FCW_W-1:0] band_fcw_if;
 
-  logic                             div_start;
-  logic        [     DIVISOR_W-1:0] div_rem_init;
-  logic        [         AID_W-1:0] div_dividend;
-  logic        [     DIVISOR_W-1:0] div_divisor;
-  logic        [   DIV_COUNT_W-1:0] div_count;
+  logic                              div_start;
+  logic        [      DIVISOR_W-1:0] div_rem_init;
+  logic        [          AID_W-1:0] div_dividend;
+  logic        [      DIVISOR_W-1:0] div_divisor;
+  logic        [    DIV_COUNT_W-1:0] div_count;
   // Quotient bits above 48 and remainder bits above 12 exist only for the DLL division or an
   // unusable divider, so they are dropped by the modular arithmetic.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [         AID_W-1:0] div_quotient;
-  logic        [     DIVISOR_W-1:0] div_remainder;
+  logic        [          AID_W-1:0] div_quotient;
+  logic        [      DIVISOR_W-1:0] div_remainder;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Look up the band
@@ -112,7 +112,7 @@ module bbp_loop_aid
     div_divisor = DIVISOR_W'(code_div);
     div_count = DIV_COUNT_W'(AID_W);
     unique case (step)
-      E_AID2: div_start = 1'b1;
+      E_AID2:  div_start = 1'b1;
       E_DLL2: begin
         div_start = (dll_den != '0) && (dll_abs < dll_den);
         div_rem_init = DIVISOR_W'(dll_abs);

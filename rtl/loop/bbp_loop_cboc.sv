@@ -19,19 +19,19 @@ module bbp_loop_cboc
   localparam int unsigned WEIGHT_SHIFT = 15;
   localparam int unsigned TERMS = 4;
 
-  logic        [          2:0] issue;
-  logic                        issue_active;
-  logic                        operand_valid;
-  logic        [          1:0] operand_term;
-  logic signed [    ACC_W-1:0] operand_sum;
+  logic        [            2:0] issue;
+  logic                          issue_active;
+  logic                          operand_valid;
+  logic        [            1:0] operand_term;
+  logic signed [      ACC_W-1:0] operand_sum;
   logic signed [LOOP_COEF_W-1:0] operand_weight;
-  logic                        product_valid;
-  logic        [          1:0] product_term;
-  logic signed [PRODUCT_W-1:0] product;
-  logic signed [PRODUCT_W-1:0] first;
-  logic                        total_valid;
-  logic                        total_quadrature;
-  logic signed [  TOTAL_W-1:0] total;
+  logic                          product_valid;
+  logic        [            1:0] product_term;
+  logic signed [  PRODUCT_W-1:0] product;
+  logic signed [  PRODUCT_W-1:0] first;
+  logic                          total_valid;
+  logic                          total_quadrature;
+  logic signed [    TOTAL_W-1:0] total;
 
   // Issue V P.i, W B.i, V P.q and W B.q in turn
   always_ff @(posedge clk) begin

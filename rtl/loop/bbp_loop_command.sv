@@ -40,21 +40,21 @@ module bbp_loop_command
   localparam int unsigned DISTANCE_W = 8;
   localparam int unsigned DIV_COUNT_W = 4;
 
-  logic [        EPOCH_W-1:0] arg_epoch;
-  logic [      OVL_LEN_W-1:0] arg_ovl_len;
-  logic [  INT_PERIODS_W-1:0] arg_periods;
-  logic [    BLOCK_NUM_W-1:0] start_margin;
-  logic [INT_PERIODS_W-1:0] periods;
-  logic [        EPOCH_W-1:0] landing;
-  logic [        EPOCH_W-1:0] distance;
-  logic                       div_done;
+  logic        [      EPOCH_W-1:0] arg_epoch;
+  logic        [    OVL_LEN_W-1:0] arg_ovl_len;
+  logic        [INT_PERIODS_W-1:0] arg_periods;
+  logic        [  BLOCK_NUM_W-1:0] start_margin;
+  logic        [INT_PERIODS_W-1:0] periods;
+  logic        [      EPOCH_W-1:0] landing;
+  logic        [      EPOCH_W-1:0] distance;
+  logic                            div_done;
   // The quotient of the overlay reduction is not needed, only its remainder.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [     DISTANCE_W-1:0] div_quotient;
+  logic        [   DISTANCE_W-1:0] div_quotient;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [          REM_W-1:0] div_remainder;
-  logic signed [     REM_W:0] index_raw;
-  logic                       refuse;
+  logic        [        REM_W-1:0] div_remainder;
+  logic signed [          REM_W:0] index_raw;
+  logic                            refuse;
 
   // Capture arguments
   always_ff @(posedge clk) begin
@@ -103,7 +103,7 @@ module bbp_loop_command
         index_refused <= refuse;
         index_wait <= !refuse && (distance[15:0] >= 16'(periods));
       end
-      default: ;
+      default:   ;
     endcase
   end
 

@@ -83,10 +83,10 @@ module bbp_loop_disc
   // Select P, C, E, L and N in turn
   always_comb begin
     unique case (cordic_index)
-      RUN_P: {cordic_i, cordic_q} = sum_prompt;
-      RUN_C: {cordic_i, cordic_q} = cboc_result;
-      RUN_E: {cordic_i, cordic_q} = sum_early;
-      RUN_L: {cordic_i, cordic_q} = sum_late;
+      RUN_P:   {cordic_i, cordic_q} = sum_prompt;
+      RUN_C:   {cordic_i, cordic_q} = cboc_result;
+      RUN_E:   {cordic_i, cordic_q} = sum_early;
+      RUN_L:   {cordic_i, cordic_q} = sum_late;
       default: {cordic_i, cordic_q} = sum_noise;
     endcase
   end
@@ -144,8 +144,8 @@ module bbp_loop_disc
           phase_cboc <= cordic_phase;
           mag_cboc   <= cordic_mag;
         end
-        RUN_E: mag_early <= cordic_mag;
-        RUN_L: mag_late <= cordic_mag;
+        RUN_E:   mag_early <= cordic_mag;
+        RUN_L:   mag_late <= cordic_mag;
         default: mag_noise <= cordic_mag;
       endcase
     end

@@ -132,88 +132,88 @@ module bbp_loop_engine
 
   localparam int unsigned STATE_W = $bits(loop_state_t);
 
-  loop_step_e                          state;
-  job_e                                job;
-  logic          [         CHAN_W-1:0] channel;
-  logic          [       CH_IDX_W-1:0] channel_index;
-  logic          [       CH_IDX_W-1:0] imm_index;
-  logic          [       CH_IDX_W-1:0] head_index;
+  loop_step_e                         state;
+  job_e                               job;
+  logic          [        CHAN_W-1:0] channel;
+  logic          [      CH_IDX_W-1:0] channel_index;
+  logic          [      CH_IDX_W-1:0] imm_index;
+  logic          [      CH_IDX_W-1:0] head_index;
   // The dump is held whole, but its channel copy goes unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  dump_t                               dump;
+  dump_t                              dump;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [          TAG_W-1:0] tag;
-  loop_state_t                         chan_loop;
-  loop_profile_t                       prof;
-  logic                                cmd_serve;
-  logic          [                2:0] cmd_op;
-  logic                                late;
-  logic          [               15:0] cycle_count;
+  logic          [         TAG_W-1:0] tag;
+  loop_state_t                        chan_loop;
+  loop_profile_t                      prof;
+  logic                               cmd_serve;
+  logic          [               2:0] cmd_op;
+  logic                               late;
+  logic          [              15:0] cycle_count;
 
   // Arguments
-  logic          [                3:0] arg_index;
-  logic                                arg_capture;
-  logic          [                3:0] arg_capture_index;
-  logic          [    BLOCK_NUM_W-1:0] arg_start_block;
-  logic          [         CHIP_W-1:0] arg_chip;
-  logic          [          OVL_W-1:0] arg_ovl;
-  logic          [    CODE_FRAC_W-1:0] arg_frac;
-  logic signed   [          FCW_W-1:0] arg_fcw;
-  logic          [     CODE_DIV_W-1:0] arg_div;
-  logic          [         BAND_W-1:0] arg_band;
-  logic          [ LOOP_PROFILE_W-1:0] arg_profile;
-  logic                                index_refused;
-  logic                                index_wait;
-  logic          [          OVL_W-1:0] index_value;
-  logic                                cmd_index;
-  logic                                cmd_complete;
-  logic          [                1:0] cmd_result;
-  logic                                entry_written;
-  corr_sum_t                           sum_cboc;
+  logic          [               3:0] arg_index;
+  logic                               arg_capture;
+  logic          [               3:0] arg_capture_index;
+  logic          [   BLOCK_NUM_W-1:0] arg_start_block;
+  logic          [        CHIP_W-1:0] arg_chip;
+  logic          [         OVL_W-1:0] arg_ovl;
+  logic          [   CODE_FRAC_W-1:0] arg_frac;
+  logic signed   [         FCW_W-1:0] arg_fcw;
+  logic          [    CODE_DIV_W-1:0] arg_div;
+  logic          [        BAND_W-1:0] arg_band;
+  logic          [LOOP_PROFILE_W-1:0] arg_profile;
+  logic                               index_refused;
+  logic                               index_wait;
+  logic          [         OVL_W-1:0] index_value;
+  logic                               cmd_index;
+  logic                               cmd_complete;
+  logic          [               1:0] cmd_result;
+  logic                               entry_written;
+  corr_sum_t                          sum_cboc;
 
   // CORDIC chain
-  logic                                chain_done;
-  logic                                prompt_done;
-  logic signed   [   LOOP_PHASE_W-1:0] phase_prompt;
-  logic          [     LOOP_MAG_W-1:0] mag_prompt;
-  logic          [     LOOP_MAG_W-1:0] mag_early;
-  logic          [     LOOP_MAG_W-1:0] mag_late;
-  logic          [     LOOP_MAG_W-1:0] mag_noise;
+  logic                               chain_done;
+  logic                               prompt_done;
+  logic signed   [  LOOP_PHASE_W-1:0] phase_prompt;
+  logic          [    LOOP_MAG_W-1:0] mag_prompt;
+  logic          [    LOOP_MAG_W-1:0] mag_early;
+  logic          [    LOOP_MAG_W-1:0] mag_late;
+  logic          [    LOOP_MAG_W-1:0] mag_noise;
 
   // Filters and code aiding
-  logic signed   [   LOOP_PHASE_W-1:0] phase_disc;
-  logic signed   [   LOOP_PHASE_W-1:0] freq_disc;
-  logic signed   [   LOOP_PHASE_W-1:0] phase_next;
-  logic signed   [   LOOP_PHASE_W-1:0] freq_next;
-  logic signed   [          FCW_W-1:0] w_next;
-  logic signed   [          FCW_W-1:0] rate_next;
-  logic signed   [          FCW_W-1:0] fcw;
-  logic signed   [          FCW_W-1:0] dll_term;
-  logic                                dll_direct;
-  logic          [          SUM_W-1:0] dll_den;
-  logic          [          SUM_W-1:0] dll_abs;
-  logic                                div_done;
-  logic          [   LOOP_PHASE_W-1:0] div_quotient_low;
-  logic          [    CODE_FRAC_W-1:0] rate_int;
-  logic          [     CODE_DIV_W-1:0] rate_r;
-  logic          [   CODE_BLOCK_W-1:0] block_int;
-  logic          [     CODE_DIV_W-1:0] block_rem;
+  logic signed   [  LOOP_PHASE_W-1:0] phase_disc;
+  logic signed   [  LOOP_PHASE_W-1:0] freq_disc;
+  logic signed   [  LOOP_PHASE_W-1:0] phase_next;
+  logic signed   [  LOOP_PHASE_W-1:0] freq_next;
+  logic signed   [         FCW_W-1:0] w_next;
+  logic signed   [         FCW_W-1:0] rate_next;
+  logic signed   [         FCW_W-1:0] fcw;
+  logic signed   [         FCW_W-1:0] dll_term;
+  logic                               dll_direct;
+  logic          [         SUM_W-1:0] dll_den;
+  logic          [         SUM_W-1:0] dll_abs;
+  logic                               div_done;
+  logic          [  LOOP_PHASE_W-1:0] div_quotient_low;
+  logic          [   CODE_FRAC_W-1:0] rate_int;
+  logic          [    CODE_DIV_W-1:0] rate_r;
+  logic          [  CODE_BLOCK_W-1:0] block_int;
+  logic          [    CODE_DIV_W-1:0] block_rem;
 
   // State RAM
-  logic                                ram_en;
-  logic                                ram_we;
-  logic          [       CH_IDX_W-1:0] ram_addr;
-  loop_state_t                         ram_wdata;
-  logic          [        STATE_W-1:0] ram_rdata;
-  loop_state_t                         ram_state;
+  logic                               ram_en;
+  logic                               ram_we;
+  logic          [      CH_IDX_W-1:0] ram_addr;
+  loop_state_t                        ram_wdata;
+  logic          [       STATE_W-1:0] ram_rdata;
+  loop_state_t                        ram_state;
 
-  logic                                deferred_op;
-  logic                                imm_ok;
-  logic                                flagged;
-  logic                                stale;
-  logic                                late_now;
-  logic                                start_refused;
-  logic                                flagged_dump;
+  logic                               deferred_op;
+  logic                               imm_ok;
+  logic                               flagged;
+  logic                               stale;
+  logic                               late_now;
+  logic                               start_refused;
+  logic                               flagged_dump;
 
   // Decide job checks
   assign channel_index = CH_IDX_W'(channel);
@@ -558,7 +558,7 @@ module bbp_loop_engine
       shadow_entry.code_block_int = block_int;
       shadow_entry.code_block_rem = block_rem;
       if (cmd_index && !index_wait && !index_refused) begin
-        shadow_entry.ovl_set = 1'b1;
+        shadow_entry.ovl_set   = 1'b1;
         shadow_entry.ovl_index = index_value;
       end
     end

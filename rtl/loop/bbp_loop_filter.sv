@@ -30,11 +30,11 @@ module bbp_loop_filter
     input logic signed [FCW_W-1:0] arg_fcw,
 
     // DLL division
-    output logic                           dll_direct,
-    output logic        [       SUM_W-1:0] dll_abs,
-    output logic        [       SUM_W-1:0] dll_den,
-    input  logic                           div_done,
-    input  logic        [LOOP_PHASE_W-1:0] div_quotient,
+    output logic                    dll_direct,
+    output logic [       SUM_W-1:0] dll_abs,
+    output logic [       SUM_W-1:0] dll_den,
+    input  logic                    div_done,
+    input  logic [LOOP_PHASE_W-1:0] div_quotient,
 
     // results
     output logic signed [FCW_W-1:0] fcw,
@@ -43,17 +43,17 @@ module bbp_loop_filter
     output logic signed [FCW_W-1:0] dll_term
 );
 
-  logic signed [     LOOP_COEF_W-1:0] mul_a;
-  logic signed [     LOOP_COEF_W-1:0] mul_b;
-  logic        [    LOOP_SHIFT_W-1:0] mul_shift;
-  logic signed [   2*LOOP_COEF_W-1:0] product;
-  logic        [    LOOP_SHIFT_W-1:0] product_shift;
-  logic signed [           FCW_W-1:0] scaled;
-  logic signed [           FCW_W-1:0] accum;
-  logic signed [           FCW_W-1:0] proportional;
-  logic signed [           SUM_W-1:0] dll_num;
-  logic                               dll_neg;
-  logic signed [    LOOP_PHASE_W-1:0] dll_error;
+  logic signed [  LOOP_COEF_W-1:0] mul_a;
+  logic signed [  LOOP_COEF_W-1:0] mul_b;
+  logic        [ LOOP_SHIFT_W-1:0] mul_shift;
+  logic signed [2*LOOP_COEF_W-1:0] product;
+  logic        [ LOOP_SHIFT_W-1:0] product_shift;
+  logic signed [        FCW_W-1:0] scaled;
+  logic signed [        FCW_W-1:0] accum;
+  logic signed [        FCW_W-1:0] proportional;
+  logic signed [        SUM_W-1:0] dll_num;
+  logic                            dll_neg;
+  logic signed [ LOOP_PHASE_W-1:0] dll_error;
 
   function automatic logic signed [FCW_W-1:0] scale_term(input logic signed [2*LOOP_COEF_W-1:0] p,
                                                          input logic [LOOP_SHIFT_W-1:0] s);

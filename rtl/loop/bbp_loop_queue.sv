@@ -50,7 +50,7 @@ module bbp_loop_queue
   always_comb begin
     grant_next = '0;
     pick_index = '0;
-    pick_any = 1'b0;
+    pick_any   = 1'b0;
     for (int step = 1; step <= NUM_SLICES; step++) begin
       logic [SLICE_IDX_W:0] candidate;
       candidate = {1'b0, last_grant} + (SLICE_IDX_W + 1)'(step);

@@ -35,7 +35,7 @@ module bbp_loop_record
   logic      [ EPOCH_W-1:0] held_epoch;
   logic      [  TIME_W-1:0] held_time;
   corr_sum_t [NUM_CORR-1:0] held_sums;
-  logic      [  REC_W-1:0] held_tail;
+  logic      [   REC_W-1:0] held_tail;
   logic      [   REC_W-1:0] beat_data;
   logic                     take;
 

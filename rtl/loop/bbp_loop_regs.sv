@@ -84,7 +84,7 @@ module bbp_loop_regs
 
   logic       [ LOOP_PROFILES-1:0][PROFILE_WORDS-1:0][REG_DATA_W-1:0] profile_word;
   logic       [     MAX_BANDS-1:0][              1:0][REG_DATA_W-1:0] fcw_if_word;
-  logic       [ LOOP_PROFILES-1:0][REG_DATA_W-1:0]                    cboc_word;
+  logic       [ LOOP_PROFILES-1:0][   REG_DATA_W-1:0]                 cboc_word;
 
   logic       [        NUM_CH-1:0][              2:0]                 last_op;
   logic       [        NUM_CH-1:0][              1:0]                 last_result;

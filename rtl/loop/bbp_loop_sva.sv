@@ -49,12 +49,14 @@ module bbp_loop_sva
 
   // Grants are registered, follow an offer and never repeat back to back
   a_grant_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (dump_ready != '0) |-> ((dump_ready & ~$past(dump_valid)) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) (dump_ready != '0) |-> ((dump_ready & ~$past(
+      dump_valid
+  )) == '0));
 
   a_grant_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (dump_ready != '0) |=> ((dump_ready & $past(dump_ready)) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) (dump_ready != '0) |=> ((dump_ready & $past(
+      dump_ready
+  )) == '0));
 
   // A slice holds its offer until the grant, so every grant meets a valid dump
   a_grant_meets_offer :
@@ -106,30 +108,30 @@ endmodule
 bind bbp_loop bbp_loop_sva #(
     .NUM_SLICES(NUM_SLICES)
 ) u_loop_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .dump_valid     (dump.valid),
-    .dump_ready     (dump.ready),
-    .queue_count    (u_queue.count),
-    .queue_pop      (queue_pop),
-    .queue_not_empty(queue_not_empty),
-    .shadow_valid   (shadow.valid),
-    .shadow_ready   (shadow.ready),
-    .shadow_channel (shadow.channel),
-    .shadow_kind    (shadow.entry.kind),
-    .shadow_gen     (shadow.entry.gen),
-    .engine_dump_gen(u_engine.dump.gen),
-    .engine_dump_job(u_engine.job == 2'd0),
-    .chan_gen       (chan_gen),
-    .lock_valid     (lock.valid),
-    .lock_ready     (lock.ready),
-    .record_valid   (records.valid[PROD_INDEX]),
-    .record_ready   (records.ready[PROD_INDEX]),
-    .record_last    (records.last[PROD_INDEX]),
-    .regs_ack       (regs.ack),
-    .shadow_ovl_set (shadow.entry.ovl_set),
-    .cboc_done      (u_engine.u_disc.cboc_done),
-    .cordic_index   (u_engine.u_disc.cordic_index),
-    .index_busy     (u_engine.u_command.u_index_div.busy),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dump_valid        (dump.valid),
+    .dump_ready        (dump.ready),
+    .queue_count       (u_queue.count),
+    .queue_pop         (queue_pop),
+    .queue_not_empty   (queue_not_empty),
+    .shadow_valid      (shadow.valid),
+    .shadow_ready      (shadow.ready),
+    .shadow_channel    (shadow.channel),
+    .shadow_kind       (shadow.entry.kind),
+    .shadow_gen        (shadow.entry.gen),
+    .engine_dump_gen   (u_engine.dump.gen),
+    .engine_dump_job   (u_engine.job == 2'd0),
+    .chan_gen          (chan_gen),
+    .lock_valid        (lock.valid),
+    .lock_ready        (lock.ready),
+    .record_valid      (records.valid[PROD_INDEX]),
+    .record_ready      (records.ready[PROD_INDEX]),
+    .record_last       (records.last[PROD_INDEX]),
+    .regs_ack          (regs.ack),
+    .shadow_ovl_set    (shadow.entry.ovl_set),
+    .cboc_done         (u_engine.u_disc.cboc_done),
+    .cordic_index      (u_engine.u_disc.cordic_index),
+    .index_busy        (u_engine.u_command.u_index_div.busy),
     .engine_shadow_step(u_engine.state == E_SHADOW)
 );
