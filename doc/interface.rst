@@ -1986,8 +1986,9 @@ estimate assumes.
 Two bits of ``PROF_MODE`` choose the prompt. ``prompt_pll`` selects ``C`` instead of ``P`` for the
 phase and frequency discriminators, so ``phi_p`` and ``prev`` are angles of ``C``. ``prompt_cn0``
 selects ``C`` instead of ``P`` for the magnitude passed to the lock engine. The CORDIC runs on
-``C`` only when one of the bits is set, and ``C`` is then run directly after ``P``. An update that
-uses ``C`` takes 17 cycles more than one that does not.
+``C`` only when one of the bits is set, and ``C`` is then run directly after ``P``. Because the
+filters wait for the phase of ``C``, an update whose PLL uses ``C`` takes longer (see
+`Special cases`_).
 
 The code discriminator is ``e = (mag_e - mag_l) / (mag_e + mag_l)`` in units of 2^-15, truncated
 toward zero. With ``num = mag_e - mag_l`` and ``den = mag_e + mag_l``: ``e = 0`` if ``den = 0``,
@@ -2584,8 +2585,9 @@ dump is not granted keeps offering it, so no dump is lost. Sixteen slices can du
 while the previous round's dumps are still queued, and a full queue only delays the slices'
 buffers.
 
-The engine takes 145 cycles per full update in a full queue (measured in the unit testbench) and
-shows the figure of the last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
+The engine takes 145 cycles per full update in a full queue, and 160 cycles for an update whose
+PLL uses the CBOC-matched prompt (both measured in the unit testbench). It shows the figure of the
+last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
 
 Not built
 ---------
