@@ -2295,8 +2295,10 @@ you need it served at the next boundary.
 When a command completes, ``CMD_STATUS`` bits 31:24 give the sequence number of the shadow entry
 written at that point (0 for a start, that of the ``SH_STOP`` entry for a stop) and bit 22 is set
 if a dump's update completed it. ``CMD_EPOCH`` then holds the dump's epoch count, which with the
-generation in ``CMD_STATUS`` identifies the boundary. A command rejected or refused at once,
-and a refused start, clear bit 22 and both values. The correlation record of the serving update
+generation in ``CMD_STATUS`` identifies the boundary, and it reads 0 after a start or a stop
+served at once. A command rejected at its write and a refused start clear bit 22 and both values.
+A secondary-index command refused at an update is completed by that update like any other, so it
+sets bit 22 and reports the update's entry and epoch. The correlation record of the serving update
 also carries the command (see `Correlation records`_), so a scoreboard can apply it in a model at
 the same boundary.
 
@@ -2342,7 +2344,8 @@ wait in the queue. The loop engine itself never drops a record.
    * - 5, 42:32
      - ``ovl_index`` of the dump
    * - 5, 95:64 and 127:96
-     - I and Q of the CBOC-matched prompt ``C`` when the profile selects it for either use, else 0
+     - I and Q of the CBOC-matched prompt ``C`` when the profile selects it for either use and the
+       dump gives an update (late or not), else 0
 
 .. list-table::
    :header-rows: 1
