@@ -7,7 +7,7 @@ module bbp_loop_engine
     parameter  int unsigned TAG_W      = 4,
     localparam int unsigned NUM_CH     = NUM_SLICES * CH_PER_SLICE,
     localparam int unsigned CH_IDX_W   = $clog2(NUM_CH),
-    localparam int unsigned ARG_ADDR_W = CH_IDX_W + 3
+    localparam int unsigned ARG_ADDR_W = CH_IDX_W + 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +40,10 @@ module bbp_loop_engine
     output logic                event_gen_inc,
     output logic                event_complete,
     output logic [         1:0] event_result,
+    output logic                event_entry,
+    output logic                event_by_update,
+    output logic [   SEQ_W-1:0] event_seq,
+    output logic [ EPOCH_W-1:0] event_epoch,
 
     // argument RAM
     output logic                  arg_req,
@@ -78,6 +82,13 @@ module bbp_loop_engine
     output logic      [ EPOCH_W-1:0] record_epoch,
     output logic      [  TIME_W-1:0] record_time,
     output corr_sum_t [NUM_CORR-1:0] record_sums,
+    output logic      [   SEQ_W-1:0] record_entry_seq,
+    output logic      [   GEN_W-1:0] record_gen,
+    output logic      [   SEQ_W-1:0] record_dump_seq,
+    output logic      [         2:0] record_cmd_op,
+    output logic      [         1:0] record_cmd_result,
+    output logic      [   OVL_W-1:0] record_ovl_index,
+    output corr_sum_t                record_cboc,
 
     // counters and status
     output logic        count_update,
@@ -95,15 +106,11 @@ module bbp_loop_engine
   localparam logic [2:0] OP_START = 3'd1;
   localparam logic [2:0] OP_STOP = 3'd2;
   localparam logic [2:0] OP_RETUNE = 3'd3;
+  localparam logic [2:0] OP_SECONDARY = 3'd4;
   localparam logic [2:0] OP_PROFILE = 3'd5;
   localparam logic [1:0] RESULT_DONE = 2'd1;
   localparam logic [1:0] RESULT_REFUSED = 2'd3;
 
-  localparam int unsigned AID_W = 54;
-  localparam int unsigned DIVISOR_W = LOOP_MAG_W + 2;
-  localparam int unsigned DIV_COUNT_W = 6;
-  localparam int unsigned BLOCK_PRODUCT_W = 24;
-  localparam int unsigned DLL_BITS = 15;
   localparam int unsigned SUM_W = LOOP_MAG_W + 1;
 
   typedef enum logic [1:0] {
@@ -111,47 +118,6 @@ module bbp_loop_engine
     JOB_START,
     JOB_STOP
   } job_e;
-
-  typedef enum logic [5:0] {
-    E_IDLE,
-    E_ARG,
-    E_ARG_LAST,
-    E_START_CHECK,
-    E_STOP_WAIT,
-    E_DUMP_WAIT,
-    E_STATE_WAIT,
-    E_CORDIC_P,
-    E_FILTER0,
-    E_FILTER1,
-    E_FILTER2,
-    E_FILTER3,
-    E_FILTER4,
-    E_FILTER5,
-    E_FILTER6,
-    E_FILTER7,
-    E_FILTER8,
-    E_FILTER9,
-    E_AID0,
-    E_AID1,
-    E_AID2,
-    E_DIV_CODE,
-    E_DLL0,
-    E_DLL1,
-    E_DLL2,
-    E_DLL_DIV,
-    E_DLL3,
-    E_DLL4,
-    E_DLL5,
-    E_DLL6,
-    E_BLOCK0,
-    E_BLOCK1,
-    E_BLOCK2,
-    E_BLOCK3,
-    E_SHADOW,
-    E_COMMIT,
-    E_LOCK,
-    E_RECORD
-  } engine_state_e;
 
   typedef struct packed {
     logic signed [FCW_W-1:0]        rate;
@@ -166,122 +132,88 @@ module bbp_loop_engine
 
   localparam int unsigned STATE_W = $bits(loop_state_t);
 
-  engine_state_e                       state;
-  job_e                                job;
-  logic          [         CHAN_W-1:0] channel;
-  logic          [       CH_IDX_W-1:0] channel_index;
-  logic          [       CH_IDX_W-1:0] imm_index;
-  logic          [       CH_IDX_W-1:0] head_index;
-  // The dump is held whole, but its channel copy, sequence number and overlay index go unused.
+  loop_step_e                         state;
+  job_e                               job;
+  logic          [        CHAN_W-1:0] channel;
+  logic          [      CH_IDX_W-1:0] channel_index;
+  logic          [      CH_IDX_W-1:0] imm_index;
+  logic          [      CH_IDX_W-1:0] head_index;
+  // The dump is held whole, but its channel copy goes unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  dump_t                               dump;
+  dump_t                              dump;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [          TAG_W-1:0] tag;
-  loop_state_t                         chan_loop;
-  loop_profile_t                       prof;
-  logic                                cmd_serve;
-  logic          [                2:0] cmd_op;
-  logic                                late;
-  logic          [               15:0] cycle_count;
+  logic          [         TAG_W-1:0] tag;
+  loop_state_t                        chan_loop;
+  loop_profile_t                      prof;
+  logic                               cmd_serve;
+  logic          [               2:0] cmd_op;
+  logic                               late;
+  logic          [              15:0] cycle_count;
 
   // Arguments
-  logic          [                2:0] arg_index;
-  logic                                arg_capture;
-  logic          [                2:0] arg_capture_index;
-  logic          [    BLOCK_NUM_W-1:0] arg_start_block;
-  logic          [         CHIP_W-1:0] arg_chip;
-  logic          [          OVL_W-1:0] arg_ovl;
-  logic          [    CODE_FRAC_W-1:0] arg_frac;
-  logic signed   [          FCW_W-1:0] arg_fcw;
-  logic          [     CODE_DIV_W-1:0] arg_div;
-  logic          [         BAND_W-1:0] arg_band;
-  logic          [ LOOP_PROFILE_W-1:0] arg_profile;
+  logic          [               3:0] arg_index;
+  logic                               arg_capture;
+  logic          [               3:0] arg_capture_index;
+  logic          [   BLOCK_NUM_W-1:0] arg_start_block;
+  logic          [        CHIP_W-1:0] arg_chip;
+  logic          [         OVL_W-1:0] arg_ovl;
+  logic          [   CODE_FRAC_W-1:0] arg_frac;
+  logic signed   [         FCW_W-1:0] arg_fcw;
+  logic          [    CODE_DIV_W-1:0] arg_div;
+  logic          [        BAND_W-1:0] arg_band;
+  logic          [LOOP_PROFILE_W-1:0] arg_profile;
+  logic                               index_refused;
+  logic                               index_wait;
+  logic          [         OVL_W-1:0] index_value;
+  logic                               cmd_index;
+  logic                               cmd_complete;
+  logic          [               1:0] cmd_result;
+  logic                               entry_written;
+  corr_sum_t                          sum_cboc;
 
   // CORDIC chain
-  logic                                chain_done;
-  logic                                prompt_done;
-  logic signed   [   LOOP_PHASE_W-1:0] phase_prompt;
-  logic          [     LOOP_MAG_W-1:0] mag_prompt;
-  logic          [     LOOP_MAG_W-1:0] mag_early;
-  logic          [     LOOP_MAG_W-1:0] mag_late;
-  logic          [     LOOP_MAG_W-1:0] mag_noise;
+  logic                               chain_done;
+  logic                               prompt_done;
+  logic signed   [  LOOP_PHASE_W-1:0] phase_prompt;
+  logic          [    LOOP_MAG_W-1:0] mag_prompt;
+  logic          [    LOOP_MAG_W-1:0] mag_early;
+  logic          [    LOOP_MAG_W-1:0] mag_late;
+  logic          [    LOOP_MAG_W-1:0] mag_noise;
 
-  // Discriminators and filters
-  logic signed   [   LOOP_PHASE_W-1:0] phase_disc;
-  logic signed   [   LOOP_PHASE_W-1:0] freq_disc;
-  logic signed   [   LOOP_PHASE_W-1:0] phase_next;
-  logic signed   [   LOOP_PHASE_W-1:0] freq_next;
-  logic signed   [    LOOP_COEF_W-1:0] mul_a;
-  logic signed   [    LOOP_COEF_W-1:0] mul_b;
-  logic          [   LOOP_SHIFT_W-1:0] mul_shift;
-  logic signed   [  2*LOOP_COEF_W-1:0] product;
-  logic          [   LOOP_SHIFT_W-1:0] product_shift;
-  logic signed   [          FCW_W-1:0] scaled;
-  logic signed   [          FCW_W-1:0] accum;
-  logic signed   [          FCW_W-1:0] w_next;
-  logic signed   [          FCW_W-1:0] rate_next;
-  logic signed   [          FCW_W-1:0] proportional;
-  logic signed   [          FCW_W-1:0] fcw;
-  logic signed   [          FCW_W-1:0] dll_term;
-  logic signed   [          SUM_W-1:0] dll_num;
-  logic          [          SUM_W-1:0] dll_den;
-  logic          [          SUM_W-1:0] dll_abs;
-  logic                                dll_neg;
-  logic signed   [   LOOP_PHASE_W-1:0] dll_error;
-
-  // Code aiding
-  logic signed   [            FCW_W:0] aid_diff;
-  logic          [          AID_W-1:0] aid_dividend;
-  logic          [    CODE_FRAC_W-1:0] rate_q;
-  logic          [     CODE_DIV_W-1:0] rate_r;
-  logic          [    CODE_FRAC_W-1:0] rate_int;
-  logic          [BLOCK_PRODUCT_W-1:0] block_product;
-  logic          [   CODE_BLOCK_W-1:0] block_base;
-  logic          [   CODE_BLOCK_W-1:0] block_int;
-  logic          [     CODE_DIV_W-1:0] block_rem;
-  logic          [                7:0] band_k;
-  logic          [          FCW_W-1:0] band_fcw_if;
-
-  // Divider
-  logic                                div_start;
-  logic          [      DIVISOR_W-1:0] div_rem_init;
-  logic          [          AID_W-1:0] div_dividend;
-  logic          [      DIVISOR_W-1:0] div_divisor;
-  logic          [    DIV_COUNT_W-1:0] div_count;
-  logic                                div_done;
-  // Quotient bits above 48 and remainder bits above 12 exist only for the DLL division or an
-  // unusable divider, so they are dropped by the modular arithmetic.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [          AID_W-1:0] div_quotient;
-  logic          [      DIVISOR_W-1:0] div_remainder;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Filters and code aiding
+  logic signed   [  LOOP_PHASE_W-1:0] phase_disc;
+  logic signed   [  LOOP_PHASE_W-1:0] freq_disc;
+  logic signed   [  LOOP_PHASE_W-1:0] phase_next;
+  logic signed   [  LOOP_PHASE_W-1:0] freq_next;
+  logic signed   [         FCW_W-1:0] w_next;
+  logic signed   [         FCW_W-1:0] rate_next;
+  logic signed   [         FCW_W-1:0] fcw;
+  logic signed   [         FCW_W-1:0] dll_term;
+  logic                               dll_direct;
+  logic          [         SUM_W-1:0] dll_den;
+  logic          [         SUM_W-1:0] dll_abs;
+  logic                               div_done;
+  logic          [  LOOP_PHASE_W-1:0] div_quotient_low;
+  logic          [   CODE_FRAC_W-1:0] rate_int;
+  logic          [    CODE_DIV_W-1:0] rate_r;
+  logic          [  CODE_BLOCK_W-1:0] block_int;
+  logic          [    CODE_DIV_W-1:0] block_rem;
 
   // State RAM
-  logic                                ram_en;
-  logic                                ram_we;
-  logic          [       CH_IDX_W-1:0] ram_addr;
-  loop_state_t                         ram_wdata;
-  logic          [        STATE_W-1:0] ram_rdata;
-  loop_state_t                         ram_state;
+  logic                               ram_en;
+  logic                               ram_we;
+  logic          [      CH_IDX_W-1:0] ram_addr;
+  loop_state_t                        ram_wdata;
+  logic          [       STATE_W-1:0] ram_rdata;
+  loop_state_t                        ram_state;
 
-  logic                                deferred_op;
-  logic                                imm_ok;
-  logic                                flagged;
-  logic                                stale;
-  logic                                late_now;
-  logic                                start_refused;
-  logic                                flagged_dump;
-  logic          [    BLOCK_NUM_W-1:0] start_margin;
-
-
-  function automatic logic signed [FCW_W-1:0] scale_term(input logic signed [2*LOOP_COEF_W-1:0] p,
-                                                         input logic [LOOP_SHIFT_W-1:0] s);
-    logic signed [63:0] wide;
-    wide = 64'(p);
-    wide = wide <<< s;
-    wide = wide >>> 16;
-    return wide[FCW_W-1:0];
-  endfunction
+  logic                               deferred_op;
+  logic                               imm_ok;
+  logic                               flagged;
+  logic                               stale;
+  logic                               late_now;
+  logic                               start_refused;
+  logic                               flagged_dump;
 
   // Decide job checks
   assign channel_index = CH_IDX_W'(channel);
@@ -293,33 +225,14 @@ module bbp_loop_engine
   assign stale = (dump.gen != chan_gen[channel_index]) || (chan_state[channel_index] == CH_STOPPED);
   assign flagged = dump.flags.overrun || dump.flags.discontinuity || dump.flags.late_code;
   assign deferred_op = chan_pending[channel_index] && ((chan_op[channel_index] == OP_STOP) ||
-      (chan_op[channel_index] == OP_RETUNE) || (chan_op[channel_index] == OP_PROFILE));
+      (chan_op[channel_index] == OP_RETUNE) || (chan_op[channel_index] == OP_PROFILE) ||
+      (chan_op[channel_index] == OP_SECONDARY));
   assign late_now = (restore_count[channel[ROUND_W-1:0]] != tag);
-  assign start_margin = arg_start_block - block_plus_two;
-  assign start_refused = (arg_div == '0) || (arg_band == 2'd3) ||
-      (block_valid && start_margin[BLOCK_NUM_W-1]);
 
-  always_comb begin
-    unique case (chan_loop.band)
-      BAND_L1E1: begin
-        band_k = 8'(BAND_K_L1E1);
-        band_fcw_if = fcw_if[0];
-      end
-      BAND_L5E5A: begin
-        band_k = 8'(BAND_K_L5E5A);
-        band_fcw_if = fcw_if[1];
-      end
-      BAND_L2: begin
-        band_k = 8'(BAND_K_L2);
-        band_fcw_if = fcw_if[2];
-      end
-      default: begin
-        band_k = 8'd0;
-        band_fcw_if = '0;
-      end
-    endcase
-  end
-
+  // A secondary index that names a later boundary leaves its command pending
+  assign cmd_index = cmd_serve && (cmd_op == OP_SECONDARY);
+  assign cmd_complete = cmd_serve && !(cmd_index && index_wait);
+  assign cmd_result = (cmd_index && index_refused) ? RESULT_REFUSED : RESULT_DONE;
 
   // Sequence jobs
   always_ff @(posedge clk) begin
@@ -350,7 +263,7 @@ module bbp_loop_engine
 
         E_ARG: begin
           arg_index <= arg_index + 1'b1;
-          if (arg_index == 3'd7) begin
+          if (arg_index == 4'd7) begin
             state <= E_ARG_LAST;
           end
         end
@@ -376,12 +289,12 @@ module bbp_loop_engine
             state <= E_RECORD;
           end else begin
             state <= E_CORDIC_P;
-            arg_index <= 3'd4;
+            arg_index <= 4'd1;
           end
         end
 
         E_CORDIC_P: begin
-          if (arg_index != 3'd7) begin
+          if (arg_index != 4'd9) begin
             arg_index <= arg_index + 1'b1;
           end
           if (prompt_done) begin
@@ -418,7 +331,7 @@ module bbp_loop_engine
         E_DLL1: state <= E_DLL2;
 
         E_DLL2: begin
-          if ((dll_den == '0) || (dll_abs >= dll_den)) begin
+          if (dll_direct) begin
             state <= E_DLL3;
           end else begin
             state <= E_DLL_DIV;
@@ -514,7 +427,7 @@ module bbp_loop_engine
   end
 
   // Read arguments
-  assign arg_req  = (state == E_ARG) || ((state == E_CORDIC_P) && cmd_serve && (arg_index != 3'd7));
+  assign arg_req  = (state == E_ARG) || ((state == E_CORDIC_P) && cmd_serve && (arg_index != 4'd9));
   assign arg_addr = {channel_index, arg_index};
 
   always_ff @(posedge clk) begin
@@ -527,29 +440,31 @@ module bbp_loop_engine
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (arg_capture) begin
-      unique case (arg_capture_index)
-        3'd0: arg_start_block <= arg_rdata;
-        3'd1: begin
-          arg_chip <= arg_rdata[CHIP_W-1:0];
-          arg_ovl  <= arg_rdata[16+:OVL_W];
-        end
-        3'd2: arg_frac[31:0] <= arg_rdata;
-        3'd3: arg_frac[CODE_FRAC_W-1:32] <= arg_rdata[CODE_FRAC_W-33:0];
-        3'd4: arg_fcw[31:0] <= arg_rdata;
-        3'd5: arg_fcw[FCW_W-1:32] <= arg_rdata[FCW_W-33:0];
-        3'd6: begin
-          arg_div <= arg_rdata[CODE_DIV_W-1:0];
-          arg_band <= arg_rdata[16+:BAND_W];
-          arg_profile <= arg_rdata[24+:LOOP_PROFILE_W];
-        end
-        default: ;
-      endcase
-    end
-  end
+  bbp_loop_command u_command (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .step             (state),
+      .arg_capture      (arg_capture),
+      .arg_capture_index(arg_capture_index),
+      .arg_rdata        (arg_rdata),
+      .block_valid      (block_valid),
+      .block_plus_two   (block_plus_two),
+      .dump_epoch       (dump.epoch),
+      .arg_start_block  (arg_start_block),
+      .arg_chip         (arg_chip),
+      .arg_ovl          (arg_ovl),
+      .arg_frac         (arg_frac),
+      .arg_fcw          (arg_fcw),
+      .arg_div          (arg_div),
+      .arg_band         (arg_band),
+      .arg_profile      (arg_profile),
+      .start_refused    (start_refused),
+      .index_refused    (index_refused),
+      .index_wait       (index_wait),
+      .index_value      (index_value)
+  );
 
-  // Run the CORDIC over P, E, L and N
+  // Run the CORDIC over P, C, E, L and N
   bbp_loop_disc u_disc (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -558,7 +473,12 @@ module bbp_loop_engine
       .sum_early   (dump.sums[CORR_E]),
       .sum_late    (dump.sums[CORR_L]),
       .sum_noise   (dump.sums[CORR_N]),
+      .sum_boc61   (dump.sums[CORR_B61]),
       .arctan      (prof.arctan),
+      .prompt_pll  (prof.prompt_pll),
+      .prompt_cn0  (prof.prompt_cn0),
+      .weight_v    (prof.cboc_v),
+      .weight_w    (prof.cboc_w),
       .prev_phase  (chan_loop.prev_phase),
       .have_prev   (chan_loop.have_prev),
       .prompt_done (prompt_done),
@@ -569,175 +489,58 @@ module bbp_loop_engine
       .mag_prompt  (mag_prompt),
       .mag_early   (mag_early),
       .mag_late    (mag_late),
-      .mag_noise   (mag_noise)
+      .mag_noise   (mag_noise),
+      .sum_cboc    (sum_cboc)
   );
 
-  // Multiply and scale, one product per cycle
-  always_ff @(posedge clk) begin
-    product <= mul_a * mul_b;
-    product_shift <= mul_shift;
-    scaled <= scale_term(product, product_shift);
-  end
-
-  always_ff @(posedge clk) begin
-    mul_a <= '0;
-    mul_b <= '0;
-    mul_shift <= '0;
-    unique case (state)
-      E_FILTER0: begin
-        mul_a <= phase_disc;
-        mul_b <= prof.pll_i.coef;
-        mul_shift <= prof.pll_i.shift;
-      end
-      E_FILTER1: begin
-        mul_a <= freq_disc;
-        mul_b <= prof.fll.coef;
-        mul_shift <= prof.fll.shift;
-      end
-      E_FILTER2: begin
-        mul_a <= phase_disc;
-        mul_b <= prof.pll_p.coef;
-        mul_shift <= prof.pll_p.shift;
-      end
-      E_FILTER3: begin
-        mul_a <= phase_disc;
-        mul_b <= prof.pll_a.coef;
-        mul_shift <= prof.pll_a.shift;
-      end
-      E_DLL3: begin
-        mul_a <= dll_error;
-        mul_b <= prof.dll.coef;
-        mul_shift <= prof.dll.shift;
-      end
-      default: ;
-    endcase
-  end
-
-  // Filter the carrier
-  always_ff @(posedge clk) begin
-    unique case (state)
-      E_CORDIC_P: begin
-        phase_disc <= phase_next;
-        freq_disc  <= freq_next;
-      end
-      E_FILTER3: accum <= chan_loop.w + scaled;
-      E_FILTER4: accum <= accum + scaled;
-      E_FILTER5: proportional <= scaled;
-      E_FILTER6: rate_next <= chan_loop.rate + scaled;
-      E_FILTER7: w_next <= accum + rate_next;
-      E_FILTER8: fcw <= w_next + proportional;
-      E_FILTER9: begin
-        if (cmd_serve && (cmd_op == OP_RETUNE)) begin
-          w_next <= arg_fcw;
-          fcw <= arg_fcw;
-          rate_next <= '0;
-        end
-      end
-      E_START_CHECK: begin
-        w_next <= arg_fcw;
-        fcw <= arg_fcw;
-        dll_term <= '0;
-      end
-      E_DLL6: dll_term <= scaled;
-      default: ;
-    endcase
-  end
-
-  // Form the normalized early-minus-late error
-  always_ff @(posedge clk) begin
-    unique case (state)
-      E_DLL0: begin
-        dll_num <= SUM_W'(mag_early) - SUM_W'(mag_late);
-        dll_den <= SUM_W'(mag_early) + SUM_W'(mag_late);
-      end
-      E_DLL1: begin
-        dll_neg <= dll_num < 0;
-        dll_abs <= (dll_num < 0) ? SUM_W'(-dll_num) : SUM_W'(dll_num);
-      end
-      E_DLL2: begin
-        if (dll_den == '0) begin
-          dll_error <= '0;
-        end else if (dll_abs >= dll_den) begin
-          dll_error <= dll_neg ? -16'sd32767 : 16'sd32767;
-        end
-      end
-      E_DLL_DIV: begin
-        if (div_done) begin
-          dll_error <= dll_neg ? -$signed(div_quotient[LOOP_PHASE_W-1:0]) :
-              $signed(div_quotient[LOOP_PHASE_W-1:0]);
-        end
-      end
-      default: ;
-    endcase
-  end
+  // Filter the carrier and form the DLL term
+  bbp_loop_filter u_filter (
+      .clk         (clk),
+      .step        (state),
+      .pll_p       (prof.pll_p),
+      .pll_i       (prof.pll_i),
+      .pll_a       (prof.pll_a),
+      .fll         (prof.fll),
+      .dll         (prof.dll),
+      .phase_next  (phase_next),
+      .freq_next   (freq_next),
+      .mag_early   (mag_early),
+      .mag_late    (mag_late),
+      .phase_disc  (phase_disc),
+      .freq_disc   (freq_disc),
+      .chan_w      (chan_loop.w),
+      .chan_rate   (chan_loop.rate),
+      .retune      (cmd_serve && (cmd_op == OP_RETUNE)),
+      .arg_fcw     (arg_fcw),
+      .dll_direct  (dll_direct),
+      .dll_abs     (dll_abs),
+      .dll_den     (dll_den),
+      .div_done    (div_done),
+      .div_quotient(div_quotient_low),
+      .fcw         (fcw),
+      .w_next      (w_next),
+      .rate_next   (rate_next),
+      .dll_term    (dll_term)
+  );
 
   // Aid the code rate with the carrier
-  always_ff @(posedge clk) begin
-    unique case (state)
-      E_AID0: aid_diff <= {fcw[FCW_W-1], fcw} - {band_fcw_if[FCW_W-1], band_fcw_if};
-      E_AID1: aid_dividend <= {band_k, 46'd0} + {{(AID_W - FCW_W - 1) {aid_diff[FCW_W]}}, aid_diff};
-      E_DIV_CODE: begin
-        if (div_done) begin
-          rate_q <= div_quotient[CODE_FRAC_W-1:0];
-          rate_r <= div_remainder[CODE_DIV_W-1:0];
-        end
-      end
-      E_BLOCK0: begin
-        rate_int <= rate_q + dll_term;
-        block_product <= {rate_r, 12'd0} - {10'd0, rate_r, 2'd0};
-      end
-      E_BLOCK1: block_base <= {rate_int, 12'd0} - {10'd0, rate_int, 2'd0};
-      E_BLOCK2: begin
-        if (div_done) begin
-          block_rem <= div_remainder[CODE_DIV_W-1:0];
-          block_int <= CODE_BLOCK_W'(div_quotient[BLOCK_PRODUCT_W-1:0]);
-        end
-      end
-      E_BLOCK3: block_int <= block_base + block_int;
-      default: ;
-    endcase
-  end
-
-  // Share the divider
-  always_comb begin
-    div_start = 1'b0;
-    div_rem_init = '0;
-    div_dividend = aid_dividend;
-    div_divisor = DIVISOR_W'(chan_loop.div);
-    div_count = DIV_COUNT_W'(AID_W);
-    unique case (state)
-      E_AID2:  div_start = 1'b1;
-      E_DLL2: begin
-        div_start = (dll_den != '0) && (dll_abs < dll_den);
-        div_rem_init = DIVISOR_W'(dll_abs);
-        div_dividend = '0;
-        div_divisor = DIVISOR_W'(dll_den);
-        div_count = DIV_COUNT_W'(DLL_BITS);
-      end
-      E_BLOCK1: begin
-        div_start = 1'b1;
-        div_dividend = {block_product, (AID_W - BLOCK_PRODUCT_W)'(0)};
-        div_count = DIV_COUNT_W'(BLOCK_PRODUCT_W);
-      end
-      default: ;
-    endcase
-  end
-
-  bbp_loop_div #(
-      .DIVIDEND_W(AID_W),
-      .DIVISOR_W (DIVISOR_W),
-      .COUNT_W   (DIV_COUNT_W)
-  ) u_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (div_start),
-      .remainder_init(div_rem_init),
-      .dividend      (div_dividend),
-      .divisor       (div_divisor),
-      .count         (div_count),
-      .done          (div_done),
-      .quotient      (div_quotient),
-      .remainder     (div_remainder)
+  bbp_loop_aid u_aid (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .step            (state),
+      .band            (chan_loop.band),
+      .code_div        (chan_loop.div),
+      .fcw_if          (fcw_if),
+      .fcw             (fcw),
+      .dll_term        (dll_term),
+      .dll_abs         (dll_abs),
+      .dll_den         (dll_den),
+      .div_done        (div_done),
+      .div_quotient_low(div_quotient_low),
+      .rate_int        (rate_int),
+      .rate_rem        (rate_r),
+      .block_int       (block_int),
+      .block_rem       (block_rem)
   );
 
   // Write the shadow entry
@@ -754,6 +557,10 @@ module bbp_loop_engine
       shadow_entry.code_rate_rem = rate_r;
       shadow_entry.code_block_int = block_int;
       shadow_entry.code_block_rem = block_rem;
+      if (cmd_index && !index_wait && !index_refused) begin
+        shadow_entry.ovl_set   = 1'b1;
+        shadow_entry.ovl_index = index_value;
+      end
     end
     if (job == JOB_START) begin
       shadow_entry.kind = SH_START;
@@ -830,6 +637,10 @@ module bbp_loop_engine
     event_gen_inc = 1'b0;
     event_complete = 1'b0;
     event_result = RESULT_DONE;
+    event_entry = 1'b0;
+    event_by_update = 1'b0;
+    event_seq = shadow_entry.seq;
+    event_epoch = '0;
     if ((state == E_START_CHECK) && start_refused) begin
       event_valid = 1'b1;
       event_complete = 1'b1;
@@ -837,6 +648,7 @@ module bbp_loop_engine
     end else if ((state == E_COMMIT) && !late) begin
       event_valid = 1'b1;
       event_state_we = 1'b1;
+      event_entry = 1'b1;
       unique case (job)
         JOB_START: begin
           event_state = CH_STARTING;
@@ -848,7 +660,10 @@ module bbp_loop_engine
           event_complete = 1'b1;
         end
         default: begin
-          event_complete = cmd_serve;
+          event_complete = cmd_complete;
+          event_result = cmd_result;
+          event_by_update = 1'b1;
+          event_epoch = dump.epoch;
           if (cmd_serve && (cmd_op == OP_STOP)) begin
             event_state = CH_STOPPED;
           end
@@ -879,7 +694,7 @@ module bbp_loop_engine
   assign record_flags = {
     1'b0,
     flagged_dump,
-    cmd_serve && !late && !flagged_dump,
+    cmd_complete && !late && !flagged_dump,
     late && !flagged_dump,
     dump.flags.late_code,
     dump.flags.discontinuity,
@@ -890,6 +705,14 @@ module bbp_loop_engine
   assign record_epoch = dump.epoch;
   assign record_time = dump.boundary_time;
   assign record_sums = dump.sums;
+  assign entry_written = (job == JOB_DUMP) && !late && !flagged_dump;
+  assign record_entry_seq = entry_written ? chan_loop.seq + 1'b1 : '0;
+  assign record_gen = dump.gen;
+  assign record_dump_seq = dump.seq;
+  assign record_cmd_op = (cmd_complete && !late && !flagged_dump) ? cmd_op : '0;
+  assign record_cmd_result = (cmd_complete && !late && !flagged_dump) ? cmd_result : '0;
+  assign record_ovl_index = dump.ovl_index;
+  assign record_cboc = flagged_dump ? '0 : sum_cboc;
 
   // Count and report
   assign count_update = (state == E_COMMIT) && (job == JOB_DUMP);

@@ -174,6 +174,7 @@ package bbp_pkg;
     logic [BLOCK_NUM_W-1:0]         start_block;
     logic [CHIP_W-1:0]              code_chip;
     logic [CODE_FRAC_W-1:0]         code_frac;
+    logic                           ovl_set;
     logic [OVL_W-1:0]               ovl_index;
     logic signed [FCW_W-1:0]        carr_fcw;
     logic [CODE_FRAC_W-1:0]         code_rate_int;
@@ -193,9 +194,7 @@ package bbp_pkg;
     logic [OVL_W-1:0]               ovl_data_base;
     logic [CODE_DIV_W-1:0]          code_div;
     logic [REP_PROFILE_W-1:0]       rep_profile;
-    logic [2:0]                     loop_profile;
     logic [INT_PERIODS_W-1:0]       int_periods;
-    logic                           corr_rec_en;
   } chan_cfg_t;
 
   // Dumps
@@ -281,6 +280,10 @@ package bbp_pkg;
 
   typedef struct packed {
     logic                           arctan;
+    logic                           prompt_pll;
+    logic                           prompt_cn0;
+    logic signed [LOOP_COEF_W-1:0]  cboc_v;
+    logic signed [LOOP_COEF_W-1:0]  cboc_w;
     loop_coef_t                     pll_p;
     loop_coef_t                     pll_i;
     loop_coef_t                     pll_a;
@@ -292,6 +295,48 @@ package bbp_pkg;
     logic [PLI_W-1:0]               pli_threshold;
     logic [LOOP_PHASE_W-1:0]        slip_threshold;
   } loop_profile_t;
+
+  // Loop engine steps, shared by the sequencer and its datapath units
+  typedef enum logic [5:0] {
+    E_IDLE,
+    E_ARG,
+    E_ARG_LAST,
+    E_START_CHECK,
+    E_STOP_WAIT,
+    E_DUMP_WAIT,
+    E_STATE_WAIT,
+    E_CORDIC_P,
+    E_FILTER0,
+    E_FILTER1,
+    E_FILTER2,
+    E_FILTER3,
+    E_FILTER4,
+    E_FILTER5,
+    E_FILTER6,
+    E_FILTER7,
+    E_FILTER8,
+    E_FILTER9,
+    E_AID0,
+    E_AID1,
+    E_AID2,
+    E_DIV_CODE,
+    E_DLL0,
+    E_DLL1,
+    E_DLL2,
+    E_DLL_DIV,
+    E_DLL3,
+    E_DLL4,
+    E_DLL5,
+    E_DLL6,
+    E_BLOCK0,
+    E_BLOCK1,
+    E_BLOCK2,
+    E_BLOCK3,
+    E_SHADOW,
+    E_COMMIT,
+    E_LOCK,
+    E_RECORD
+  } loop_step_e;
 
   typedef struct packed {
     logic [CN0_W-1:0]               cn0;

@@ -288,9 +288,7 @@ module bbp_sched
     fields.band = value[1:0];
     fields.slot = value[13:8];
     fields.rep_profile = value[18:16];
-    fields.loop_profile = value[22:20];
     fields.data_en = value[24];
-    fields.corr_rec_en = value[25];
     fields.code_len = value[13:0];
     fields.code_div = value[27:16];
     fields.ovl_pilot_len = value[11:0];
@@ -310,9 +308,7 @@ module bbp_sched
         mask.band = '1;
         mask.slot = '1;
         mask.rep_profile = '1;
-        mask.loop_profile = '1;
         mask.data_en = 1'b1;
-        mask.corr_rec_en = 1'b1;
       end
       2'd1: begin
         mask.code_len = '1;
@@ -339,9 +335,7 @@ module bbp_sched
         value[1:0] = fields.band;
         value[13:8] = fields.slot;
         value[18:16] = fields.rep_profile;
-        value[22:20] = fields.loop_profile;
         value[24] = fields.data_en;
-        value[25] = fields.corr_rec_en;
       end
       2'd1: begin
         value[13:0]  = fields.code_len;
