@@ -2233,7 +2233,10 @@ Lock engine
 
 The loop engine passes every full update (late or not) to the lock engine with the channel, the
 boundary time, ``ph``, ``dph`` with its validity, ``mag_p``, ``mag_n`` and the lock settings of the
-channel's profile. A start passes a clear, which zeroes every field below and both results.
+channel's profile. For bit and symbol synchronization it also passes the dump's ``epoch`` and
+``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
+``sign_dp`` (1 for a negative sum). A start passes a clear, which zeroes every field below, the
+synchronization state and both results. It does not change the synchronization settings.
 
 C/N0
 ~~~~
@@ -2299,11 +2302,116 @@ answer is at or after the update that detected it, whatever the order of queries
 updates. The ``slip`` bit of the ``LOCK`` register compares the newest result with the last
 answered count in the same way and does not change it.
 
+Bit synchronization
+~~~~~~~~~~~~~~~~~~~
+
+Bit synchronization finds the 20 ms data bit edges of a signal with 1 ms code periods (GPS L1
+C/A). It needs ``int_periods`` = 1 and a phase-locked Costas loop (mode 1) on the prompt that
+carries the data. ``BIT_SOURCE`` selects the sign: ``sign_p`` when 0, ``sign_dp`` when 1.
+
+Every full update records its sign and ``epoch``. A comparison is made at an update with bit
+synchronization enabled whose ``epoch`` is exactly one above that of the channel's previous full
+update, so a gap (a flagged, stale or missing dump) gives no comparison at the update after it.
+A comparison adds 1 to the bin ``j = epoch mod 20`` of a 20-bin histogram when the sign differs
+from the previous one, and it always adds 1 to the window count. The bins are 7 bits wide and
+saturate at 127.
+
+The window ends at the comparison at which the window count reaches ``BIT_WINDOW`` (0 acts as 1).
+The engine then takes ``best``, the largest bin (the lowest index among equal bins), and
+``second``, the largest of the other 19 bins. The channel is in bit sync when
+``best >= BIT_MIN`` and ``best - second >= BIT_MARGIN``, and ``bit_offset`` becomes the index
+of ``best`` whether or not the test passes. The histogram and the window count then restart
+from 0. A window that fails the test clears ``bit_sync``, which is how sync is lost. An update with
+``BIT_EN`` at 0 clears the histogram, the window count, ``bit_sync`` and ``bit_offset``.
+
+With ``bit_sync`` set, every data bit begins with the integration whose dump carries an ``epoch``
+``e`` with ``e mod 20 = bit_offset``. With 2,000 comparisons (about 100 bits) a window of
+``BIT_MIN`` = 30 and ``BIT_MARGIN`` = 15 is a reasonable start for 30 dB-Hz and above.
+
+Symbol synchronization
+~~~~~~~~~~~~~~~~~~~~~~
+
+Symbol synchronization finds the phase of a secondary code (overlay) of ``N`` bits, 1 to 32, for
+example the L5 and E5a NH10 on the data component, NH20 on the pilot or the E1-C CS25. It needs
+``int_periods`` = 1. The channel must run with the overlay in its replica, with
+``ovl_pilot_len`` = ``N``, and ``SYNC_PATTERN`` must hold the overlay bits that the replica applies
+to the selected prompt over one index period (bit ``i`` for ``ovl_index`` = ``i``). For the data
+overlay these are the bits from ``ovl_data_base``. The replica's own index may start anywhere.
+``SYM_SOURCE`` selects the sign as for bit synchronization. Overlays longer than 32 bits (the
+100-bit E5a pilot code and the 1,800-bit L1C overlay) are not searched. You align them with the
+secondary-index command from the time of week.
+
+The integration of a dump with overlay index ``x_d`` was made with the replica index
+``x = x_d - 1``, or ``N - 1`` when ``x_d`` is 0. The engine removes the replica's overlay bit
+again, ``r = sign XOR SYNC_PATTERN[x]``, and compares ``r`` with every cyclic offset ``k`` from 0
+to ``N - 1`` in parallel. Offset ``k`` states that the signal's overlay index is ``(x + k) mod N``
+while the replica's index is ``x``.
+
+Each offset ``k`` keeps a period sum ``v[k]`` and a score ``S[k]``. At every update with symbol
+synchronization enabled:
+
+1. ``v[k]`` gains +1 when ``r`` equals ``SYNC_PATTERN[(x + k) mod N]`` and -1 otherwise, saturating
+   at +63 and -63.
+2. For the offset ``k = N - 1 - x``, whose overlay period ends with this integration,
+   ``|v[k]|`` is added to ``S[k]`` (saturating at 2,047) and ``v[k]`` returns to 0.
+3. The window count is incremented. When it reaches ``SYM_WINDOW`` (0 acts as 1), the window ends.
+
+Because ``S[k]`` adds the magnitudes of whole overlay periods, a data bit that changes at a period
+boundary (the NH10 on L5 data) does not cancel the score. At the end of a window the engine takes
+``best`` and ``second`` over ``S[0]`` to ``S[N - 1]`` as for bit synchronization (``second`` is 0
+when ``N`` is 1). The channel is in symbol lock when ``best >= SYM_MIN`` and
+``best - second >= SYM_MARGIN``, and ``sym_offset`` becomes the index of ``best``. Every ``v[k]``,
+``S[k]`` and the window count restart from 0. A window that fails the test clears ``sym_lock``.
+An update with ``SYM_EN`` at 0 clears the symbol state, ``sym_lock`` and ``sym_offset``. At a
+window end the engine also stores the update's ``epoch`` in ``SYM_EPOCH`` and
+``(x_d + sym_offset) mod N`` in ``SYM_INDEX``, which is the signal's overlay index while the
+channel's epoch count reads ``SYM_EPOCH``.
+
+A period contributes ``N`` to its offset when every sign is right, so a window of ``W`` updates
+gives at most ``W`` (less the first partial period) to the right offset. For the NH20 pilot, a
+window of 400 updates with ``SYM_MIN`` = 300 and ``SYM_MARGIN`` = 100 is a reasonable start.
+
+To align the replica, read ``SYNC_STATUS``, ``SYM_EPOCH`` and ``SYM_INDEX`` while ``sym_lock`` is
+set, choose an epoch count ``E`` that the channel has not reached yet, and issue the
+secondary-index command with ``ARG_EPOCH`` = ``E`` and the overlay index
+``(SYM_INDEX + E - SYM_EPOCH) mod N`` in ``ARG_CODE`` bits 26:16. Once the command has been served
+the engine reports ``sym_offset`` = 0 from the next window on, which confirms the alignment. The
+data overlay shares ``ovl_index`` with the pilot, so aligning one aligns both.
+
 Results and queries
 ~~~~~~~~~~~~~~~~~~~
 
 Every update gives a result (``lock_state_t``) tagged with the boundary time of its dump. The
-engine keeps the newest two results per channel. ``bit_sync`` is always 0.
+engine keeps the newest two results per channel. A result holds the fields below, each as it stands
+after its update.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``cn0``
+     - 16
+     - C/N0 in 1/256 dB-Hz
+   * - ``pli``
+     - 16
+     - phase lock indicator
+   * - ``phase_lock``, ``code_lock``
+     - 1 each
+     - lock flags
+   * - ``bit_sync``, ``bit_offset``
+     - 1, 5
+     - bit sync and its epoch offset (0 to 19)
+   * - ``sym_lock``, ``sym_offset``
+     - 1, 5
+     - symbol lock and its overlay offset (0 to 31)
+   * - ``slip``
+     - 1
+     - decided at the query, see above
+   * - ``boundary_time``
+     - 64
+     - boundary time of the dump
 
 A query on ``bbp_lockq_if`` names a channel and a latch time. ``req``, ``channel`` and
 ``time_index`` are held from ``req`` until ``ack``. The answer is the newest result whose boundary
@@ -2312,12 +2420,35 @@ has not been started since reset. ``ack`` is high for one cycle with ``state``, 
 the cycle in which ``req`` rises. A new query is accepted from the cycle after ``ack``.
 
 ``done_valid`` rises, and ``done_block`` moves, when every dump whose boundary lies in a block up
-to ``done_block`` has been processed and its result written. The loop engine takes the end of a
-block from the round monitor (a change of ``block``) and publishes the old block as done once its
-queue and datapath are empty and no slice offers a dump. The lock engine passes that value on when
-its own input is empty. ``done_block`` never moves backward. A measurement that waits for
-``done_block`` to reach its latch block therefore sees the same results whatever the round
-number or queue depth.
+to ``done_block`` has been processed and its result written. ``done_block`` never moves backward.
+A measurement that waits for ``done_block`` to reach its latch block therefore sees the same
+results whatever the round number or queue depth.
+
+The loop engine follows the order of the dumps, not an idle moment of its queue, so the value
+moves under continuous dumping too. It takes the end of block ``k`` from the round monitor (a
+change of ``block`` to ``k + 1``). From the next cycle on it watches each slice's dump port. A slice
+is clear once its port offers no dump or offers a dump whose boundary lies at or after the first
+sample of block ``k + 1``. The boundary is compared modulo 2^24 with ``4092 (k + 1)``, which is
+exact while dumps in flight lie within 2,048 blocks of the current one. Every slice empties its
+dump buffer in order, so once all slices are clear every dump of block ``k`` or earlier has
+entered the queue. The engine marks the queue position at that cycle and publishes ``k`` when it
+has finished every entry before the mark. A block that ends while the previous one is still being
+followed is taken up as soon as the previous one has been published, and only the newest ended
+block is kept waiting.
+
+The lock engine passes a new value on in the cycle after it arrives if no update is in progress,
+and otherwise when the update in progress is written. It accepts one update at a time, so it
+delays the value by at most one update.
+
+The bound is counted in dump entries. After the end of block ``k`` the loop engine holds at most
+one entry in progress and 32 in its queue, and each slice at most two dumps of block ``k``. The
+round-robin grant serves every slice at least once in ``NUM_SLICES`` grants, so all of them enter
+the queue within ``2 NUM_SLICES`` grants. ``done_block`` therefore reaches ``k`` once the loop
+engine has finished at most ``33 + 2 NUM_SLICES`` entries after the end of block ``k`` (65 in the
+large build), with commands served in between and one lock update on top. At the update budget
+of 255 cycles that is 16,575 cycles, less than half a block. The bound checker of the loop engine
+asserts the entry bound and the lock engine's checker asserts the delay of one update. The
+``loop_done`` proof of ``make formal`` checks the same bound and the order at a small size.
 
 Registers
 ---------
@@ -2401,7 +2532,8 @@ which leaves the loops open. Unused offsets answer SLVERR.
 The counters are 32 bits and wrap. Profile p runs from 0 to 7.
 
 The status registers are served by the lock engine. They are read-only, writes answer SLVERR,
-and every register reads 0 after reset and for a channel not started since reset. A read of
+and every register reads 0 after reset and for a channel not started since reset. Offsets of the
+lock part that are not listed answer SLVERR. A read of
 ``BOUNDARY_LO`` latches the high half of the same boundary time, which the next read of
 ``BOUNDARY_HI`` returns, so read the low half first. One latch serves every channel.
 
@@ -2426,6 +2558,44 @@ and every register reads 0 after reset and for a channel not started since reset
    * - 0x190, 0x194
      - ``BOUNDARY_LO``, ``BOUNDARY_HI``
      - boundary time of the newest result, bits 31:0 and 63:32
+   * - 0x1B4
+     - ``SYNC_STATUS``
+     - 0 ``bit_sync``, 1 ``sym_lock``, 12:8 ``bit_offset``, 20:16 ``sym_offset``, of the newest
+       result
+   * - 0x1B8
+     - ``SYM_EPOCH``
+     - ``epoch`` of the update that ended the last symbol window
+   * - 0x1BC
+     - ``SYM_INDEX``
+     - 10:0 the signal's overlay index while the epoch count reads ``SYM_EPOCH``
+
+The synchronization settings are read and written in the same page. Writes must carry all four
+byte strobes, and a partial write answers SLVERR and changes nothing. ``BIT_EN`` and ``SYM_EN``
+reset to 0. The other fields have no reset value, so write them before you set an enable. A write
+applies from the first update that the engine takes after the write is acknowledged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+   * - 0x1A0
+     - ``SYNC_CTRL``
+     - 0 ``BIT_EN``, 1 ``BIT_SOURCE``, 2 ``SYM_EN``, 3 ``SYM_SOURCE``, 12:8 ``SYM_LENGTH``
+       (``N`` - 1)
+   * - 0x1A4
+     - ``SYNC_PATTERN``
+     - 31:0 overlay bits, bit ``i`` for overlay index ``i``
+   * - 0x1A8
+     - ``SYNC_BIT``
+     - 10:0 ``BIT_WINDOW``, 22:16 ``BIT_MIN``, 30:24 ``BIT_MARGIN``
+   * - 0x1AC
+     - ``SYNC_SYM_WINDOW``
+     - 10:0 ``SYM_WINDOW``
+   * - 0x1B0
+     - ``SYNC_SYM_THRESH``
+     - 10:0 ``SYM_MIN``, 26:16 ``SYM_MARGIN``
 
 Special cases
 -------------
@@ -2446,8 +2616,8 @@ shows the figure of the last update in ``UPDATE_CYCLES``. The budget is 255 and 
 Not built
 ---------
 
-The following parts are not built: the secondary-index command (refused), bit and symbol
-synchronization, and the CBOC-weighted prompt. The PLL uses the pilot
+The following parts are not built: the secondary-index command (refused) and the CBOC-weighted
+prompt. The PLL uses the pilot
 prompt in both discriminator modes.
 
 Measurements, time base and PPS
@@ -2593,11 +2763,20 @@ Bits not listed are 0. The sample time of both records is the latch time index T
      - 29
      - lock ``slip``
    * - 0
+     - 30
+     - lock ``sym_lock``
+   * - 0
      - 47:32
      - lock ``cn0``
    * - 0
      - 51:48
      - snapshot ``gen``
+   * - 0
+     - 56:52
+     - lock ``bit_offset``
+   * - 0
+     - 61:57
+     - lock ``sym_offset``
    * - 0
      - 127:64
      - latch time index T
