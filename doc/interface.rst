@@ -2337,7 +2337,8 @@ example the L5 and E5a NH10 on the data component, NH20 on the pilot or the E1-C
 ``ovl_pilot_len`` = ``N``, and ``SYNC_PATTERN`` must hold the overlay bits that the replica applies
 to the selected prompt over one index period (bit ``i`` for ``ovl_index`` = ``i``). For the data
 overlay these are the bits from ``ovl_data_base``. The replica's own index may start anywhere.
-``SYM_SOURCE`` selects the sign as for bit synchronization. Overlays longer than 32 bits (the
+``SYM_SOURCE`` selects the sign as for bit synchronization. An ``ovl_index`` of ``N`` or more gives
+undefined symbol results. Overlays longer than 32 bits (the
 100-bit E5a pilot code and the 1,800-bit L1C overlay) are not searched. You align them with the
 secondary-index command from the time of week.
 
@@ -2440,13 +2441,15 @@ The lock engine passes a new value on in the cycle after it arrives if no update
 and otherwise when the update in progress is written. It accepts one update at a time, so it
 delays the value by at most one update.
 
-The bound is counted in dump entries. After the end of block ``k`` the loop engine holds at most
-one entry in progress and 32 in its queue, and each slice at most two dumps of block ``k``. The
-round-robin grant serves every slice at least once in ``NUM_SLICES`` grants, so all of them enter
-the queue within ``2 NUM_SLICES`` grants. ``done_block`` therefore reaches ``k`` once the loop
-engine has finished at most ``33 + 2 NUM_SLICES`` entries after the end of block ``k`` (65 in the
-large build), with commands served in between and one lock update on top. At the update budget
-of 255 cycles that is 16,575 cycles, less than half a block. The bound checker of the loop engine
+The bound is counted in dump entries. When the loop engine starts to follow block ``k`` it holds
+at most one entry in progress and 32 in its queue, and each slice at most two dumps of block
+``k``. The round-robin grant serves every slice at least once in ``NUM_SLICES`` grants, so all of
+them enter the queue within ``2 NUM_SLICES`` grants, and one more grant can land before the mark
+is taken. ``done_block`` therefore reaches ``k`` once the loop engine has finished at most
+``34 + 2 NUM_SLICES`` entries after it started to follow block ``k`` (66 in the large build), with
+commands served in between and one lock update on top. At the update budget of 255 cycles that is
+16,830 cycles, less than half a block, so in normal operation every block is followed from its
+end. If blocks end faster than that, the bound from the end of a block is twice as large. The bound checker of the loop engine
 asserts the entry bound and the lock engine's checker asserts the delay of one update. The
 ``loop_done`` proof of ``make formal`` checks the same bound and the order at a small size.
 

@@ -33,7 +33,9 @@ rtl/loop/bbp_loop_regs.sv
 rtl/loop/bbp_loop_disc.sv
 rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
+rtl/loop/bbp_loop_done.sv
 rtl/loop/bbp_loop.sv
+rtl/lock/bbp_lock_sync.sv
 rtl/lock/bbp_lock.sv
 rtl/meas/bbp_meas_set.sv
 rtl/meas/bbp_meas.sv

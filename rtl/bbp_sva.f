@@ -5,6 +5,7 @@ rtl/sched/bbp_sched_sva.sv
 rtl/code/bbp_code_sva.sv
 rtl/slice/bbp_slice_sva.sv
 rtl/loop/bbp_loop_sva.sv
+rtl/loop/bbp_loop_done_sva.sv
 rtl/meas/bbp_meas_sva.sv
 rtl/host/bbp_host_sva.sv
 rtl/lock/bbp_lock_sva.sv

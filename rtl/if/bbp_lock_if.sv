@@ -19,6 +19,12 @@ interface bbp_lock_if;
   logic        [  LOOP_MAG_W-1:0] mag_noise;
   logic                           late;
 
+  // dump counters and prompt signs for bit and symbol synchronization
+  logic        [     EPOCH_W-1:0] epoch;
+  logic        [       OVL_W-1:0] ovl_index;
+  logic                           sign_p;
+  logic                           sign_dp;
+
   // lock settings of the channel's loop profile
   logic        [             3:0] avg_shift;
   logic signed [       CN0_W-1:0] cn0_offset;
@@ -42,6 +48,10 @@ interface bbp_lock_if;
       output mag_prompt,
       output mag_noise,
       output late,
+      output epoch,
+      output ovl_index,
+      output sign_p,
+      output sign_dp,
       output avg_shift,
       output cn0_offset,
       output cn0_threshold,
@@ -63,6 +73,10 @@ interface bbp_lock_if;
       input mag_prompt,
       input mag_noise,
       input late,
+      input epoch,
+      input ovl_index,
+      input sign_p,
+      input sign_dp,
       input avg_shift,
       input cn0_offset,
       input cn0_threshold,

@@ -36,19 +36,25 @@ module bbp_lock
     logic [15:0]         updates;
     logic [7:0]          lates;
     logic [7:0]          slips;
+    logic [EPOCH_W-1:0]  sym_epoch;
+    logic [OVL_W-1:0]    sym_index;
     lock_result_t        newest;
   } lock_chan_t;
 
   typedef struct packed {
-    logic [15:0]  updates;
-    logic [7:0]   lates;
-    logic [7:0]   slips;
-    lock_result_t newer;
-    lock_result_t older;
+    logic [15:0]        updates;
+    logic [7:0]         lates;
+    logic [7:0]         slips;
+    logic [EPOCH_W-1:0] sym_epoch;
+    logic [OVL_W-1:0]   sym_index;
+    lock_result_t       newer;
+    lock_result_t       older;
   } lock_pair_t;
 
   localparam int unsigned CHAN_STATE_W = $bits(lock_chan_t);
   localparam int unsigned PAIR_W = $bits(lock_pair_t);
+  localparam int unsigned SYNC_W = $bits(sync_state_t);
+  localparam int unsigned CFG_W = $bits(sync_cfg_t);
 
   typedef enum logic [4:0] {
     L_IDLE,
@@ -85,91 +91,132 @@ module bbp_lock
     B_ACK
   } bus_state_e;
 
-  lock_state_e                         state;
-  bus_state_e                          bus_state;
+  lock_state_e                          state;
+  bus_state_e                           bus_state;
 
   // Latched update
-  logic        [    CH_IDX_W-1:0]      in_channel;
-  logic        [      TIME_W-1:0]      in_time;
-  logic signed [LOOP_PHASE_W-1:0]      in_phase;
-  logic signed [LOOP_PHASE_W-1:0]      in_dphase;
-  logic                                in_dphase_valid;
-  logic        [  LOOP_MAG_W-1:0]      in_mag_prompt;
-  logic        [  LOOP_MAG_W-1:0]      in_mag_noise;
-  logic                                in_late;
-  logic        [             3:0]      in_avg_shift;
-  logic signed [       CN0_W-1:0]      in_cn0_offset;
-  logic        [       CN0_W-1:0]      in_cn0_threshold;
-  logic        [       PLI_W-1:0]      in_pli_threshold;
-  logic        [LOOP_PHASE_W-1:0]      in_slip_threshold;
+  logic        [     CH_IDX_W-1:0]      in_channel;
+  logic        [       TIME_W-1:0]      in_time;
+  logic signed [ LOOP_PHASE_W-1:0]      in_phase;
+  logic signed [ LOOP_PHASE_W-1:0]      in_dphase;
+  logic                                 in_dphase_valid;
+  logic        [   LOOP_MAG_W-1:0]      in_mag_prompt;
+  logic        [   LOOP_MAG_W-1:0]      in_mag_noise;
+  logic                                 in_late;
+  logic        [              3:0]      in_avg_shift;
+  logic signed [        CN0_W-1:0]      in_cn0_offset;
+  logic        [        CN0_W-1:0]      in_cn0_threshold;
+  logic        [        PLI_W-1:0]      in_pli_threshold;
+  logic        [ LOOP_PHASE_W-1:0]      in_slip_threshold;
+  logic        [      EPOCH_W-1:0]      in_epoch;
+  logic        [        OVL_W-1:0]      in_ovl_index;
+  logic                                 in_sign_p;
+  logic                                 in_sign_dp;
+  logic                                 in_bit_en;
+  logic                                 in_sym_en;
 
-  lock_chan_t                          chan;
-  logic                                first;
-  logic signed [         AVG_W:0]      diff_prompt;
-  logic signed [         AVG_W:0]      diff_noise;
-  logic signed [      AVG_PH_W:0]      diff_phase;
-  logic        [       AVG_W-1:0]      peak;
-  logic        [       EXP_W-1:0]      norm_shift;
-  logic        [       MUL_W-1:0]      amp_prompt;
-  logic        [       MUL_W-1:0]      amp_noise;
-  logic signed [       MUL_W-1:0]      mul_x;
-  logic signed [       MUL_W-1:0]      mul_y;
-  logic signed [     POWER_W-1:0]      product;
-  logic        [     POWER_W-1:0]      power_prompt;
-  logic        [     POWER_W-1:0]      power_noise;
-  logic signed [       POWER_W:0]      power_diff;
-  logic        [       EXP_W-1:0]      exp_diff;
-  logic        [       EXP_W-1:0]      exp_noise;
-  logic signed [       LOG_W-1:0]      log_diff;
-  logic signed [       LOG_W-1:0]      log_noise;
-  logic signed [       LOG_W-1:0]      snr;
-  logic signed [       POWER_W:0]      cn0_wide;
-  logic        [       CN0_W-1:0]      cn0;
-  logic        [       PLI_W-1:0]      pli;
-  logic                                phase_lock;
-  logic                                code_lock;
-  logic                                slip_now;
-  logic        [  LOOP_PHASE_W:0]      abs_phase;
-  logic        [  LOOP_PHASE_W:0]      abs_dphase;
+  lock_chan_t                           chan;
+  logic                                 first;
+  logic signed [          AVG_W:0]      diff_prompt;
+  logic signed [          AVG_W:0]      diff_noise;
+  logic signed [       AVG_PH_W:0]      diff_phase;
+  logic        [        AVG_W-1:0]      peak;
+  logic        [        EXP_W-1:0]      norm_shift;
+  logic        [        MUL_W-1:0]      amp_prompt;
+  logic        [        MUL_W-1:0]      amp_noise;
+  logic signed [        MUL_W-1:0]      mul_x;
+  logic signed [        MUL_W-1:0]      mul_y;
+  logic signed [      POWER_W-1:0]      product;
+  logic        [      POWER_W-1:0]      power_prompt;
+  logic        [      POWER_W-1:0]      power_noise;
+  logic signed [        POWER_W:0]      power_diff;
+  logic        [        EXP_W-1:0]      exp_diff;
+  logic        [        EXP_W-1:0]      exp_noise;
+  logic signed [        LOG_W-1:0]      log_diff;
+  logic signed [        LOG_W-1:0]      log_noise;
+  logic signed [        LOG_W-1:0]      snr;
+  logic signed [        POWER_W:0]      cn0_wide;
+  logic        [        CN0_W-1:0]      cn0;
+  logic        [        PLI_W-1:0]      pli;
+  logic                                 phase_lock;
+  logic                                 code_lock;
+  logic                                 slip_now;
+  logic        [   LOOP_PHASE_W:0]      abs_phase;
+  logic        [   LOOP_PHASE_W:0]      abs_dphase;
 
-  logic        [      NUM_CH-1:0]      started;
-  logic        [      NUM_CH-1:0][7:0] reported_slips;
-  logic        [             7:0]      answer_slips;
+  logic        [       NUM_CH-1:0]      started;
+  logic        [       NUM_CH-1:0][7:0] reported_slips;
+  logic        [              7:0]      answer_slips;
 
   // RAM ports
-  logic                                state_en;
-  logic                                state_we;
-  lock_chan_t                          state_wdata;
-  logic        [CHAN_STATE_W-1:0]      state_rdata;
-  lock_chan_t                          state_loaded;
-  logic                                pair_we;
-  lock_pair_t                          pair_wdata;
-  logic                                pair_re;
-  logic        [    CH_IDX_W-1:0]      pair_raddr;
-  logic        [      PAIR_W-1:0]      pair_rdata;
-  lock_pair_t                          pair;
+  logic                                 state_en;
+  logic                                 state_we;
+  lock_chan_t                           state_wdata;
+  logic        [ CHAN_STATE_W-1:0]      state_rdata;
+  lock_chan_t                           state_loaded;
+  logic                                 pair_we;
+  lock_pair_t                           pair_wdata;
+  logic                                 pair_re;
+  logic        [     CH_IDX_W-1:0]      pair_raddr;
+  logic        [       PAIR_W-1:0]      pair_rdata;
+  lock_pair_t                           pair;
+  logic        [       SYNC_W-1:0]      sync_rdata;
+  sync_state_t                          sync_wdata;
+  logic                                 cfg_re;
+  logic        [     CH_IDX_W-1:0]      cfg_raddr;
+  logic        [        CFG_W-1:0]      cfg_rdata;
+  logic                                 cfg_we;
+  sync_cfg_t                            cfg_wdata;
+  sync_cfg_t                            cfg;
+
+  // Synchronization
+  logic        [       NUM_CH-1:0]      bit_en;
+  logic        [       NUM_CH-1:0]      sym_en;
+  sync_state_t                          sync_state;
+  logic                                 sync_bit_sync;
+  logic        [SYNC_OFFSET_W-1:0]      sync_bit_offset;
+  logic                                 sync_sym_lock;
+  logic        [SYNC_OFFSET_W-1:0]      sync_sym_offset;
+  logic        [      EPOCH_W-1:0]      sync_sym_epoch;
+  logic        [        OVL_W-1:0]      sync_sym_index;
+  logic                                 sync_done;
+  logic                                 sync_ready;
+
+  // Drained block hand-over
+  logic                                 done_in_valid;
+  logic        [  BLOCK_NUM_W-1:0]      done_in_block;
+  logic                                 done_arrive;
+  logic                                 done_busy;
+  logic                                 done_finish;
+  logic                                 done_held;
+  logic        [  BLOCK_NUM_W-1:0]      done_held_block;
 
   // Query
-  logic                                query_read;
-  logic                                query_compare;
-  logic        [    CH_IDX_W-1:0]      query_channel;
-  logic                                query_accept;
-  logic                                query_pick_valid;
-  lock_state_t                         query_pick;
-  logic        [             7:0]      query_pick_slips;
-  logic        [      TIME_W-1:0]      query_time;
+  logic                                 query_read;
+  logic                                 query_compare;
+  logic        [     CH_IDX_W-1:0]      query_channel;
+  logic                                 query_accept;
+  logic                                 query_pick_valid;
+  lock_state_t                          query_pick;
+  logic        [              7:0]      query_pick_slips;
+  logic        [       TIME_W-1:0]      query_time;
 
   // Register bus
-  logic        [  REG_ADDR_W-1:2]      bus_addr;
-  logic                                bus_we;
-  logic                                bus_err;
-  logic        [      CHAN_W-1:0]      bus_channel;
-  logic        [    CH_IDX_W-1:0]      bus_index;
-  logic        [            31:0]      time_high;
-  logic        [             8:2]      bus_offset;
-  logic                                bus_hit;
+  logic        [   REG_ADDR_W-1:2]      bus_addr;
+  logic                                 bus_we;
+  logic        [              3:0]      bus_wstrb;
+  logic        [   REG_DATA_W-1:0]      bus_wdata;
+  logic                                 bus_status;
+  logic                                 bus_setting;
+  logic                                 bus_read_go;
+  logic                                 bus_err;
+  logic        [       CHAN_W-1:0]      bus_channel;
+  logic        [     CH_IDX_W-1:0]      bus_index;
+  logic        [             31:0]      time_high;
+  logic        [              8:2]      bus_offset;
+  logic                                 bus_hit;
 
-  logic                                accept;
+  logic                                 accept;
 
   function automatic logic [EXP_W-1:0] bit_length(input logic [AVG_W-1:0] value);
     logic [EXP_W-1:0] length;
@@ -250,6 +297,12 @@ module bbp_lock
       in_cn0_threshold <= lock.cn0_threshold;
       in_pli_threshold <= lock.pli_threshold;
       in_slip_threshold <= lock.slip_threshold;
+      in_epoch <= lock.epoch;
+      in_ovl_index <= lock.ovl_index;
+      in_sign_p <= lock.sign_p;
+      in_sign_dp <= lock.sign_dp;
+      in_bit_en <= bit_en[CH_IDX_W'(lock.channel)];
+      in_sym_en <= sym_en[CH_IDX_W'(lock.channel)];
     end
   end
 
@@ -414,7 +467,12 @@ module bbp_lock
     state_wdata.newest.state.pli = pli;
     state_wdata.newest.state.phase_lock = phase_lock;
     state_wdata.newest.state.code_lock = code_lock;
-    state_wdata.newest.state.bit_sync = 1'b0;
+    state_wdata.newest.state.bit_sync = sync_bit_sync;
+    state_wdata.newest.state.bit_offset = sync_bit_offset;
+    state_wdata.newest.state.sym_lock = sync_sym_lock;
+    state_wdata.newest.state.sym_offset = sync_sym_offset;
+    state_wdata.sym_epoch = sync_sym_epoch;
+    state_wdata.sym_index = sync_sym_index;
     state_wdata.newest.slips = state_wdata.slips;
     state_wdata.newest.state.slip = slip_now;
     state_wdata.newest.state.boundary_time = in_time;
@@ -422,10 +480,12 @@ module bbp_lock
       state_wdata = '0;
     end
     pair_wdata.updates = state_wdata.updates;
-    pair_wdata.lates   = state_wdata.lates;
-    pair_wdata.slips   = state_wdata.slips;
-    pair_wdata.newer   = state_wdata.newest;
-    pair_wdata.older   = (state == L_CLEAR) ? '0 : chan.newest;
+    pair_wdata.lates = state_wdata.lates;
+    pair_wdata.slips = state_wdata.slips;
+    pair_wdata.sym_epoch = state_wdata.sym_epoch;
+    pair_wdata.sym_index = state_wdata.sym_index;
+    pair_wdata.newer = state_wdata.newest;
+    pair_wdata.older = (state == L_CLEAR) ? '0 : chan.newest;
   end
 
   assign state_en = (accept && !lock.clear) || (state == L_WRITE) || (state == L_CLEAR);
@@ -459,6 +519,79 @@ module bbp_lock
 
   assign pair = lock_pair_t'(pair_rdata);
   assign state_loaded = lock_chan_t'(state_rdata);
+
+  // Keep the synchronization state beside the channel state
+  assign sync_wdata = (state == L_CLEAR) ? '0 : sync_state;
+
+  bbp_ram_sp #(
+      .DEPTH(NUM_CH),
+      .WIDTH(SYNC_W)
+  ) u_sync (
+      .clk  (clk),
+      .en   (state_en),
+      .we   (state_we),
+      .addr (accept ? CH_IDX_W'(lock.channel) : in_channel),
+      .wdata(sync_wdata),
+      .rdata(sync_rdata)
+  );
+
+  // Read the settings with the state, and between updates for the bus
+  assign cfg_re = accept || bus_read_go;
+  assign cfg_raddr = accept ? CH_IDX_W'(lock.channel) : bus_index;
+  assign cfg = sync_cfg_t'(cfg_rdata);
+
+  bbp_ram_1r1w #(
+      .DEPTH(NUM_CH),
+      .WIDTH(CFG_W)
+  ) u_settings (
+      .clk  (clk),
+      .we   (cfg_we),
+      .waddr(bus_index),
+      .wdata(cfg_wdata),
+      .re   (cfg_re),
+      .raddr(cfg_raddr),
+      .rdata(cfg_rdata)
+  );
+
+  // Run bit and symbol synchronization beside the estimator
+  bbp_lock_sync u_sync_path (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (state == L_LOAD),
+      .state_in     (sync_state_t'(sync_rdata)),
+      .cfg          (cfg),
+      .bit_en       (in_bit_en),
+      .sym_en       (in_sym_en),
+      .epoch        (in_epoch),
+      .ovl_index    (in_ovl_index),
+      .sign_p       (in_sign_p),
+      .sign_dp      (in_sign_dp),
+      .bit_sync_in  (state_loaded.newest.state.bit_sync),
+      .bit_offset_in(state_loaded.newest.state.bit_offset),
+      .sym_lock_in  (state_loaded.newest.state.sym_lock),
+      .sym_offset_in(state_loaded.newest.state.sym_offset),
+      .sym_epoch_in (state_loaded.sym_epoch),
+      .sym_index_in (state_loaded.sym_index),
+      .state_out    (sync_state),
+      .bit_sync     (sync_bit_sync),
+      .bit_offset   (sync_bit_offset),
+      .sym_lock     (sync_sym_lock),
+      .sym_offset   (sync_sym_offset),
+      .sym_epoch    (sync_sym_epoch),
+      .sym_index    (sync_sym_index),
+      .done         (sync_done)
+  );
+
+  // Note when the synchronization results are in place for the write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_ready <= 1'b0;
+    end else if (state == L_LOAD) begin
+      sync_ready <= 1'b0;
+    end else if (sync_done) begin
+      sync_ready <= 1'b1;
+    end
+  end
 
   // Pick the newest result at or before the latch time
   always_comb begin
@@ -524,14 +657,34 @@ module bbp_lock
     end
   end
 
-  // Pass the drained block on once the engine is empty
+  // Pass a drained block on once the update in progress is written
+  assign done_arrive = lock.done_valid && (!done_in_valid || (lock.done_block != done_in_block));
+  assign done_busy   = (state != L_IDLE) || accept;
+  assign done_finish = (state == L_WRITE) || (state == L_CLEAR);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      done_in_valid <= 1'b0;
+      done_in_block <= '0;
+      done_held <= 1'b0;
+      done_held_block <= '0;
       query.done_valid <= 1'b0;
       query.done_block <= '0;
-    end else if ((state == L_IDLE) && !lock.valid && lock.done_valid) begin
-      query.done_valid <= 1'b1;
-      query.done_block <= lock.done_block;
+    end else begin
+      done_in_valid <= lock.done_valid;
+      done_in_block <= lock.done_block;
+      if (done_arrive && (!done_busy || done_finish)) begin
+        done_held <= 1'b0;
+        query.done_valid <= 1'b1;
+        query.done_block <= lock.done_block;
+      end else if (done_arrive) begin
+        done_held <= 1'b1;
+        done_held_block <= lock.done_block;
+      end else if (done_held && done_finish) begin
+        done_held <= 1'b0;
+        query.done_valid <= 1'b1;
+        query.done_block <= done_held_block;
+      end
     end
   end
 
@@ -544,17 +697,60 @@ module bbp_lock
     end
   end
 
+  // Keep the enables, the only settings with a reset value
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bit_en <= '0;
+      sym_en <= '0;
+    end else if (cfg_we && (bus_offset == 7'h68)) begin
+      bit_en[bus_index] <= bus_wdata[0];
+      sym_en[bus_index] <= bus_wdata[2];
+    end
+  end
+
+  // Merge a settings write into the channel's word
+  always_comb begin
+    cfg_wdata = cfg;
+    unique case (bus_offset)
+      7'h68: begin
+        cfg_wdata.bit_source = bus_wdata[1];
+        cfg_wdata.sym_source = bus_wdata[3];
+        cfg_wdata.sym_length = bus_wdata[12:8];
+      end
+      7'h69:   cfg_wdata.pattern = bus_wdata;
+      7'h6A: begin
+        cfg_wdata.bit_window = bus_wdata[10:0];
+        cfg_wdata.bit_min = bus_wdata[22:16];
+        cfg_wdata.bit_margin = bus_wdata[30:24];
+      end
+      7'h6B:   cfg_wdata.sym_window = bus_wdata[10:0];
+      7'h6C: begin
+        cfg_wdata.sym_min = bus_wdata[10:0];
+        cfg_wdata.sym_margin = bus_wdata[26:16];
+      end
+      default: ;
+    endcase
+  end
+
+  assign cfg_we = (bus_state == B_DATA) && bus_we && !bus_err;
+
   // Serve status registers
   assign bus_channel = bus_addr[15:9];
   assign bus_index = CH_IDX_W'(bus_channel);
   assign bus_offset = bus_addr[8:2];
+  assign bus_status = ((bus_offset >= 7'h60) && (bus_offset <= 7'h65)) ||
+      ((bus_offset >= 7'h6D) && (bus_offset <= 7'h6F));
+  assign bus_setting = (bus_offset >= 7'h68) && (bus_offset <= 7'h6C);
   assign bus_hit = (bus_addr[REG_ADDR_W-1:16] == REG_CHAN_BASE[REG_ADDR_W-1:16]) &&
-      (int'(bus_channel) < NUM_CH) && (bus_offset >= 7'h60) && (bus_offset <= 7'h65);
+      (int'(bus_channel) < NUM_CH) && (bus_status || bus_setting);
+  assign bus_read_go = (bus_state == B_READ) && !query_read && !accept;
 
   always_ff @(posedge clk) begin
     if ((bus_state == B_IDLE) && regs.req) begin
-      bus_addr <= regs.addr[REG_ADDR_W-1:2];
-      bus_we   <= regs.we;
+      bus_addr  <= regs.addr[REG_ADDR_W-1:2];
+      bus_we    <= regs.we;
+      bus_wstrb <= regs.wstrb;
+      bus_wdata <= regs.wdata;
     end
   end
 
@@ -576,11 +772,12 @@ module bbp_lock
           end
         end
         B_DECODE: begin
-          bus_err   <= bus_we || !bus_hit;
-          bus_state <= (bus_we || !bus_hit) ? B_ACK : B_READ;
+          bus_err <= !bus_hit || (bus_we && (!bus_setting || (bus_wstrb != 4'hF)));
+          bus_state <= (!bus_hit || (bus_we && (!bus_setting || (bus_wstrb != 4'hF)))) ? B_ACK :
+              B_READ;
         end
         B_READ: begin
-          if (!query_read) begin
+          if (bus_read_go) begin
             bus_state <= B_DATA;
           end
         end
@@ -601,9 +798,42 @@ module bbp_lock
               7'h62:   regs.rdata <= 32'(pair.newer.state.pli);
               7'h63:   regs.rdata <= {pair.slips, pair.lates, pair.updates};
               7'h64:   regs.rdata <= pair.newer.state.boundary_time[31:0];
+              7'h6D: begin
+                regs.rdata <= {
+                  11'd0,
+                  pair.newer.state.sym_offset,
+                  3'd0,
+                  pair.newer.state.bit_offset,
+                  6'd0,
+                  pair.newer.state.sym_lock,
+                  pair.newer.state.bit_sync
+                };
+              end
+              7'h6E:   regs.rdata <= pair.sym_epoch;
+              7'h6F:   regs.rdata <= 32'(pair.sym_index);
               default: ;
             endcase
           end
+          unique case (bus_offset)
+            7'h68: begin
+              regs.rdata <= {
+                19'd0,
+                cfg.sym_length,
+                4'd0,
+                cfg.sym_source,
+                sym_en[bus_index],
+                cfg.bit_source,
+                bit_en[bus_index]
+              };
+            end
+            7'h69:   regs.rdata <= cfg.pattern;
+            7'h6A: begin
+              regs.rdata <= {1'b0, cfg.bit_margin, 1'b0, cfg.bit_min, 5'd0, cfg.bit_window};
+            end
+            7'h6B:   regs.rdata <= 32'(cfg.sym_window);
+            7'h6C:   regs.rdata <= {5'd0, cfg.sym_margin, 5'd0, cfg.sym_min};
+            default: ;
+          endcase
           if (bus_offset == 7'h65) begin
             regs.rdata <= time_high;
           end

@@ -28,6 +28,7 @@ module bbp_loop
   localparam int unsigned TAG_W = 4;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned ARG_ADDR_W = $clog2(NUM_CH) + 3;
+  localparam int unsigned DONE_BOUND_W = 24;
 
   loop_profile_t [ LOOP_PROFILES-1:0]            profile;
   logic          [     MAX_BANDS-1:0][FCW_W-1:0] fcw_if;
@@ -60,7 +61,10 @@ module bbp_loop
 
   logic                                          queue_pop;
   logic                                          queue_not_empty;
+  // The queue's inflight flag served the old idle test and now only feeds its proof.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                          queue_inflight;
+  /* verilator lint_on UNUSEDSIGNAL */
   dump_t                                         queue_dump;
   logic          [         TAG_W-1:0]            queue_tag;
   logic          [       COUNT_W-1:0]            queue_count;
@@ -82,11 +86,6 @@ module bbp_loop
   logic          [        ROUNDS-1:0][TAG_W-1:0] restore_count_now;
   logic                                          block_valid;
   logic          [   BLOCK_NUM_W-1:0]            block_plus_two;
-  logic                                          block_seen;
-  logic          [   BLOCK_NUM_W-1:0]            block_q;
-  logic                                          ended_valid;
-  logic          [   BLOCK_NUM_W-1:0]            ended_block;
-  logic                                          drained;
 
   // Count restores per round
   assign restore_edge = round.restore && !restore_q;
@@ -114,31 +113,42 @@ module bbp_loop
     end
   end
 
-  // Publish drained blocks
-  assign drained = ended_valid && engine_idle && (queue_count == '0) && !queue_inflight &&
-      !(|dump.valid);
+  logic                                    entry_open;
+  logic                                    entry_finished;
+  logic [NUM_SLICES-1:0][DONE_BOUND_W-1:0] dump_boundary;
 
+  // Count entries as the engine finishes them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      block_seen <= 1'b0;
-      block_q <= '0;
-      ended_valid <= 1'b0;
-      ended_block <= '0;
-      lock.done_valid <= 1'b0;
-      lock.done_block <= '0;
+      entry_open <= 1'b0;
     end else begin
-      block_seen <= 1'b1;
-      block_q <= round.block;
-      if (block_seen && (block_q != round.block)) begin
-        ended_valid <= 1'b1;
-        ended_block <= block_q;
-      end
-      if (drained) begin
-        lock.done_valid <= 1'b1;
-        lock.done_block <= ended_block;
-      end
+      entry_open <= queue_pop || (entry_open && !engine_idle);
     end
   end
+
+  assign entry_finished = entry_open && engine_idle;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      dump_boundary[s] = dump.dump[s].boundary_time[DONE_BOUND_W-1:0];
+    end
+  end
+
+  // Publish drained blocks in dump order
+  bbp_loop_done #(
+      .NUM_SLICES(NUM_SLICES),
+      .BOUND_W   (DONE_BOUND_W)
+  ) u_done (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dump_valid   (dump.valid),
+      .dump_ready   (dump.ready),
+      .dump_boundary(dump_boundary),
+      .block        (round.block),
+      .finished     (entry_finished),
+      .done_valid   (lock.done_valid),
+      .done_block   (lock.done_block)
+  );
 
   bbp_loop_regs #(
       .NUM_SLICES(NUM_SLICES)
@@ -260,6 +270,13 @@ module bbp_loop
       .idle               (engine_idle),
       .irq_loop_late      (irq_loop_late)
   );
+
+  // Pass the counters and prompt signs of the dump in progress, which the queue head holds
+  // until the next pop
+  assign lock.epoch = queue_dump.epoch;
+  assign lock.ovl_index = queue_dump.ovl_index;
+  assign lock.sign_p = queue_dump.sums[CORR_P].i[ACC_W-1];
+  assign lock.sign_dp = queue_dump.sums[CORR_DP].i[ACC_W-1];
 
   bbp_loop_record #(
       .PROD_INDEX(PROD_INDEX)

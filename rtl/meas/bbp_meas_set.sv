@@ -355,8 +355,11 @@ module bbp_meas_set
     channel_beats[0][27] = query.state.code_lock;
     channel_beats[0][28] = query.state.bit_sync;
     channel_beats[0][29] = query.state.slip;
+    channel_beats[0][30] = query.state.sym_lock;
     channel_beats[0][47:32] = query.state.cn0;
     channel_beats[0][51:48] = snap_q.gen;
+    channel_beats[0][56:52] = query.state.bit_offset;
+    channel_beats[0][61:57] = query.state.sym_offset;
     channel_beats[0][127:64] = latch_time_q;
     channel_beats[1][47:0] = snap_q.carr_frac;
     channel_beats[1][79:48] = snap_q.carr_cycles;

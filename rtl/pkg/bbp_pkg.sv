@@ -282,15 +282,51 @@ package bbp_pkg;
     logic [LOOP_PHASE_W-1:0]        slip_threshold;
   } loop_profile_t;
 
+  // Bit and symbol synchronization
+  localparam int unsigned BIT_BINS = 20;
+  localparam int unsigned BIT_BIN_W = 7;
+  localparam int unsigned SYM_MAX_LEN = 32;
+  localparam int unsigned SYNC_OFFSET_W = 5;
+  localparam int unsigned SYNC_WINDOW_W = 11;
+  localparam int unsigned SYM_SUM_W = 7;
+  localparam int unsigned SYM_SCORE_W = 11;
+
   typedef struct packed {
     logic [CN0_W-1:0]               cn0;
     logic signed [PLI_W-1:0]        pli;
     logic                           phase_lock;
     logic                           code_lock;
     logic                           bit_sync;
+    logic [SYNC_OFFSET_W-1:0]       bit_offset;
+    logic                           sym_lock;
+    logic [SYNC_OFFSET_W-1:0]       sym_offset;
     logic                           slip;
     logic [TIME_W-1:0]              boundary_time;
   } lock_state_t;
+
+  typedef struct packed {
+    logic [SYM_MAX_LEN-1:0]         pattern;
+    logic                           bit_source;
+    logic                           sym_source;
+    logic [SYNC_OFFSET_W-1:0]       sym_length;
+    logic [SYNC_WINDOW_W-1:0]       bit_window;
+    logic [BIT_BIN_W-1:0]           bit_min;
+    logic [BIT_BIN_W-1:0]           bit_margin;
+    logic [SYNC_WINDOW_W-1:0]       sym_window;
+    logic [SYM_SCORE_W-1:0]         sym_min;
+    logic [SYM_SCORE_W-1:0]         sym_margin;
+  } sync_cfg_t;
+
+  typedef struct packed {
+    logic                                         prev_valid;
+    logic                                         prev_sign;
+    logic [EPOCH_W-1:0]                           prev_epoch;
+    logic [BIT_BINS-1:0][BIT_BIN_W-1:0]           histogram;
+    logic [SYNC_WINDOW_W-1:0]                     bit_count;
+    logic [SYM_MAX_LEN-1:0][SYM_SUM_W-1:0]        sums;
+    logic [SYM_MAX_LEN-1:0][SYM_SCORE_W-1:0]      scores;
+    logic [SYNC_WINDOW_W-1:0]                     sym_count;
+  } sync_state_t;
 
   // Records
   localparam int unsigned REC_W = 128;

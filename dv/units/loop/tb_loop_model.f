@@ -15,8 +15,11 @@ rtl/loop/bbp_loop_queue.sv
 rtl/loop/bbp_loop_regs.sv
 rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
+rtl/loop/bbp_loop_done.sv
 rtl/loop/bbp_loop.sv
 rtl/loop/bbp_loop_sva.sv
+rtl/loop/bbp_loop_done_sva.sv
+rtl/lock/bbp_lock_sync.sv
 rtl/lock/bbp_lock.sv
 rtl/lock/bbp_lock_sva.sv
 +incdir+dv/model
