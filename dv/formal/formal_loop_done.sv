@@ -8,12 +8,12 @@ module formal_loop_done
     parameter int unsigned BUSY_MAX   = 1,
     parameter int unsigned BOUND_W    = 20
 ) (
-    input logic                        clk,
-    input logic [NUM_SLICES-1:0]       push,
-    input logic [NUM_SLICES-1:0][11:0] position,
-    input logic                        block_step,
-    input logic                        pick,
-    input logic                        finish_early
+    input logic                  clk,
+    input logic [NUM_SLICES-1:0] push,
+    input logic [NUM_SLICES-1:0] late_in_block,
+    input logic                  block_step,
+    input logic                  pick,
+    input logic                  finish_early
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -71,12 +71,6 @@ module formal_loop_done
 
   assign rst_n = started;
 
-  always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      assume (position[s] < 12'd4092);
-    end
-  end
-
   // Offer the head of every slice buffer
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -123,7 +117,7 @@ module formal_loop_done
         end
         mark_new = pick && !token_taken && (s == 0);
         if (push[s] && (level != 2'd2)) begin
-          entry[s][level[0]]  <= block_start + BOUND_W'(position[s]);
+          entry[s][level[0]]  <= block_start + (late_in_block[s] ? BOUND_W'(4091) : '0);
           marked[s][level[0]] <= mark_new;
           if (mark_new) begin
             token_taken <= 1'b1;

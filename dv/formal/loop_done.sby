@@ -1,15 +1,19 @@
 [tasks]
+prove
 bound
 cover
 
 [options]
+prove: mode prove
 bound: mode bmc
-bound: depth 36
+bound: depth 30
 cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc boolector
+prove: abc pdr
+bound: smtbmc boolector
+cover: smtbmc boolector
 
 [script]
 read_slang --top formal_loop_done bbp_pkg.sv bbp_dump_if.sv bbp_ram_1r1w.sv bbp_loop_queue.sv bbp_loop_done.sv formal_loop_done.sv

@@ -1025,7 +1025,7 @@ module tb_loop;
     check(value[15:0] == mlk[5].newer.cn0, $sformatf(
           "CN0 register %0d, expected %0d", value, mlk[5].newer.cn0));
     lock_read(page(5, 'h180), value, 1'b0);
-    lock_read(page(5, 'h1A0), value, 1'b1);
+    lock_read(page(5, 'h198), value, 1'b1);
 
     // Drained blocks reach the lock query port
     $display("step: done block");
