@@ -2450,8 +2450,8 @@ is taken. ``done_block`` therefore reaches ``k`` once the loop engine has finish
 commands served in between and one lock update on top. At the update budget of 255 cycles that is
 16,830 cycles, less than half a block, so in normal operation every block is followed from its
 end. If blocks end faster than that, the bound from the end of a block is twice as large. The bound checker of the loop engine
-asserts the entry bound and the lock engine's checker asserts the delay of one update. The
-``loop_done`` proof of ``make formal`` checks the same bound and the order at a small size.
+asserts the entry bound and the lock engine's checker asserts the delay of one update. Both are
+also proved with SymbiYosys (see `Lock engine verification`_).
 
 Registers
 ---------
@@ -2615,6 +2615,70 @@ buffers.
 
 The engine takes 145 cycles per full update in a full queue (measured in the unit testbench) and
 shows the figure of the last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
+
+The lock engine takes an update every 24 cycles at most, from the cycle it accepts the update to
+the write of its result. Bit and symbol synchronization run beside the C/N0 estimator in 10 of
+those cycles, so they add none.
+
+Lock engine verification
+------------------------
+
+The unit testbench ``dv/units/lock/tb_lock.sv`` (seed ``0x10C45EED00000001``, four slices) drives
+the lock engine as the loop engine does. A reference model in the testbench, written from this
+section, predicts ``bit_sync``, ``bit_offset``, ``sym_lock``, ``sym_offset``, ``SYM_EPOCH`` and
+``SYM_INDEX``, which the testbench compares through queries and the status registers. Independent
+of the model, it also checks that the found offsets are the true ones. It covers these cases:
+
+* 20 ms bits with 3% sign errors and gaps of dropped dumps, then random signs until sync is lost,
+  then a disabled channel
+* the NH20 pilot, the NH10 data overlay with a data bit per overlay period, the CS25 pilot and a
+  32-bit pattern, each from a random replica index and offset
+* the hand-off of each overlay: the index computed from ``SYM_INDEX`` and ``SYM_EPOCH`` is set at
+  the named epoch, after which the engine reports offset 0
+* settings read-back, partial writes, read-only and unlisted offsets and a channel beyond the build
+* drained blocks against an idle engine, an update in progress and updates back to back
+
+The testbench ``dv/units/lock/tb_lock_done.sv`` (seed ``0xD0E5B10C00000001``) runs the dump queue
+and the drained block tracker of the loop engine with 16 slices, an engine of 240 to 290 cycles
+per entry and 120 blocks, half with dumps spread over each round and half in a burst at its end.
+It checks that no block is published while a dump of it or an earlier block is in flight.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+     - Limit
+   * - longest wait of a drained block in the lock engine, updates back to back
+     - 11 cycles
+     - 24 cycles
+   * - longest wait of a block in the tracker, from the block end
+     - 15 entries, 3,839 cycles
+     - 66 entries
+
+``make formal`` runs two proofs of the drained block hand-over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size and depth
+     - Properties
+   * - ``lock_done``
+     - the lock engine with one slice and free update handshakes, unbounded (PDR)
+     - a waiting block is passed on within 24 cycles, a block that finds the engine idle is passed
+       on in the next cycle, and a block waits only while an update is in progress
+   * - ``loop_done``
+     - the dump queue and the tracker with two slices of two dumps, a queue of two entries and an
+       engine of one cycle per entry, bounded to 30 cycles
+     - no block is published while a dump of it or an earlier block is unfinished, the tracker's
+       counts match the queue, and a followed block is published within 8 entries (the queue
+       depth plus 2 plus ``2 NUM_SLICES``) and 24 cycles
+
+Each proof has a cover task that reaches a block waiting for an update (``lock_done``) and a
+publication while a slice still holds a dump (``loop_done``). The bounded proof fails within its
+depth on a tracker that takes its mark before the slices are clear, and on one that waits for an
+empty queue instead of following the dump order.
 
 Not built
 ---------

@@ -8,11 +8,11 @@ prove: mode prove
 bound: mode bmc
 bound: depth 30
 cover: mode cover
-cover: depth 40
+cover: depth 30
 
 [engines]
 prove: abc pdr
-bound: smtbmc boolector
+bound: abc bmc3
 cover: smtbmc boolector
 
 [script]

@@ -14,6 +14,8 @@ runs=(
   "afifo order" "afifo resets" "afifo cover_order" "afifo cover_resets"
   "recfifo admit" "recfifo order" "recfifo cover"
   "loop_queue prove" "loop_queue cover"
+  "loop_done bound" "loop_done cover"
+  "lock_done prove" "lock_done cover"
 )
 
 # Run one task and report its verdict

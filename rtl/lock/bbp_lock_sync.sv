@@ -47,7 +47,7 @@ module bbp_lock_sync
   logic        [        STEPS-1:0] step;
 
   // Latched inputs
-  sync_state_t                     st;
+  sync_state_t                     current;
   sync_cfg_t                       cfg_q;
   logic                            bit_en_q;
   logic                            sym_en_q;
@@ -167,7 +167,7 @@ module bbp_lock_sync
       nibble_sum <= 7'(epoch_q[3:0]) + 7'(epoch_q[7:4]) + 7'(epoch_q[11:8]) +
           7'(epoch_q[15:12]) + 7'(epoch_q[19:16]) + 7'(epoch_q[23:20]) + 7'(epoch_q[27:24]) +
           7'(epoch_q[31:28]);
-      consecutive <= st.prev_valid && (epoch_q == st.prev_epoch + 1'b1);
+      consecutive <= current.prev_valid && (epoch_q == current.prev_epoch + 1'b1);
       bit_sign <= cfg_q.bit_source ? sign_dp_q : sign_p_q;
       sym_sign <= cfg_q.sym_source ? sign_dp_q : sign_p_q;
       replica_index <= (ovl_q == '0) ? cfg_q.sym_length : IDX_W'(ovl_q - 1'b1);
@@ -187,52 +187,52 @@ module bbp_lock_sync
     end
   end
 
-  assign magnitude = st.sums[end_offset][SYM_SUM_W-1] ? -st.sums[end_offset] : st.sums[end_offset];
-  assign score = (SYM_SCORE_W + 1)'(st.scores[end_offset]) + (SYM_SCORE_W + 1)'(magnitude);
+  assign magnitude = current.sums[end_offset][SYM_SUM_W-1] ? -current.sums[end_offset] : current.sums[end_offset];
+  assign score = (SYM_SCORE_W + 1)'(current.scores[end_offset]) + (SYM_SCORE_W + 1)'(magnitude);
 
   // Update the histogram, the period sums and the scores
   always_ff @(posedge clk) begin
     if (start) begin
-      st <= state_in;
+      current <= state_in;
     end
 
     // Count the sign change and correlate every offset
     if (step[2]) begin
       bit_end <= bit_en_q && consecutive &&
-          (32'(st.bit_count) + 1 >= ((cfg_q.bit_window == '0) ? 32'd1 : 32'(cfg_q.bit_window)));
+          (32'(current.bit_count) + 1 >= ((cfg_q.bit_window == '0) ? 32'd1 : 32'(cfg_q.bit_window)));
       if (bit_en_q && consecutive) begin
-        st.bit_count <= st.bit_count + 1'b1;
-        if ((bit_sign != st.prev_sign) && (st.histogram[bin_index] != BIT_BIN_W'(BIN_MAX))) begin
-          st.histogram[bin_index] <= st.histogram[bin_index] + 1'b1;
+        current.bit_count <= current.bit_count + 1'b1;
+        if ((bit_sign != current.prev_sign) && (current.histogram[bin_index] != BIT_BIN_W'(BIN_MAX))) begin
+          current.histogram[bin_index] <= current.histogram[bin_index] + 1'b1;
         end
       end
-      st.prev_valid <= 1'b1;
-      st.prev_sign <= bit_sign;
-      st.prev_epoch <= epoch_q;
+      current.prev_valid <= 1'b1;
+      current.prev_sign <= bit_sign;
+      current.prev_epoch <= epoch_q;
 
       sym_end <= sym_en_q &&
-          (32'(st.sym_count) + 1 >= ((cfg_q.sym_window == '0) ? 32'd1 : 32'(cfg_q.sym_window)));
+          (32'(current.sym_count) + 1 >= ((cfg_q.sym_window == '0) ? 32'd1 : 32'(cfg_q.sym_window)));
       if (sym_en_q) begin
-        st.sym_count <= st.sym_count + 1'b1;
+        current.sym_count <= current.sym_count + 1'b1;
       end
       for (int k = 0; k < SYM_MAX_LEN; k++) begin
         if (!sym_en_q || (LEN_W'(k) >= length)) begin
-          st.sums[k] <= '0;
+          current.sums[k] <= '0;
         end else if (raw_sign == rotated[k]) begin
-          if (st.sums[k] != SUM_TOP) begin
-            st.sums[k] <= st.sums[k] + 1'b1;
+          if (current.sums[k] != SUM_TOP) begin
+            current.sums[k] <= current.sums[k] + 1'b1;
           end
-        end else if (st.sums[k] != SUM_BOTTOM) begin
-          st.sums[k] <= st.sums[k] - 1'b1;
+        end else if (current.sums[k] != SUM_BOTTOM) begin
+          current.sums[k] <= current.sums[k] - 1'b1;
         end
       end
     end
 
     // Close the overlay period that ends with this integration
     if (step[3] && sym_en_q) begin
-      st.scores[end_offset] <= score[SYM_SCORE_W] ? SYM_SCORE_W'(SCORE_MAX) :
+      current.scores[end_offset] <= score[SYM_SCORE_W] ? SYM_SCORE_W'(SCORE_MAX) :
           score[SYM_SCORE_W-1:0];
-      st.sums[end_offset] <= '0;
+      current.sums[end_offset] <= '0;
     end
   end
 
@@ -241,10 +241,10 @@ module bbp_lock_sync
     for (int k = 0; k < SYM_MAX_LEN; k++) begin
       bit_entry[k].index  = IDX_W'(k);
       bit_entry[k].second = '0;
-      bit_entry[k].best   = (k < BIT_BINS) ? SYM_SCORE_W'(st.histogram[k%BIT_BINS]) : '0;
+      bit_entry[k].best   = (k < BIT_BINS) ? SYM_SCORE_W'(current.histogram[k%BIT_BINS]) : '0;
       sym_entry[k].index  = IDX_W'(k);
       sym_entry[k].second = '0;
-      sym_entry[k].best   = st.scores[k];
+      sym_entry[k].best   = current.scores[k];
     end
   end
 
@@ -290,7 +290,7 @@ module bbp_lock_sync
   // Decide the results and restart finished windows
   always_ff @(posedge clk) begin
     if (step[8]) begin
-      state_out  <= st;
+      state_out  <= current;
 
       bit_sync   <= bit_sync_in;
       bit_offset <= bit_offset_in;
