@@ -2366,7 +2366,8 @@ when ``N`` is 1). The channel is in symbol lock when ``best >= SYM_MIN`` and
 An update with ``SYM_EN`` at 0 clears the symbol state, ``sym_lock`` and ``sym_offset``. At a
 window end the engine also stores the update's ``epoch`` in ``SYM_EPOCH`` and
 ``(x_d + sym_offset) mod N`` in ``SYM_INDEX``, which is the signal's overlay index while the
-channel's epoch count reads ``SYM_EPOCH``.
+channel's epoch count reads ``SYM_EPOCH``. Both keep their values until the next window end or
+the next start, also while ``SYM_EN`` is 0.
 
 A period contributes ``N`` to its offset when every sign is right, so a window of ``W`` updates
 gives at most ``W`` (less the first partial period) to the right offset. For the NH20 pilot, a
