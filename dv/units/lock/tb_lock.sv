@@ -518,6 +518,13 @@ module tb_lock;
     query_newest(channel, state);
     check(state.sym_lock && state.sym_offset == 0, $sformatf(
           "%s aligned offset %0d lock %0d", name, state.sym_offset, state.sym_lock));
+
+    // Disable the search and keep the last hand-off registers
+    settings[channel].sym_en = 0;
+    apply_settings(channel);
+    epoch++;
+    send_update(channel, epoch, (replica + 1) % length, 1'b0, 1'b0);
+    compare(channel, $sformatf("%s disabled", name));
   endtask
 
   // Check settings read back, strobes and offsets that answer SLVERR
