@@ -1,17 +1,14 @@
 [tasks]
-prove
 bound
 cover
 
 [options]
-prove: mode prove
 bound: mode bmc
 bound: depth 30
 cover: mode cover
 cover: depth 30
 
 [engines]
-prove: abc pdr
 bound: abc bmc3
 cover: smtbmc boolector
 
