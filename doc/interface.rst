@@ -2930,7 +2930,9 @@ that does not fit is still taken beat by beat, but discarded, and the ``DROP_FIF
 type is incremented. These producers therefore never wait longer than one record of each other
 producer. An acquisition record is never dropped at admission. Its ``ready`` stays low until it
 fits, while records of the other producers are taken as usual, because acquisition is not real time
-and waits for the DMA instead.
+and waits for the DMA instead. An acquisition surface record (type 0x05) is admitted only if its
+length does not exceed the free beats less 448. Surface records therefore never hold more than 64
+beats, and at least 448 beats stay free for tracking records while surface records wait.
 
 Record DMA
 ----------
@@ -3270,7 +3272,8 @@ and the engine is idle, and it proceeds as follows:
    of these. Ties go to the lower code phase within a bin and to the earlier bin across bins.
 6. The peak bin b* and its neighbours b* − 1 and b* + 1 are correlated again at the peak code
    phase n*. This gives the neighbour values, and for b* the second peak and the surface sum.
-7. The overlay rule below is applied, and the result record is sent.
+7. The overlay rule below is applied, the code phase and Doppler are refined (see below), and
+   the result record is sent.
 
 The code phase n is the lag of the circular correlation, so the received primary-code epoch lies
 at resampled sample n of each block. The epoch is close to input sample
@@ -3298,10 +3301,36 @@ chosen, and if both neighbours tie, b* − 1 is taken. When the rule moves the b
 the record is set. The code phase, the peak value and the neighbour values stay those of the
 plain surface at b*.
 
+Refined code phase and Doppler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reported code phase and bin are chosen from refined estimates rather than from the surface
+cell alone. Let P0 be the peak value at n*, and P− and P+ the values of bin b* at n* − 1 and
+n* + 1 (modulo 16,384). The code phase offset is
+
+  q = floor(128 × abs(P+ − P−) / (P0 − min(P−, P+))), or 0 when the divisor is 0.
+
+The refined code phase C, in units of 1/256 sample, is 256 n* + 128 + q when P+ ≥ P− and
+256 n* + 128 − q otherwise, modulo 2^22. The term 128 moves the estimate half a sample later to
+undo the delay of the integrate-and-dump window. The reported code phase is
+floor((C + 128) / 256) modulo 16,384, which is n* + 1 or n*.
+
+The refined Doppler starts from the reported bin c (after the overlay rule) and its overlay
+metric Mc. The neighbour used is b* when c differs from b*. When c = b*, it is b* + 1 if
+M(b* + 1) ≥ M(b* − 1), else b* − 1. With Mn the neighbour's metric and s = +1 when the
+neighbour lies above c (−1 below), the offset is
+
+  d = floor(256 × isqrt(Mn) / (isqrt(Mc) + isqrt(Mn))), or 0 when the divisor is 0,
+
+where isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit
+two's complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the
+reported bin. The overlay metrics of the three bins are the sums of the five kept block powers
+described in the overlay rule.
+
 Result record
 -------------
 
-A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
+A search sends one ``REC_ACQ_RESULT`` record of four beats as producer 2.
 
 .. list-table::
    :header-rows: 1
@@ -3314,7 +3343,7 @@ A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
      - type, ``REC_ACQ_RESULT`` (0x04)
    * - 0
      - 15:8
-     - length, 3
+     - length, 4
    * - 0
      - 23:16
      - code slot
@@ -3324,7 +3353,7 @@ A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
        by the overlay rule
    * - 0
      - 45:32
-     - code phase n* (samples at 4.096 Msps)
+     - reported code phase, floor((C + 128) / 256) (samples at 4.096 Msps)
    * - 0
      - 55:48
      - reported bin, two's complement (Doppler = bin × 250 Hz from the center frequency)
@@ -3358,9 +3387,78 @@ A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
    * - 2
      - 127:96
      - search cycles, from the start of the search to the record
+   * - 3
+     - 31:0
+     - value of bin b* at n* − 1 (P−)
+   * - 3
+     - 63:32
+     - value of bin b* at n* + 1 (P+)
+   * - 3
+     - 85:64
+     - refined code phase C, 1/256 sample
+   * - 3
+     - 111:96
+     - refined Doppler, two's complement, 1/256 bin
+   * - 3
+     - 125:112
+     - code phase n* of the surface peak
+
+Bits not listed are 0.
 
 Surface values of one search share the surface exponent, so ratios between them need no
 scaling. ``irq_acq_done`` pulses for one cycle when the last beat of the record is taken.
+
+Surface records
+---------------
+
+When bit 23 of ``SEARCH`` is set, the search also writes the surface of every scanned bin as
+``REC_ACQ_SURFACE`` records. The accumulator holds the surface in FFT output order, and the
+records copy it in that order: slot t (0 to 16,383) holds the cell of code phase bitrev14(t),
+where bitrev14 reverses the 14 bits of t. Each record carries 32 cells, so a bin takes 512
+records, sent in slot order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - type, ``REC_ACQ_SURFACE`` (0x05)
+   * - 0
+     - 15:8
+     - length, 9
+   * - 0
+     - 23:16
+     - code slot
+   * - 0
+     - 31:24
+     - flags: bit 0 accumulator saturated in this search so far, bit 1 discontinuity in the
+       snapshot
+   * - 0
+     - 45:32
+     - first slot t0 of the record, a multiple of 32
+   * - 0
+     - 55:48
+     - bin, two's complement
+   * - 0
+     - 63:56
+     - surface exponent, as in the result record
+   * - 0
+     - 127:64
+     - snapshot start sample index
+   * - 1 to 8
+     - 32k + 31:32k
+     - cell of slot t0 + 4 (beat − 1) + k, for k = 0 to 3
+
+After the last block of a bin the engine sends the bin's 512 records before it starts the next
+bin. It does not drop them. It waits whenever the record FIFO refuses a record, so the scan runs
+at the pace of the DMA. The records of a search come in bin order and before its result record.
+Records of the other producers can be taken between any two surface records. The three bins of
+the overlay rerun are not sent. The host admits a surface record only while 448 beats of the
+record FIFO stay free after it (see the record FIFO), so surface records never hold more than 64
+beats and tracking records keep the rest.
 
 Registers
 ---------
@@ -3399,8 +3497,9 @@ nothing.
      - ``SEARCH``
      - W
      - queue a search: bits 5:0 slot, bit 6 BOC(1,1), bit 7 short code (1,023 chips repeated
-       four times), bits 15:8 first bin (two's complement), bits 22:16 bin count (1 to 81).
-       Refused when the queue is full or the count is 0 or above 81.
+       four times), bits 15:8 first bin (two's complement), bits 22:16 bin count (1 to 81),
+       bit 23 write surface records. Refused when the queue is full or the count is 0 or
+       above 81.
    * - 0x014
      - ``SNAP_INDEX_LO``
      - R
@@ -3416,7 +3515,7 @@ nothing.
    * - 0x020
      - ``RESULT_POSITION``
      - R
-     - bits 13:0 code phase, bits 23:16 reported bin, bits 29:24 slot
+     - bits 13:0 reported code phase, bits 23:16 reported bin, bits 29:24 slot
    * - 0x024
      - ``RESULT_PEAK``
      - R
@@ -3449,6 +3548,14 @@ nothing.
      - ``RESULT_CYCLES``
      - R
      - search cycles of the last result
+   * - 0x044
+     - ``RESULT_REFINED_PHASE``
+     - R
+     - bits 21:0 refined code phase C
+   * - 0x048
+     - ``RESULT_REFINED_DOPPLER``
+     - R
+     - bits 15:0 refined Doppler, two's complement, 1/256 bin
 
 ``CONTROL`` and ``SEARCH`` act on any write, whatever its strobes. Bin numbers are 8-bit two's
 complement, so the first bin plus the count less one should stay within −128 to 127. Beyond that
@@ -3567,7 +3674,3 @@ second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. The stimul
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
 front-end levels.
 
-Not built
----------
-
-The diagnostic surface mode, which writes the surface of each bin through the DMA, is not built.
