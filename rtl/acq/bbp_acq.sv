@@ -27,7 +27,7 @@ module bbp_acq
   localparam int unsigned FRAME = 1 << (POS_W + 1 - FFT_PATHS);
   localparam int unsigned REQ_INDEX = NUM_REQ - 1;
   localparam int unsigned MAX_BINS = 81;
-  localparam int unsigned RECORD_BEATS = 3;
+  localparam int unsigned RECORD_BEATS = 4;
   localparam logic [3:0] REQUANT_RESET = 4'd6;
   localparam logic [1:0] MODE_CAPTURE = 2'd1;
   localparam logic [1:0] MODE_REPLICA = 2'd2;
@@ -51,6 +51,8 @@ module bbp_acq
   localparam logic [11:0] OFS_RESULT_SUM_LO = 12'h038;
   localparam logic [11:0] OFS_RESULT_SUM_HI = 12'h03C;
   localparam logic [11:0] OFS_RESULT_CYCLES = 12'h040;
+  localparam logic [11:0] OFS_RESULT_REFINED_PHASE = 12'h044;
+  localparam logic [11:0] OFS_RESULT_REFINED_DOPPLER = 12'h048;
 
   // Configuration
   logic [BAND_W-1:0] band;
@@ -146,7 +148,21 @@ module bbp_acq
   logic [VALUE_W-1:0] bin_second_value;
   logic [POS_W-1:0] bin_second_phase;
   logic [SUM_W-1:0] bin_surface_sum;
+  logic [VALUE_W-1:0] bin_before_value;
+  logic [VALUE_W-1:0] bin_after_value;
   logic saturated;
+
+  // Surface records
+  logic surface_start;
+  logic signed [7:0] surface_bin;
+  logic surface_done;
+  logic surface_read_req;
+  logic surface_read_bank;
+  logic [9:0] surface_read_word;
+  logic [WORD_W-1:0] surface_read_data;
+  logic surface_valid;
+  logic [REC_W-1:0] surface_data;
+  logic surface_last;
 
   // Result
   logic result_valid;
@@ -159,6 +175,11 @@ module bbp_acq
   logic [VALUE_W-1:0] result_second;
   logic [POS_W-1:0] result_second_phase;
   logic [SUM_W-1:0] result_sum;
+  logic [VALUE_W-1:0] result_before;
+  logic [VALUE_W-1:0] result_after;
+  logic [POS_W-1:0] result_peak_phase;
+  logic [POS_W+7:0] result_refined_phase;
+  logic signed [15:0] result_refined_doppler;
   logic [7:0] result_exponent;
   logic [31:0] result_cycles;
   logic done_pulse;
@@ -175,6 +196,8 @@ module bbp_acq
   logic [REG_DATA_W-1:0] last_second_phase;
   logic [SUM_W-1:0] last_sum;
   logic [31:0] last_cycles;
+  logic [POS_W+7:0] last_refined_phase;
+  logic [15:0] last_refined_doppler;
   logic last_saturated;
 
   if (PROD_INDEX >= NUM_PROD) begin : g_bad_producer
@@ -263,6 +286,8 @@ module bbp_acq
           OFS_RESULT_SUM_LO: regs.rdata <= last_sum[31:0];
           OFS_RESULT_SUM_HI: regs.rdata <= {16'd0, last_sum[47:32]};
           OFS_RESULT_CYCLES: regs.rdata <= last_cycles;
+          OFS_RESULT_REFINED_PHASE: regs.rdata <= 32'(last_refined_phase);
+          OFS_RESULT_REFINED_DOPPLER: regs.rdata <= {16'd0, last_refined_doppler};
           default: regs.err <= 1'b1;
         endcase
       end
@@ -451,12 +476,18 @@ module bbp_acq
       .in_re       (fft_out_re),
       .in_im       (fft_out_im),
       .probe_phase (probe_phase),
+      .read_req    (surface_read_req),
+      .read_bank   (surface_read_bank),
+      .read_word   (surface_read_word),
+      .read_data   (surface_read_data),
       .frame_done  (frame_done),
       .frame_probe (frame_probe),
       .bin_done    (bin_done),
       .peak_value  (bin_peak_value),
       .peak_phase  (bin_peak_phase),
       .probe_value (bin_probe_value),
+      .before_value(bin_before_value),
+      .after_value (bin_after_value),
       .second_value(bin_second_value),
       .second_phase(bin_second_phase),
       .surface_sum (bin_surface_sum),
@@ -466,68 +497,79 @@ module bbp_acq
   bbp_acq_ctrl #(
       .PATHS(FFT_PATHS)
   ) u_ctrl (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .capture_cmd        (capture_cmd),
-      .search_push        (search_push),
-      .search_slot        (regs.wdata[SLOT_W-1:0]),
-      .search_boc         (regs.wdata[6]),
-      .search_short       (regs.wdata[7]),
-      .search_first_bin   (regs.wdata[15:8]),
-      .search_bins        (regs.wdata[22:16]),
-      .queue_full         (queue_full),
-      .queue_level        (queue_level),
-      .capturing          (capturing),
-      .snapshot_held      (snapshot_held),
-      .searching          (searching),
-      .fft_ready          (fft_ready),
-      .fft_frame_out      (fft_frame_out),
-      .mode               (mode),
-      .position           (position),
-      .frame_active       (frame_active),
-      .frame_first        (frame_first),
-      .frame_last         (frame_last),
-      .frame_block        (frame_block),
-      .frame_bin          (frame_bin),
-      .frame_shift        (frame_shift),
-      .arm                (arm),
-      .capture_restart    (capture_restart),
-      .blocks_written     (blocks_written),
-      .copy_done          (copy_done),
-      .copy_exponent      (copy_exponent),
-      .copy_block         (copy_block),
-      .fetch_start        (fetch_start),
-      .fetch_done         (fetch_done),
-      .slot               (slot),
-      .boc                (boc),
-      .short_code         (short_code),
-      .flip               (flip),
-      .flip_below         (flip_below),
-      .accum_clear        (accum_clear),
-      .probe_phase        (probe_phase),
-      .frame_done         (frame_done),
-      .frame_probe        (frame_probe),
-      .bin_done           (bin_done),
-      .bin_peak_value     (bin_peak_value),
-      .bin_peak_phase     (bin_peak_phase),
-      .bin_probe_value    (bin_probe_value),
-      .bin_second_value   (bin_second_value),
-      .bin_second_phase   (bin_second_phase),
-      .bin_surface_sum    (bin_surface_sum),
-      .result_valid       (result_valid),
-      .result_taken       (result_taken),
-      .result_bin         (result_bin),
-      .result_phase       (result_phase),
-      .result_peak        (result_peak),
-      .result_previous    (result_previous),
-      .result_next        (result_next),
-      .result_second      (result_second),
-      .result_second_phase(result_second_phase),
-      .result_sum         (result_sum),
-      .result_exponent    (result_exponent),
-      .result_cycles      (result_cycles),
-      .result_moved       (result_moved),
-      .done_pulse         (done_pulse)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .capture_cmd           (capture_cmd),
+      .search_push           (search_push),
+      .search_slot           (regs.wdata[SLOT_W-1:0]),
+      .search_boc            (regs.wdata[6]),
+      .search_short          (regs.wdata[7]),
+      .search_first_bin      (regs.wdata[15:8]),
+      .search_bins           (regs.wdata[22:16]),
+      .search_surface        (regs.wdata[23]),
+      .queue_full            (queue_full),
+      .queue_level           (queue_level),
+      .capturing             (capturing),
+      .snapshot_held         (snapshot_held),
+      .searching             (searching),
+      .fft_ready             (fft_ready),
+      .fft_frame_out         (fft_frame_out),
+      .mode                  (mode),
+      .position              (position),
+      .frame_active          (frame_active),
+      .frame_first           (frame_first),
+      .frame_last            (frame_last),
+      .frame_block           (frame_block),
+      .frame_bin             (frame_bin),
+      .frame_shift           (frame_shift),
+      .arm                   (arm),
+      .capture_restart       (capture_restart),
+      .blocks_written        (blocks_written),
+      .copy_done             (copy_done),
+      .copy_exponent         (copy_exponent),
+      .copy_block            (copy_block),
+      .fetch_start           (fetch_start),
+      .fetch_done            (fetch_done),
+      .slot                  (slot),
+      .boc                   (boc),
+      .short_code            (short_code),
+      .flip                  (flip),
+      .flip_below            (flip_below),
+      .accum_clear           (accum_clear),
+      .surface_start         (surface_start),
+      .surface_bin           (surface_bin),
+      .surface_done          (surface_done),
+      .probe_phase           (probe_phase),
+      .frame_done            (frame_done),
+      .frame_probe           (frame_probe),
+      .bin_done              (bin_done),
+      .bin_peak_value        (bin_peak_value),
+      .bin_peak_phase        (bin_peak_phase),
+      .bin_probe_value       (bin_probe_value),
+      .bin_before_value      (bin_before_value),
+      .bin_after_value       (bin_after_value),
+      .bin_second_value      (bin_second_value),
+      .bin_second_phase      (bin_second_phase),
+      .bin_surface_sum       (bin_surface_sum),
+      .result_valid          (result_valid),
+      .result_taken          (result_taken),
+      .result_bin            (result_bin),
+      .result_phase          (result_phase),
+      .result_peak           (result_peak),
+      .result_previous       (result_previous),
+      .result_next           (result_next),
+      .result_second         (result_second),
+      .result_second_phase   (result_second_phase),
+      .result_sum            (result_sum),
+      .result_before         (result_before),
+      .result_after          (result_after),
+      .result_peak_phase     (result_peak_phase),
+      .result_refined_phase  (result_refined_phase),
+      .result_refined_doppler(result_refined_doppler),
+      .result_exponent       (result_exponent),
+      .result_cycles         (result_cycles),
+      .result_moved          (result_moved),
+      .done_pulse            (done_pulse)
   );
 
   // Form the result record
@@ -548,8 +590,37 @@ module bbp_acq
   assign record_beats[2] = {
     result_cycles, 19'd0, snap_phase, 2'b00, result_second_phase, result_sum
   };
+  assign record_beats[3] = {
+    2'b00,
+    result_peak_phase,
+    result_refined_doppler,
+    10'd0,
+    result_refined_phase,
+    result_after,
+    result_before
+  };
 
-  // Present the record beat by beat
+  bbp_acq_surface u_surface (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (surface_start),
+      .bin       (surface_bin),
+      .slot      (slot),
+      .flags     ({6'd0, discontinuity_seen, saturated}),
+      .exponent  (result_exponent),
+      .snap_index(snap_index),
+      .done      (surface_done),
+      .read_req  (surface_read_req),
+      .read_bank (surface_read_bank),
+      .read_word (surface_read_word),
+      .read_data (surface_read_data),
+      .rec_valid (surface_valid),
+      .rec_data  (surface_data),
+      .rec_last  (surface_last),
+      .rec_ready (records.ready[PROD_INDEX])
+  );
+
+  // Present the result record beat by beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat <= '0;
@@ -557,9 +628,11 @@ module bbp_acq
       beat <= (beat == 2'(RECORD_BEATS - 1)) ? '0 : beat + 1'b1;
     end
   end
-  assign records.valid[PROD_INDEX] = result_valid;
-  assign records.data[PROD_INDEX] = record_beats[beat];
-  assign records.last[PROD_INDEX] = (beat == 2'(RECORD_BEATS - 1));
+
+  // Surface records and the result record never overlap
+  assign records.valid[PROD_INDEX] = result_valid || surface_valid;
+  assign records.data[PROD_INDEX] = surface_valid ? surface_data : record_beats[beat];
+  assign records.last[PROD_INDEX] = surface_valid ? surface_last : (beat == 2'(RECORD_BEATS - 1));
   assign result_taken = result_valid && records.ready[PROD_INDEX] && (beat == 2'(RECORD_BEATS - 1));
 
   // Keep the last result for the registers
@@ -574,6 +647,8 @@ module bbp_acq
       last_second_phase <= '0;
       last_sum <= '0;
       last_cycles <= '0;
+      last_refined_phase <= '0;
+      last_refined_doppler <= '0;
       last_saturated <= 1'b0;
       irq_acq_done <= 1'b0;
     end else begin
@@ -588,6 +663,8 @@ module bbp_acq
         last_second_phase <= {8'd0, result_exponent, 2'b00, result_second_phase};
         last_sum <= result_sum;
         last_cycles <= result_cycles;
+        last_refined_phase <= result_refined_phase;
+        last_refined_doppler <= result_refined_doppler;
         last_saturated <= saturated;
       end
     end

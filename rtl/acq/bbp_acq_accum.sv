@@ -4,42 +4,48 @@
 // read-modify-write runs sequentially: 8 entries a word, one read when entry 0 arrives and
 // one write two cycles after entry 7, which never meet on the one port.
 module bbp_acq_accum #(
-    parameter  int unsigned PATHS   = 2,
-    parameter  int unsigned DATA_W  = 18,
-    localparam int unsigned POS_W   = 14,
+    parameter int unsigned PATHS = 2,
+    parameter int unsigned DATA_W = 18,
+    localparam int unsigned POS_W = 14,
     localparam int unsigned VALUE_W = 32,
-    localparam int unsigned SUM_W   = 48
+    localparam int unsigned SUM_W = 48,
+    localparam int unsigned WORD_W = 256,
+    localparam int unsigned WORD_ADDR_W = 10
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  enable,
-    input  logic                                  clear,
-    input  logic                                  in_valid,
-    input  logic                                  in_first,
-    input  logic                                  in_last,
-    input  logic        [  POS_W-1:0]             in_position,
-    input  logic signed [  PATHS-1:0][DATA_W-1:0] in_re,
-    input  logic signed [  PATHS-1:0][DATA_W-1:0] in_im,
-    input  logic        [  POS_W-1:0]             probe_phase,
-    output logic                                  frame_done,
-    output logic        [VALUE_W-1:0]             frame_probe,
-    output logic                                  bin_done,
-    output logic        [VALUE_W-1:0]             peak_value,
-    output logic        [  POS_W-1:0]             peak_phase,
-    output logic        [VALUE_W-1:0]             probe_value,
-    output logic        [VALUE_W-1:0]             second_value,
-    output logic        [  POS_W-1:0]             second_phase,
-    output logic        [  SUM_W-1:0]             surface_sum,
-    output logic                                  saturated
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      enable,
+    input  logic                                      clear,
+    input  logic                                      in_valid,
+    input  logic                                      in_first,
+    input  logic                                      in_last,
+    input  logic        [      POS_W-1:0]             in_position,
+    input  logic signed [      PATHS-1:0][DATA_W-1:0] in_re,
+    input  logic signed [      PATHS-1:0][DATA_W-1:0] in_im,
+    input  logic        [      POS_W-1:0]             probe_phase,
+    input  logic                                      read_req,
+    input  logic                                      read_bank,
+    input  logic        [WORD_ADDR_W-1:0]             read_word,
+    output logic        [     WORD_W-1:0]             read_data,
+    output logic                                      frame_done,
+    output logic        [    VALUE_W-1:0]             frame_probe,
+    output logic                                      bin_done,
+    output logic        [    VALUE_W-1:0]             peak_value,
+    output logic        [      POS_W-1:0]             peak_phase,
+    output logic        [    VALUE_W-1:0]             probe_value,
+    output logic        [    VALUE_W-1:0]             before_value,
+    output logic        [    VALUE_W-1:0]             after_value,
+    output logic        [    VALUE_W-1:0]             second_value,
+    output logic        [      POS_W-1:0]             second_phase,
+    output logic        [      SUM_W-1:0]             surface_sum,
+    output logic                                      saturated
 );
 
   localparam int unsigned SQUARE_W = 2 * DATA_W;
   localparam int unsigned ENTRIES = 8;
   localparam int unsigned ENTRY_W = 3;
-  localparam int unsigned WORDS = 1024;
-  localparam int unsigned WORD_ADDR_W = 10;
+  localparam int unsigned WORDS = 1 << WORD_ADDR_W;
   localparam int unsigned BANK_SLOT_W = POS_W - 1;
-  localparam int unsigned WORD_W = ENTRIES * VALUE_W;
   localparam int unsigned CHIP_SAMPLES = 4;
   localparam int unsigned DONE_DELAY = 6;
 
@@ -75,6 +81,8 @@ module bbp_acq_accum #(
   logic frame_end;
   logic [DONE_DELAY-1:0] done_line;
   logic [1:0][POS_W-1:0] power_phase;
+  logic [1:0][WORD_W-1:0] bank_rdata;
+  logic read_bank_q;
 
   function automatic logic [POS_W-1:0] reverse(input logic [POS_W-1:0] value);
     for (int i = 0; i < POS_W; i++) reverse[i] = value[POS_W-1-i];
@@ -165,9 +173,11 @@ module bbp_acq_accum #(
     logic [VALUE_W:0] sum;
     logic d2_write;
     logic [WORD_ADDR_W-1:0] d2_word;
+    logic surface_read;
 
     // Read the word when its first entry arrives
     assign read_en = bank_valid[b] && (bank_slot[b][ENTRY_W-1:0] == '0);
+    assign surface_read = read_req && (read_bank == 1'(b));
 
     bbp_acq_ram #(
         .DEPTH      (WORDS),
@@ -176,12 +186,13 @@ module bbp_acq_accum #(
         .MACRO_WIDTH(256)
     ) u_ram (
         .clk  (clk),
-        .en   (read_en || write_en),
+        .en   (read_en || write_en || surface_read),
         .we   (write_en),
-        .addr (write_en ? d2_word : bank_slot[b][BANK_SLOT_W-1:ENTRY_W]),
+        .addr (write_en ? d2_word : surface_read ? read_word : bank_slot[b][BANK_SLOT_W-1:ENTRY_W]),
         .wdata(new_word),
         .rdata(rdata)
     );
+    assign bank_rdata[b] = rdata;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -233,6 +244,12 @@ module bbp_acq_accum #(
   end
 
   assign saturated = |bank_saturated;
+
+  // Read out surface words while the scan holds
+  always_ff @(posedge clk) begin
+    if (read_req) read_bank_q <= read_bank;
+  end
+  assign read_data = bank_rdata[read_bank_q];
 
   // Compare the banks on the last block of a bin
   always_comb begin
@@ -287,6 +304,8 @@ module bbp_acq_accum #(
       second_value <= '0;
       second_phase <= '0;
       probe_value  <= '0;
+      before_value <= '0;
+      after_value  <= '0;
       surface_sum  <= '0;
     end else begin
       if (pick_valid && (!peak_valid || beats(
@@ -309,6 +328,12 @@ module bbp_acq_accum #(
       for (int b = 0; b < 2; b++) begin
         if (cand_valid[b] && (cand_phase[b] == probe_phase)) begin
           probe_value <= total[b];
+        end
+        if (cand_valid[b] && (cand_phase[b] == probe_phase - 1'b1)) begin
+          before_value <= total[b];
+        end
+        if (cand_valid[b] && (cand_phase[b] == probe_phase + 1'b1)) begin
+          after_value <= total[b];
         end
       end
     end

@@ -20,6 +20,7 @@ module bbp_acq_ctrl
     input  logic                      search_short,
     input  logic signed [        7:0] search_first_bin,
     input  logic        [        6:0] search_bins,
+    input  logic                      search_surface,
     output logic                      queue_full,
     output logic        [        2:0] queue_level,
     output logic                      capturing,
@@ -52,6 +53,10 @@ module bbp_acq_ctrl
     output logic        [  POS_W-1:0] flip_below,
     // Accumulator
     output logic                      accum_clear,
+    // Surface records
+    output logic                      surface_start,
+    output logic signed [        7:0] surface_bin,
+    input  logic                      surface_done,
     output logic        [  POS_W-1:0] probe_phase,
     input  logic                      frame_done,
     input  logic        [VALUE_W-1:0] frame_probe,
@@ -59,6 +64,8 @@ module bbp_acq_ctrl
     input  logic        [VALUE_W-1:0] bin_peak_value,
     input  logic        [  POS_W-1:0] bin_peak_phase,
     input  logic        [VALUE_W-1:0] bin_probe_value,
+    input  logic        [VALUE_W-1:0] bin_before_value,
+    input  logic        [VALUE_W-1:0] bin_after_value,
     input  logic        [VALUE_W-1:0] bin_second_value,
     input  logic        [  POS_W-1:0] bin_second_phase,
     input  logic        [  SUM_W-1:0] bin_surface_sum,
@@ -73,6 +80,11 @@ module bbp_acq_ctrl
     output logic        [VALUE_W-1:0] result_second,
     output logic        [  POS_W-1:0] result_second_phase,
     output logic        [  SUM_W-1:0] result_sum,
+    output logic        [VALUE_W-1:0] result_before,
+    output logic        [VALUE_W-1:0] result_after,
+    output logic        [  POS_W-1:0] result_peak_phase,
+    output logic        [  POS_W+7:0] result_refined_phase,
+    output logic signed [       15:0] result_refined_doppler,
     output logic        [        7:0] result_exponent,
     output logic        [       31:0] result_cycles,
     output logic                      result_moved,
@@ -80,7 +92,7 @@ module bbp_acq_ctrl
 );
 
   localparam int unsigned FRAME = 1 << (POS_W + 1 - PATHS);
-  localparam int unsigned COMMAND_W = SLOT_W + 2 + 8 + 7;
+  localparam int unsigned COMMAND_W = SLOT_W + 2 + 8 + 7 + 1;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam logic [1:0] MODE_IDLE = 2'd0;
   localparam logic [1:0] MODE_CAPTURE = 2'd1;
@@ -97,6 +109,8 @@ module bbp_acq_ctrl
     ST_RERUN,
     ST_FLIP_REPLICA,
     ST_FLIP_RERUN,
+    ST_SURFACE,
+    ST_REFINE,
     ST_REPORT
   } state_e;
 
@@ -122,6 +136,8 @@ module bbp_acq_ctrl
   logic [1:0] rerun_index;
   logic [2:0] blocks_copied;
   logic [2:0] blocks_launched;
+  logic surface_mode;
+  logic scan_over;
 
   // Exponents
   logic [BLOCKS-1:0][3:0] block_exponent;
@@ -147,6 +163,10 @@ module bbp_acq_ctrl
   logic [VALUE_W-1:0] flip_aligned;
   logic [VALUE_W-1:0] stronger;
   logic [1:0] chosen;
+  logic refine_start;
+  logic refine_done;
+  logic neighbour_above;
+  logic [VALUE_W+2:0] neighbour_metric;
 
   // Best bin
   logic signed [7:0] first_bin;
@@ -179,7 +199,9 @@ module bbp_acq_ctrl
 
   always_ff @(posedge clk) begin
     if (search_push && !queue_full) begin
-      queue[queue_tail] <= {search_bins, search_first_bin, search_short, search_boc, search_slot};
+      queue[queue_tail] <= {
+        search_surface, search_bins, search_first_bin, search_short, search_boc, search_slot
+      };
     end
   end
 
@@ -227,7 +249,8 @@ module bbp_acq_ctrl
         frame_block <= '0;
         frame_first <= 1'b1;
         frame_last <= 1'b0;
-        frame_bin <= (state == ST_SCAN) ? first_bin : 8'(best_index) + first_bin - 8'sd1;
+        frame_bin <= (state == ST_SCAN) ? first_bin + 8'(bin_index) :
+            8'(best_index) + first_bin - 8'sd1;
       end else if (frame_active && (position == POS_W'(FRAME - 1))) begin
         if (frames_left == '0) begin
           frame_active <= 1'b0;
@@ -280,7 +303,13 @@ module bbp_acq_ctrl
       overlay_metric <= '0;
       flip_exponent <= '0;
       overlay_step <= '0;
+      surface_mode <= 1'b0;
+      surface_start <= 1'b0;
+      scan_over <= 1'b0;
+      refine_start <= 1'b0;
     end else begin
+      surface_start <= 1'b0;
+      refine_start <= 1'b0;
       overlay_step <= {overlay_step[1:0], (state == ST_FLIP_RERUN) && frame_done};
       capture_restart <= 1'b0;
       fetch_start <= 1'b0;
@@ -288,7 +317,7 @@ module bbp_acq_ctrl
       accum_clear <= 1'b0;
       done_pulse <= 1'b0;
       launch <= 1'b0;
-      if (state != ST_IDLE && state != ST_CAPTURE) begin
+      if (state != ST_IDLE && state != ST_CAPTURE && state != ST_REPORT) begin
         result_cycles <= result_cycles + 1'b1;
       end
 
@@ -310,7 +339,8 @@ module bbp_acq_ctrl
             boc <= command[SLOT_W];
             short_code <= command[SLOT_W+1];
             first_bin <= command[SLOT_W+9:SLOT_W+2];
-            bin_count <= command[COMMAND_W-1:SLOT_W+10];
+            bin_count <= command[COMMAND_W-2:SLOT_W+10];
+            surface_mode <= command[COMMAND_W-1];
             result_cycles <= '0;
             flip <= 1'b0;
           end
@@ -349,7 +379,7 @@ module bbp_acq_ctrl
             replica_exponent <= copy_exponent;
             state <= ST_SCAN;
             launch <= 1'b1;
-            launch_frames <= 10'(bin_count) * 10'(BLOCKS);
+            launch_frames <= surface_mode ? 10'(BLOCKS) : 10'(bin_count) * 10'(BLOCKS);
             best_valid <= 1'b0;
             bin_index <= '0;
           end
@@ -364,12 +394,37 @@ module bbp_acq_ctrl
               best_index <= bin_index;
             end
             bin_index <= bin_index + 1'b1;
+            scan_over <= 1'b0;
             if (bin_index == bin_count - 1'b1) begin
+              scan_over <= 1'b1;
+              if (!surface_mode) begin
+                state <= ST_RERUN;
+                launch <= 1'b1;
+                launch_frames <= 10'(RERUN_BINS * BLOCKS);
+                rerun_index <= '0;
+                probe_count <= '0;
+              end
+            end
+            if (surface_mode) begin
+              state <= ST_SURFACE;
+              surface_start <= 1'b1;
+              surface_bin <= first_bin + 8'(bin_index);
+            end
+          end
+        end
+
+        // Hold the next bin until its surface records are taken
+        ST_SURFACE: begin
+          if (surface_done) begin
+            launch <= 1'b1;
+            if (scan_over) begin
               state <= ST_RERUN;
-              launch <= 1'b1;
               launch_frames <= 10'(RERUN_BINS * BLOCKS);
               rerun_index <= '0;
               probe_count <= '0;
+            end else begin
+              state <= ST_SCAN;
+              launch_frames <= 10'(BLOCKS);
             end
           end
         end
@@ -384,6 +439,8 @@ module bbp_acq_ctrl
             unique case (rerun_index)
               2'd0: result_previous <= bin_probe_value;
               2'd1: begin
+                result_before <= bin_before_value;
+                result_after <= bin_after_value;
                 result_second <= bin_second_value;
                 result_second_phase <= bin_second_phase;
                 result_sum <= bin_surface_sum;
@@ -426,6 +483,13 @@ module bbp_acq_ctrl
             end
           end
           if (overlay_step[2] && (probe_count == 4'(RERUN_BINS * BLOCKS))) begin
+            state <= ST_REFINE;
+            refine_start <= 1'b1;
+          end
+        end
+
+        ST_REFINE: begin
+          if (refine_done) begin
             state <= ST_REPORT;
             result_valid <= 1'b1;
           end
@@ -475,18 +539,47 @@ module bbp_acq_ctrl
     end
   end
 
+  // Pick the neighbour bin for the Doppler refinement
+  always_comb begin
+    if (chosen == 2'd1) begin
+      neighbour_above  = overlay_metric[2] >= overlay_metric[0];
+      neighbour_metric = neighbour_above ? overlay_metric[2] : overlay_metric[0];
+    end else begin
+      neighbour_above  = (chosen == 2'd0);
+      neighbour_metric = overlay_metric[1];
+    end
+  end
+
+  bbp_acq_refine u_refine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (refine_start),
+      .peak_value      (best_value),
+      .before_value    (result_before),
+      .after_value     (result_after),
+      .peak_phase      (best_phase),
+      .chosen_metric   (overlay_metric[chosen]),
+      .neighbour_metric(neighbour_metric),
+      .neighbour_above (neighbour_above),
+      .chosen_bin      (result_bin),
+      .done            (refine_done),
+      .refined_phase   (result_refined_phase),
+      .refined_doppler (result_refined_doppler)
+  );
+
   // Hold the result fields
   assign result_moved = (chosen != 2'd1);
   assign flip_below = POS_W'(0) - best_phase;
   assign result_bin = first_bin + 8'(best_index) + 8'(chosen) - 8'sd1;
-  assign result_phase = best_phase;
+  assign result_phase = POS_W'((result_refined_phase + (POS_W + 8)'(128)) >> 8);
+  assign result_peak_phase = best_phase;
   assign result_peak = best_value;
   assign result_exponent = 8'({max_exponent, 1'b0}) + 8'({replica_exponent, 1'b0});
   assign probe_phase = best_phase;
   assign mode = (state == ST_CAPTURE) ? MODE_CAPTURE :
       (state == ST_REPLICA || state == ST_FLIP_REPLICA) ? MODE_REPLICA :
-      (state == ST_SCAN || state == ST_RERUN || state == ST_FLIP_RERUN || state == ST_REPORT) ?
-      MODE_SEARCH : MODE_IDLE;
+      (state == ST_SCAN || state == ST_RERUN || state == ST_FLIP_RERUN || state == ST_SURFACE ||
+       state == ST_REFINE || state == ST_REPORT) ? MODE_SEARCH : MODE_IDLE;
   assign copy_block = blocks_copied;
   assign capturing = (state == ST_CAPTURE);
   assign searching = (state != ST_IDLE) && (state != ST_CAPTURE);

@@ -31,6 +31,7 @@ module bbp_host_recfifo
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned PF_DEPTH = 4;
   localparam int unsigned PF_PTR_W = 2;
+  localparam int unsigned SURFACE_RESERVE = 448;
 
   // Admission state
   logic                                 busy_q;
@@ -48,6 +49,7 @@ module bbp_host_recfifo
 
   // Arbitration
   logic [NUM_PROD-1:0][    BEATS_W-1:0] length;
+  logic [NUM_PROD-1:0][      PTR_W-1:0] reserve;
   logic [NUM_PROD-1:0]                  fits;
   logic [NUM_PROD-1:0]                  eligible;
   logic                                 pick_valid;
@@ -84,7 +86,9 @@ module bbp_host_recfifo
       end else begin
         length[p] = rec_data[p][BEATS_W-1+8:8];
       end
-      fits[p] = PTR_W'(length[p]) <= free_q;
+      // Surface records leave a fixed share free for tracking
+      reserve[p] = (rec_data[p][7:0] == REC_ACQ_SURFACE) ? PTR_W'(SURFACE_RESERVE) : '0;
+      fits[p] = (PTR_W + 1)'(length[p]) + (PTR_W + 1)'(reserve[p]) <= (PTR_W + 1)'(free_q);
       eligible[p] = rec_valid[p] && (!WAIT_PROD[p] || fits[p]);
     end
   end

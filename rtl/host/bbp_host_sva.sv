@@ -169,6 +169,12 @@ module bbp_host_sva
     assert property (@(posedge clk) disable iff (!rst_n)
                      rec_valid[p] && rec_ready[p] && in_record_q |->
                      (rec_last[p] == (beats_left_q == 9'd1)));
+
+    // A surface record is taken only while 448 beats stay free after it
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rec_valid[p] && rec_ready[p] && !in_record_q &&
+                     (rec_data[p][7:0] == REC_ACQ_SURFACE) |->
+                     (11'(fifo_level) + 11'(rec_data[p][15:8]) + 11'd448 <= 11'd512));
   end
 
   // Publish only after good responses

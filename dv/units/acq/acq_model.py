@@ -159,16 +159,34 @@ def signal(args):
           f"chip 0 at input sample {chip0:.1f}, {INPUT_SAMPLES} samples in {args.work}")
 
 
-def resample(samples, start, phase, shift):
-    """Mix with the 64-phase table, integrate and dump and requantize as specified."""
-    count = BLOCKS * 16384
+def resample(samples, start, phase, shift, exact=False, requantize=True):
+    """Mix and resample as specified, or exactly when asked.
+
+    The exact form mixes with a true exponential, averages over a window of exactly 5115/512
+    inputs centred on the output instant, and keeps the sums in floating point. Without
+    requantization the specified sums are kept in floating point.
+    """
+    count = BLOCKS * POINTS
     n = np.arange(start, samples.shape[0], dtype=np.int64)
+    i = samples[start:, 0]
+    q = samples[start:, 1]
+    if exact:
+        turns = (n * center_fcw()) % 2**32 / 2.0**32
+        x = (i + 1j * q) * np.exp(-2j * np.pi * turns) * MIXER_AMPLITUDE
+        cumulative = np.concatenate([[0], np.cumsum(x)])
+        span = RATE_DOWN / RATE_UP
+        centres = (np.arange(count) * RATE_DOWN - phase) / RATE_UP
+
+        def integral(t):
+            t = np.maximum(t, 0.0)
+            whole = np.floor(t).astype(np.int64)
+            return cumulative[whole] + (t - whole) * x[whole]
+
+        return (integral(centres + 0.5 * span) - integral(centres - 0.5 * span)) / 2.0**shift
     index = ((n * center_fcw()) % 2**32) >> 26
     angle = 2.0 * np.pi * np.arange(64) / 64
     cosine = np.floor(MIXER_AMPLITUDE * np.cos(angle) + 0.5)[index]
     sine = np.floor(MIXER_AMPLITUDE * np.sin(angle) + 0.5)[index]
-    i = samples[start:, 0]
-    q = samples[start:, 1]
     x = (i * cosine + q * sine) + 1j * (q * cosine - i * sine)
     # Output m ends at the input sample where the phase 512 (k + 1) + phase first reaches 5115
     k = np.arange(x.shape[0])
@@ -179,6 +197,8 @@ def resample(samples, start, phase, shift):
     begins = np.concatenate([[0], ends[:-1]])
     sums = cumulative[ends] - cumulative[begins]
     scale = 2.0 ** shift
+    if not requantize:
+        return sums / scale
     re = np.clip(np.floor(sums.real / scale + 0.5), -7, 7)
     im = np.clip(np.floor(sums.imag / scale + 0.5), -7, 7)
     return re + 1j * im
@@ -193,24 +213,217 @@ def replica(code, short=False):
     return (1.0 - 2.0 * code[chip]) * (1.0 - 2.0 * (half % 2))
 
 
-def check(args):
-    """Truth and NumPy surface statistics for the snapshot the design captured."""
+def store_mantissas(spectrum):
+    """Round a spectrum to 8-bit mantissas with one exponent, as the spectra RAM holds it."""
+    largest = int(max(np.abs(spectrum.real).max(), np.abs(spectrum.imag).max()))
+    exponent = max(0, largest.bit_length() - 7)
+    scale = 2.0 ** exponent
+    re = np.clip(np.floor(spectrum.real / scale + 0.5), -127, 127)
+    im = np.clip(np.floor(spectrum.imag / scale + 0.5), -127, 127)
+    return re + 1j * im, exponent
+
+
+def fixed_fft(frame):
+    """Radix-2 decimation-in-frequency FFT halving at every stage, in 18-bit integers.
+
+    It rounds like the core ((a +- b + 1) >> 1, 2^15 twiddles) but pairs its twiddles as a
+    radix-2 pipeline does, so it shows the size of the rounding loss rather than the core's bits.
+    """
+    re = frame.real.astype(np.int64)
+    im = frame.imag.astype(np.int64)
+    size = POINTS
+    while size > 1:
+        half = size // 2
+        re = re.reshape(-1, 2, half)
+        im = im.reshape(-1, 2, half)
+        top_re = (re[:, 0] + re[:, 1] + 1) >> 1
+        top_im = (im[:, 0] + im[:, 1] + 1) >> 1
+        low_re = (re[:, 0] - re[:, 1] + 1) >> 1
+        low_im = (im[:, 0] - im[:, 1] + 1) >> 1
+        angle = -2.0 * np.pi * np.arange(half) / size
+        w_re = np.round(np.cos(angle) * 2**15).astype(np.int64)
+        w_im = np.round(np.sin(angle) * 2**15).astype(np.int64)
+        rot_re = (low_re * w_re - low_im * w_im + 2**14) >> 15
+        rot_im = (low_re * w_im + low_im * w_re + 2**14) >> 15
+        re = np.stack([top_re, rot_re], 1).reshape(-1)
+        im = np.stack([top_im, rot_im], 1).reshape(-1)
+        size = half
+    order = np.array([int(f"{t:014b}"[::-1], 2) for t in range(POINTS)])
+    out = np.empty(POINTS, dtype=complex)
+    out[order] = re + 1j * im
+    return out
+
+
+class Search:
+    """One search over a snapshot with a chosen set of fixed-point steps.
+
+    With no steps it is the ideal floating-point search: float FFTs, no spectrum rounding.
+    Steps: 'store' rounds the spectra to 8-bit mantissas with block exponents, 'halve' runs the
+    transforms with a halving at every stage.
+    """
+
+    def __init__(self, snapshot, code, short, steps=()):
+        self.steps = set(steps)
+        self.code = code
+        self.short = short
+        self.blocks = snapshot.reshape(BLOCKS, POINTS)
+        self.spectra = []
+        exponents = []
+        for block in self.blocks:
+            spectrum = self.forward(block * (2**13 if 'halve' in self.steps else 1))
+            if 'store' in self.steps:
+                spectrum, exponent = store_mantissas(spectrum)
+            else:
+                exponent = 0
+            self.spectra.append(spectrum)
+            exponents.append(exponent)
+        self.exponents = exponents
+        self.top = max(exponents)
+        self.reference, self.reference_exponent = self.replica_spectrum(replica(code, short))
+
+    def forward(self, frame):
+        if 'halve' in self.steps:
+            return fixed_fft(frame)
+        return np.fft.fft(frame)
+
+    def replica_spectrum(self, frame):
+        spectrum = self.forward(frame * (2**16 if 'halve' in self.steps else 1))
+        if 'store' in self.steps:
+            return store_mantissas(spectrum)
+        return spectrum, 0
+
+    def block_power(self, block, rotated, exponent_r):
+        product = self.spectra[block] * np.conj(rotated)
+        if 'store' in self.steps:
+            shift = self.top - self.exponents[block]
+            if shift:
+                product = (np.floor(product.real / 2.0**shift + 0.5) +
+                           1j * np.floor(product.imag / 2.0**shift + 0.5))
+        if 'halve' in self.steps:
+            swapped = (product.imag + 1j * product.real) * 4
+            out = fixed_fft(swapped)
+            power = np.minimum(out.real**2 + out.imag**2, 2.0**32 - 1)
+        else:
+            power = np.abs(np.fft.ifft(product)) ** 2
+        return power
+
+    def surface(self, b, reference=None):
+        reference = self.reference if reference is None else reference
+        rotated = np.roll(reference, b)
+        total = np.zeros(POINTS)
+        for block in range(BLOCKS):
+            total += self.block_power(block, rotated, 0)
+        return np.minimum(total, 2.0**32 - 1) if 'halve' in self.steps else total
+
+    def run(self, first_bin, count):
+        bins = np.arange(first_bin, first_bin + count)
+        self.bins = bins
+        self.surfaces = np.array([self.surface(b) for b in bins])
+        flat = int(np.argmax(self.surfaces))
+        self.peak_index, self.peak_phase = divmod(flat, POINTS)
+        return self
+
+    def overlay_metric(self):
+        """Plain and flipped powers of b* - 1, b*, b* + 1 at n*, the stronger kept per block."""
+        phase = self.peak_phase
+        flipped = replica(self.code, self.short) * np.where(
+            np.arange(POINTS) < (POINTS - phase) % POINTS, -1.0, 1.0)
+        flipped_reference, flipped_exponent = self.replica_spectrum(flipped)
+        drop = 2 * (flipped_exponent - self.reference_exponent)
+        metric = []
+        for offset in (-1, 0, 1):
+            b = int(self.bins[self.peak_index]) + offset
+            total = 0.0
+            for block in range(BLOCKS):
+                plain = self.block_power(block, np.roll(self.reference, b), 0)[phase]
+                flip = self.block_power(block, np.roll(flipped_reference, b), 0)[phase]
+                if 'store' in self.steps:
+                    plain = np.floor(plain / 2.0**max(drop, 0))
+                    flip = np.floor(flip / 2.0**max(-drop, 0))
+                total += max(plain, flip)
+            metric.append(total)
+        return metric
+
+
+def refine(search, metric, delay):
+    """Refined code phase (samples) and Doppler (bins), and the reported bin and code phase.
+
+    The code phase uses the peak bin at n* - 1, n* and n* + 1, the Doppler uses the overlay
+    metric of the reported bin and its stronger neighbour. The delay moves the code phase
+    later, by half a sample for the integrate-and-dump window and by none for an exact one.
+    """
+    surface = search.surfaces[search.peak_index]
+    n = search.peak_phase
+    peak = surface[n]
+    before = surface[(n - 1) % POINTS]
+    after = surface[(n + 1) % POINTS]
+    divisor = peak - min(before, after)
+    offset = np.floor(128 * abs(after - before) / divisor) if divisor > 0 else 0.0
+    code = (256 * n + 256 * delay + (offset if after >= before else -offset)) % 2**22
+    reported_phase = int(np.floor((code + 128) / 256)) % POINTS
+    chosen = overlay_choice(metric)
+    if chosen == 1:
+        above = metric[2] >= metric[0]
+        neighbour = metric[2] if above else metric[0]
+    else:
+        above = chosen == 0
+        neighbour = metric[1]
+    roots = np.sqrt(metric[chosen]) + np.sqrt(neighbour)
+    step = np.floor(256 * np.sqrt(neighbour) / roots) if roots > 0 else 0.0
+    reported_bin = int(search.bins[search.peak_index]) + chosen - 1
+    doppler = reported_bin + (step if above else -step) / 256
+    return reported_bin, reported_phase, code / 256, doppler
+
+
+def overlay_choice(metric):
+    if metric[0] > metric[1] and metric[0] >= metric[2]:
+        return 0
+    if metric[2] > metric[1] and metric[2] > metric[0]:
+        return 2
+    return 1
+
+
+def truth(meta, start, phase, short):
+    period = meta["period"]
+    first_epoch = meta["chip0"] + np.ceil((start - meta["chip0"]) / period) * period
+    truth_phase = ((first_epoch - start) * RATE_UP + phase) / RATE_DOWN
+    truth_phase = truth_phase % (SHORT_PERIOD_SAMPLES if short else POINTS)
+    truth_bin = int(np.floor(meta["doppler"] / BIN_HZ + 0.5))
+    return truth_bin, truth_phase
+
+
+def wrap(value, period):
+    return (value + period / 2) % period - period / 2
+
+
+def judge(search, metric, truth_bin, truth_phase, period, delay, refined=True):
+    """Reported bin and phase of a search and whether they are right."""
+    scan_bin = int(search.bins[search.peak_index])
+    chosen_bin, phase, _, _ = refine(search, metric, delay)
+    if not refined:
+        phase = search.peak_phase
+    error = wrap(phase - truth_phase, period)
+    hit = chosen_bin == truth_bin and abs(error) <= 1.0
+    return chosen_bin, scan_bin, error, hit
+
+
+def load_case(args):
     meta = read_meta(args.work)
     samples = np.loadtxt(os.path.join(args.work, "samples.txt"), dtype=np.int64)
     words = [int(line, 16) for line in open(os.path.join(args.work, "code.txt"), encoding="ascii")]
     chips = SHORT_CHIPS if args.short else CHIPS
     code = np.array([(words[c // 32] >> (c % 32)) & 1 for c in range(chips)])
+    return meta, samples, code
+
+
+def check(args):
+    """Truth, NumPy surface statistics and the ideal search for the snapshot the design captured."""
+    meta, samples, code = load_case(args)
     snapshot = resample(samples, args.start, args.phase, args.shift)
-    spectra = np.fft.fft(snapshot.reshape(BLOCKS, POINTS), axis=1)
-    reference = np.fft.fft(replica(code, args.short))
-    bins = np.arange(args.first_bin, args.first_bin + args.bins)
-    surfaces = np.zeros((len(bins), POINTS))
-    for index, b in enumerate(bins):
-        rotated = np.roll(reference, b)
-        for block in range(BLOCKS):
-            surfaces[index] += np.abs(np.fft.ifft(spectra[block] * np.conj(rotated))) ** 2
-    flat = int(np.argmax(surfaces))
-    peak_index, peak_phase = divmod(flat, POINTS)
+    search = Search(snapshot, code, args.short).run(args.first_bin, args.bins)
+    surfaces = search.surfaces
+    bins = search.bins
+    peak_index, peak_phase = search.peak_index, search.peak_phase
     peak = surfaces[peak_index, peak_phase]
     best_per_bin = surfaces.max(axis=1)
     others = np.delete(best_per_bin, peak_index)
@@ -220,46 +433,79 @@ def check(args):
     distance = np.abs(((np.arange(POINTS) - peak_phase + POINTS // 2) % POINTS) - POINTS // 2)
     second = surfaces[peak_index][distance > CHIP_SAMPLES].max()
     total = surfaces[peak_index].sum()
+    metric = search.overlay_metric()
+    rule_bin, reported_phase, refined_phase, refined_doppler = refine(search, metric, 0.5)
+    truth_bin, truth_phase = truth(meta, args.start, args.phase, args.short)
+    period = SHORT_PERIOD_SAMPLES if args.short else POINTS
+    if args.surface_bin is not None:
+        index = args.surface_bin - args.first_bin
+        np.savetxt(os.path.join(args.work, "surface.txt"), search.surfaces[index] / peak,
+                   fmt="%.6f")
 
-    # Re-correlate the peak bin and its neighbours with a replica flipped at the epoch
-    flipped = replica(code, args.short) * np.where(np.arange(POINTS) < (POINTS - peak_phase) % POINTS,
-                                       -1.0, 1.0)
-    flipped_reference = np.fft.fft(flipped)
-    metric = []
-    for offset in (-1, 0, 1):
-        b = bins[peak_index] + offset
-        total_power = 0.0
-        for block in range(BLOCKS):
-            plain = np.fft.ifft(spectra[block] * np.conj(np.roll(reference, b)))[peak_phase]
-            flip = np.fft.ifft(spectra[block] * np.conj(np.roll(flipped_reference, b)))[peak_phase]
-            total_power += max(abs(plain) ** 2, abs(flip) ** 2)
-        metric.append(total_power)
-    chosen = 1
-    if metric[0] > metric[1] and metric[0] >= metric[2]:
-        chosen = 0
-    elif metric[2] > metric[1] and metric[2] > metric[0]:
-        chosen = 2
-    rule_bin = int(bins[peak_index]) + chosen - 1
+    # Ideal search: exact resampling, no requantization, float FFT, same grid and rule
+    ideal = Search(resample(samples, args.start, args.phase, args.shift, exact=True), code,
+                   args.short).run(args.first_bin, args.bins)
+    ideal_bin, _, ideal_error, ideal_hit = judge(ideal, ideal.overlay_metric(), truth_bin,
+                                                 truth_phase, period, 0.0)
+    _, _, _, ideal_hit_unrefined = judge(ideal, ideal.overlay_metric(), truth_bin, truth_phase,
+                                         period, 0.0, refined=False)
 
-    # Truth at the snapshot start
-    period = meta["period"]
-    first_epoch = meta["chip0"] + np.ceil((args.start - meta["chip0"]) / period) * period
-    truth_phase = ((first_epoch - args.start) * RATE_UP + args.phase) / RATE_DOWN
-    truth_phase = truth_phase % (SHORT_PERIOD_SAMPLES if args.short else POINTS)
-    truth_bin = int(np.floor(meta["doppler"] / BIN_HZ + 0.5))
     with open(os.path.join(args.work, "expect.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{truth_bin} {truth_phase:.4f}\n")
         handle.write(f"{rule_bin} {peak_phase} {int(bins[peak_index])}\n")
         handle.write(f"{previous / peak:.6f} {following / peak:.6f} {second / peak:.6f} "
                      f"{total / peak:.6f} {peak / runner_up if runner_up else 1e9:.6f}\n")
+        handle.write(f"{ideal_bin} {ideal.peak_phase} {int(ideal_hit)} "
+                     f"{int(ideal_hit_unrefined)}\n")
+        handle.write(f"{reported_phase} {refined_phase:.4f} {refined_doppler:.4f}\n")
     print(f"acq_model: truth bin {truth_bin} phase {truth_phase:.2f}; NumPy peak bin "
           f"{int(bins[peak_index])} phase {peak_phase}, peak over next bin {peak / runner_up:.2f}, "
-          f"overlay rule bin {rule_bin}")
+          f"overlay rule bin {rule_bin}, refined phase {refined_phase:.3f} Doppler "
+          f"{refined_doppler:.3f} bins; ideal search bin {ideal_bin} "
+          f"({'hit' if ideal_hit else 'miss'})")
+
+
+def losses(args):
+    """Swap one step at a time between the specified and the ideal search for one seed."""
+    meta, samples, code = load_case(args)
+    truth_bin, truth_phase = truth(meta, args.start, args.phase, args.short)
+    period = SHORT_PERIOD_SAMPLES if args.short else POINTS
+    variants = [
+        ("specified", dict(exact=False), ()),
+        ("specified without requantization", dict(exact=False, requantize=False), ()),
+        ("exact resampling with requantization", dict(exact=True), ("requantize",)),
+        ("specified with stored spectra", dict(exact=False), ("store",)),
+        ("specified with stored spectra and halving", dict(exact=False), ("store", "halve")),
+        ("ideal", dict(exact=True), ()),
+    ]
+    print(f"losses: seed work {args.work}, truth bin {truth_bin} phase {truth_phase:.3f} "
+          f"Doppler {meta['doppler']:.1f} Hz")
+    for name, resampling, steps in variants:
+        snapshot = resample(samples, args.start, args.phase, args.shift, **resampling)
+        if "requantize" in steps:
+            snapshot = np.clip(np.floor(snapshot.real + 0.5), -7, 7) + 1j * np.clip(
+                np.floor(snapshot.imag + 0.5), -7, 7)
+        search = Search(snapshot, code, args.short, steps).run(args.first_bin, args.bins)
+        metric = search.overlay_metric()
+        delay = 0.0 if resampling["exact"] else 0.5
+        chosen, scan_bin, error, hit = judge(search, metric, truth_bin, truth_phase, period, delay,
+                                             refined=args.refined)
+        surface = search.surfaces[search.peak_index]
+        n = search.peak_phase
+        neighbours = [surface[(n + d) % POINTS] / surface[n] for d in (-1, 1)]
+        rows = search.surfaces[:, n] / surface[n]
+        index = search.peak_index
+        print(f"losses: {name}: scan bin {scan_bin} rule bin {chosen} phase {n} "
+              f"(error {error:+.3f}) {'hit' if hit else 'miss'}; bins -1/+1 at n* "
+              f"{rows[index - 1] if index > 0 else 0:.3f}/"
+              f"{rows[index + 1] if index + 1 < len(rows) else 0:.3f}; phases -1/+1 "
+              f"{neighbours[0]:.3f}/{neighbours[1]:.3f}; overlay metric "
+              + " ".join(f"{m / max(metric):.3f}" for m in metric))
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["fft", "signal", "check"])
+    parser.add_argument("command", choices=["fft", "signal", "check", "losses"])
     parser.add_argument("--work", default="build/acq")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cn0", type=float, default=40.0)
@@ -272,13 +518,17 @@ def main():
     parser.add_argument("--shift", type=int, default=6)
     parser.add_argument("--first-bin", dest="first_bin", type=int, default=-40)
     parser.add_argument("--bins", type=int, default=81)
+    parser.add_argument("--surface-bin", dest="surface_bin", type=int, default=None)
+    parser.add_argument("--refined", action="store_true")
     args = parser.parse_args()
     if args.command == "fft":
         fft_vectors(args.work)
     elif args.command == "signal":
         signal(args)
-    else:
+    elif args.command == "check":
         check(args)
+    else:
+        losses(args)
 
 
 if __name__ == "__main__":

@@ -11,7 +11,7 @@ per_job=$(( (seeds + jobs - 1) / jobs ))
 
 echo "building long_acq into ${build}"
 mkdir -p "${build}"
-verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -j 4 \
+verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -j "${BUILD_JOBS:-2}" \
   --top-module tb_acq -f dv/units/acq/long_acq.f --Mdir "${build}/obj" -o tb_acq_long \
   > "${build}/build.log" 2>&1
 
@@ -28,6 +28,7 @@ wait || true
 
 hits=0
 runs=0
+ideal=0
 checks_passed=0
 checks_failed=0
 for log in "${build}"/job*.log; do
@@ -39,12 +40,19 @@ for log in "${build}"/job*.log; do
   fi
   hits=$(( hits + $(echo "${line}" | awk '{print $2}') ))
   runs=$(( runs + $(echo "${line}" | awk '{print $4}') ))
+  line=$(grep -E '^ideal hits [0-9]+ of [0-9]+' "${log}" | tail -1 || true)
+  if [[ -z "${line}" ]]; then
+    echo "no ideal search result in ${log}"
+    checks_failed=$(( checks_failed + 1 ))
+  else
+    ideal=$(( ideal + $(echo "${line}" | awk '{print $3}') ))
+  fi
   checks_passed=$(( checks_passed + $(grep -c '^PASS' "${log}" || true) ))
   checks_failed=$(( checks_failed + $(grep -c '^FAIL' "${log}" || true) ))
   grep -E ': miss$' "${log}" || true
 done
 
-echo "hits ${hits} of ${runs} at 40 dB-Hz (target ${target} of ${seeds})"
+echo "hits ${hits} of ${runs} at 40 dB-Hz (target ${target} of ${seeds}), ideal search ${ideal} of ${runs}"
 passed=${checks_passed}
 failed=${checks_failed}
 if (( runs == seeds && hits >= target )); then

@@ -30,6 +30,13 @@ module tb_acq_bench #(
   localparam int unsigned SHORT_SEED = 3001;
   localparam real SHORT_DOPPLER = -700.0;
   localparam int unsigned DISCONTINUITY_INDEX = 300000;
+  localparam int unsigned RESULT_BEATS = 4;
+  localparam int SURFACE_FIRST_BIN = -14;
+  localparam int unsigned SURFACE_BEATS = 9;
+  localparam int unsigned SURFACE_RECORDS = 512;
+  localparam real REFINED_PHASE_TOLERANCE = 0.1;
+  localparam real REFINED_DOPPLER_TOLERANCE = 0.05;
+  localparam real SURFACE_TOLERANCE = 0.03;
 
   // Register offsets
   localparam logic [11:0] OFS_CONTROL = 12'h000;
@@ -47,6 +54,8 @@ module tb_acq_bench #(
   localparam logic [11:0] OFS_RESULT_SECOND = 12'h030;
   localparam logic [11:0] OFS_RESULT_SUM_LO = 12'h038;
   localparam logic [11:0] OFS_RESULT_CYCLES = 12'h040;
+  localparam logic [11:0] OFS_RESULT_REFINED_PHASE = 12'h044;
+  localparam logic [11:0] OFS_RESULT_REFINED_DOPPLER = 12'h048;
   localparam logic [11:0] OFS_UNMAPPED = 12'h0F0;
 
   logic clk;
@@ -56,6 +65,10 @@ module tb_acq_bench #(
   int passed;
   int failed;
   string work;
+  int ideal_hits;
+  bit ideal_hit;
+  bit ideal_hit_unrefined;
+  int ideal_unrefined_hits;
 
   bbp_regbus_if regs ();
   bbp_fe_if #(.NUM_BANDS(NUM_BANDS)) fe ();
@@ -182,11 +195,12 @@ module tb_acq_bench #(
     end
   end
 
-  // Record host: ready may drop only before a header
+  // Record host: ready may drop only before a header, and only result records are counted
   logic [REC_W-1:0] beats[$];
   int records_seen;
   bit in_record;
   bit ready_hold;
+  logic [7:0] record_type;
 
   for (genvar p = 0; p < NUM_PROD; p++) begin : g_other_producers
     if (p != PROD_INDEX) begin : g_idle
@@ -206,7 +220,11 @@ module tb_acq_bench #(
       if (records.valid[PROD_INDEX] && records.ready[PROD_INDEX]) begin
         beats.push_back(records.data[PROD_INDEX]);
         in_record <= !records.last[PROD_INDEX];
-        if (records.last[PROD_INDEX]) records_seen <= records_seen + 1;
+        if (!in_record) record_type <= records.data[PROD_INDEX][7:0];
+        if (records.last[PROD_INDEX] &&
+            ((in_record ? record_type : records.data[PROD_INDEX][7:0]) == REC_ACQ_RESULT)) begin
+          records_seen <= records_seen + 1;
+        end
       end
     end
   end
@@ -325,7 +343,8 @@ module tb_acq_bench #(
   // Search one slot and compare with the NumPy surface and the truth
   task automatic search_and_check(input int first_bin, input int bin_count, input longint start,
                                   input int phase, input bit short_code, input string label,
-                                  output bit hit, output longint search_cycles);
+                                  output bit hit, output longint search_cycles,
+                                  input bit surfaces = 1'b0);
     string command;
     int file;
     int count;
@@ -334,6 +353,20 @@ module tb_acq_bench #(
     int numpy_bin;
     int numpy_phase;
     int numpy_scan_bin;
+    int numpy_reported_phase;
+    real numpy_refined_phase;
+    real numpy_refined_doppler;
+    int ideal_bin;
+    int ideal_phase;
+    int ideal_flag;
+    int ideal_unrefined_flag;
+    logic [REC_W-1:0] refined;
+    logic [31:0] refined_phase_reg;
+    logic [31:0] refined_doppler_reg;
+    real dut_refined_phase;
+    real dut_refined_doppler;
+    int dut_peak_phase;
+    int result_at;
     real ratio_previous;
     real ratio_next;
     real ratio_second;
@@ -361,7 +394,7 @@ module tb_acq_bench #(
     command = $sformatf(
         {
           "python3 %s check --work %s --start %0d ",
-          "--phase %0d --shift %0d --first-bin %0d --bins %0d%s"
+          "--phase %0d --shift %0d --first-bin %0d --bins %0d%s%s"
         },
         find_model(),
         work,
@@ -370,7 +403,10 @@ module tb_acq_bench #(
         REQUANT_SHIFT,
         first_bin,
         bin_count,
-        short_code ? " --short" : ""
+        short_code ? " --short" : "",
+        surfaces ? $sformatf(
+            " --surface-bin %0d", first_bin + bin_count / 2
+        ) : ""
     );
     if ($system(command) != 0) $fatal(1, "NumPy check failed: %s", command);
     file = $fopen({work, "/expect.txt"}, "r");
@@ -378,12 +414,20 @@ module tb_acq_bench #(
     count = $fscanf(file, "%d %d %d", numpy_bin, numpy_phase, numpy_scan_bin);
     count = $fscanf(file, "%f %f %f %f %f", ratio_previous, ratio_next, ratio_second, ratio_sum,
                     ratio_runner);
+    count = $fscanf(file, "%d %d %d %d", ideal_bin, ideal_phase, ideal_flag, ideal_unrefined_flag);
+    if (count != 4) $fatal(1, "%s: no ideal search line in expect.txt", label);
+    count =
+        $fscanf(file, "%d %f %f", numpy_reported_phase, numpy_refined_phase, numpy_refined_doppler);
+    if (count != 3) $fatal(1, "%s: no refined line in expect.txt", label);
     $fclose(file);
+    ideal_hit = (ideal_flag != 0);
+    ideal_hit_unrefined = (ideal_unrefined_flag != 0);
 
     beats.delete();
     records_before = records_seen;
     reg_write(OFS_SEARCH, {
-              9'd0, 7'(bin_count), 8'(first_bin), short_code, !short_code, 6'(SEARCH_SLOT)}, err);
+              8'd0, surfaces, 7'(bin_count), 8'(first_bin), short_code, !short_code, 6'(SEARCH_SLOT)
+              }, err);
     check(!err, {label, ": search command accepted"});
     issued = cycle;
     while (records_seen == records_before) begin
@@ -393,20 +437,31 @@ module tb_acq_bench #(
     search_cycles = cycle - issued;
     repeat (4) @(posedge clk);
 
-    header = beats[0];
-    body = beats[1];
-    tail = beats[2];
+    result_at = beats.size() - int'(RESULT_BEATS);
+    if (surfaces) check_surfaces(first_bin, bin_count, label);
+    header = beats[result_at];
+    body = beats[result_at+1];
+    tail = beats[result_at+2];
+    refined = beats[result_at+3];
     dut_phase = int'(header[45:32]);
+    dut_peak_phase = int'(refined[125:112]);
+    dut_refined_phase = real'(refined[85:64]) / 256.0;
+    dut_refined_doppler = real'($signed(refined[111:96])) / 256.0;
     dut_bin = int'($signed(header[55:48]));
     $display("%s: search took %0d cycles (%.2f ms at 368.28 MHz)", label, search_cycles,
              real'(search_cycles) / 368280.0);
     $display(
         "%s: design bin %0d phase %0d, NumPy bin %0d (surface peak %0d) phase %0d, truth bin %0d phase %.2f",
-        label, dut_bin, dut_phase, numpy_bin, numpy_scan_bin, numpy_phase, truth_bin, truth_phase);
+        label, dut_bin, dut_phase, numpy_bin, numpy_scan_bin, numpy_reported_phase, truth_bin,
+        truth_phase);
+    $display(
+        "%s: refined phase design %.3f NumPy %.3f, refined Doppler design %.3f NumPy %.3f bins, surface peak phase design %0d NumPy %0d",
+        label, dut_refined_phase, numpy_refined_phase, dut_refined_doppler, numpy_refined_doppler,
+        dut_peak_phase, numpy_phase);
     check(header[26] == (numpy_bin != numpy_scan_bin), {
           label, ": overlay flag set exactly when the rule moves the bin"});
     check(
-        beats.size() == 3 && header[7:0] == REC_ACQ_RESULT && header[15:8] == 8'd3 &&
+        result_at >= 0 && header[7:0] == REC_ACQ_RESULT && header[15:8] == 8'(RESULT_BEATS) &&
           header[23:16] == 8'(SEARCH_SLOT) && header[127:64] == 64'(start),
         {label, ": record header type, length, slot and snapshot start"});
 
@@ -418,6 +473,25 @@ module tb_acq_bench #(
     reg_read(OFS_RESULT_SECOND, second);
     reg_read(OFS_RESULT_SUM_LO, sum_low);
     reg_read(OFS_RESULT_CYCLES, cycles_reg);
+    reg_read(OFS_RESULT_REFINED_PHASE, refined_phase_reg);
+    reg_read(OFS_RESULT_REFINED_DOPPLER, refined_doppler_reg);
+    check(
+        refined_phase_reg == 32'(refined[85:64]) && refined_doppler_reg == {16'd0, refined[111:96]},
+        {label, ": refined result registers match the record"});
+    check(refined[127:126] == 2'b00 && refined[95:86] == '0 && header[47:46] == 2'b00, {
+          label, ": unused result record bits are zero"});
+    check(
+        int'(refined[85:64] + 22'd128) / 256 % int'(POINTS) == dut_phase &&
+            (dut_refined_doppler - real'(dut_bin)) <= 0.5 &&
+            (dut_refined_doppler - real'(dut_bin)) >= -0.5,
+        {label, ": reported code phase and bin round from the refined values"});
+    if (!(value[13:0] == 14'(dut_phase) && value[23:16] == header[55:48] && peak == body[31:0] &&
+          cycles_reg == tail[127:96] && tail[76:64] == 13'(phase) && sum_low == tail[31:0])) begin
+      $display(
+          "%s: registers position %h peak %h cycles %0d sum %h, record phase %0d bin %h peak %h cycles %0d sum %h snapshot phase %0d",
+          label, value, peak, cycles_reg, sum_low, dut_phase, header[55:48], body[31:0],
+          tail[127:96], tail[31:0], tail[76:64]);
+    end
     check(
         value[13:0] == 14'(dut_phase) && value[23:16] == header[55:48] &&
           peak == body[31:0] && previous == body[63:32] && next == body[95:64] &&
@@ -426,15 +500,24 @@ module tb_acq_bench #(
         {label, ": result registers match the record"});
 
     // Agree with the NumPy surface
-    difference = wrap_phase(real'(dut_phase) - real'(numpy_phase), period);
+    difference = wrap_phase(real'(dut_phase) - real'(numpy_reported_phase), period);
     if (ratio_runner > 1.1) begin
       check(dut_bin == numpy_bin && difference <= 1.0 && difference >= -1.0, {
             label, ": peak bin and code phase agree with NumPy"});
+      if (dut_peak_phase == numpy_phase && !short_code) begin
+        check(abs_real(wrap_phase(dut_refined_phase - numpy_refined_phase, period)
+              ) <= REFINED_PHASE_TOLERANCE, $sformatf(
+              "%s: refined code phase within %.2f sample of NumPy", label, REFINED_PHASE_TOLERANCE
+              ));
+        check(abs_real(dut_refined_doppler - numpy_refined_doppler) <= REFINED_DOPPLER_TOLERANCE,
+              $sformatf(
+              "%s: refined Doppler within %.2f bin of NumPy", label, REFINED_DOPPLER_TOLERANCE));
+      end
     end else begin
       $display("%s: NumPy peak only %.3f above the next bin, location not compared", label,
                ratio_runner);
     end
-    if (dut_phase == numpy_phase && !short_code) begin
+    if (dut_peak_phase == numpy_phase && !short_code) begin
       real dut_previous;
       real dut_next;
       real dut_second;
@@ -461,9 +544,139 @@ module tb_acq_bench #(
     // Right means the nearest bin and the code phase within one sample
     difference = wrap_phase(real'(dut_phase) - truth_phase, period);
     hit = (dut_bin == truth_bin) && (difference <= 1.0) && (difference >= -1.0);
+    $display("%s: ideal search bin %0d, %0s; without refinement %0s", label, ideal_bin,
+             ideal_hit ? "hit" : "miss", ideal_hit_unrefined ? "hit" : "miss");
     if (hit) $display("%s: hit", label);
     else $display("%s: miss", label);
     $fflush();
+  endtask
+
+  function automatic int reverse_slot(input int slot);
+    int phase;
+    phase = 0;
+    for (int i = 0; i < 14; i++) phase |= ((slot >> i) & 1) << (13 - i);
+    return phase;
+  endfunction
+
+  // Check the surface records in front of the result record
+  task automatic check_surfaces(input int first_bin, input int bin_count, input string label);
+    logic [REC_W-1:0] result_header;
+    logic [REC_W-1:0] result_body;
+    logic [REC_W-1:0] result_refined;
+    logic [REC_W-1:0] header;
+    logic [31:0] entry;
+    logic [31:0] largest;
+    int largest_bin;
+    int largest_phase;
+    int peak_phase;
+    int record_count;
+    int result_at;
+    int middle;
+    int file;
+    int count;
+    real expected;
+    real worst;
+    bit headers_right;
+    bit neighbours_right;
+    logic [31:0] middle_cells[POINTS];
+    logic [31:0] before_cell;
+    logic [31:0] after_cell;
+
+    result_at = beats.size() - int'(RESULT_BEATS);
+    result_header = beats[result_at];
+    result_body = beats[result_at+1];
+    result_refined = beats[result_at+3];
+    peak_phase = int'(result_refined[125:112]);
+    record_count = bin_count * int'(SURFACE_RECORDS);
+    middle = bin_count / 2;
+    check(result_at == record_count * int'(SURFACE_BEATS), $sformatf(
+          "%s: %0d surface records of %0d beats before the result record",
+          label,
+          record_count,
+          SURFACE_BEATS
+          ));
+    if (result_at != record_count * int'(SURFACE_BEATS)) return;
+
+    // Walk the records in bin and slot order
+    headers_right = 1'b1;
+    largest = '0;
+    largest_bin = -1;
+    largest_phase = -1;
+    before_cell = '0;
+    after_cell = '0;
+    for (int r = 0; r < record_count; r++) begin
+      int bin_index;
+      int first_slot;
+      header = beats[r*SURFACE_BEATS];
+      bin_index = r / int'(SURFACE_RECORDS);
+      first_slot = (r % int'(SURFACE_RECORDS)) * 32;
+      if (header[7:0] != REC_ACQ_SURFACE || header[15:8] != 8'(SURFACE_BEATS) ||
+          header[23:16] != 8'(SEARCH_SLOT) || header[45:32] != 14'(first_slot) ||
+          header[55:48] != 8'(first_bin + bin_index) || header[63:56] != result_header[63:56] ||
+          header[127:64] != result_header[127:64] || header[47:46] != 2'b00) begin
+        if (headers_right) $display("%s: surface record %0d header %h", label, r, header);
+        headers_right = 1'b0;
+      end
+      for (int c = 0; c < 32; c++) begin
+        int phase;
+        entry = beats[r*SURFACE_BEATS+1+c/4][(c%4)*32+:32];
+        phase = reverse_slot(first_slot + c);
+        if (entry > largest || (entry == largest && largest_bin == bin_index && phase < largest_phase))
+            begin
+          largest = entry;
+          largest_bin = bin_index;
+          largest_phase = phase;
+        end
+        if (bin_index == middle) begin
+          middle_cells[phase] = entry;
+        end
+      end
+    end
+    check(headers_right, {
+          label, ": surface record headers carry type, slot, bin, slot order and exponent"});
+
+    // The scan peak is the largest surface entry, and its neighbours match the result record
+    neighbours_right = 1'b0;
+    for (int r = 0; r < record_count; r++) begin
+      if (r / int'(SURFACE_RECORDS) == largest_bin) begin
+        for (int c = 0; c < 32; c++) begin
+          int phase;
+          phase = reverse_slot((r % int'(SURFACE_RECORDS)) * 32 + c);
+          entry = beats[r*SURFACE_BEATS+1+c/4][(c%4)*32+:32];
+          if (phase == (peak_phase + int'(POINTS) - 1) % int'(POINTS)) before_cell = entry;
+          if (phase == (peak_phase + 1) % int'(POINTS)) after_cell = entry;
+        end
+      end
+    end
+    neighbours_right = (before_cell == result_refined[31:0]) && (after_cell == result_refined[63:32]);
+    check(largest == result_body[31:0] && largest_phase == peak_phase && neighbours_right,
+          $sformatf(
+          "%s: largest surface entry (bin %0d, phase %0d) is the peak and its neighbours are P- and P+",
+          label,
+          first_bin + largest_bin,
+          largest_phase
+          ));
+
+    // Compare the middle bin with NumPy, both scaled to the search peak
+    file = $fopen({work, "/surface.txt"}, "r");
+    if (file == 0) $fatal(1, "%s: no NumPy surface", label);
+    worst = 0.0;
+    for (int n = 0; n < int'(POINTS); n++) begin
+      count = $fscanf(file, "%f", expected);
+      if (count != 1) $fatal(1, "%s: short NumPy surface at %0d", label, n);
+      if (abs_real(real'(middle_cells[n]) / real'(largest) - expected) > worst) begin
+        worst = abs_real(real'(middle_cells[n]) / real'(largest) - expected);
+      end
+    end
+    $fclose(file);
+    $display("%s: surface of bin %0d against NumPy, worst difference %.4f of the peak", label,
+             first_bin + middle, worst);
+    check(worst <= SURFACE_TOLERANCE, $sformatf(
+          "%s: surface of bin %0d within %.2f of the NumPy surface",
+          label,
+          first_bin + middle,
+          SURFACE_TOLERANCE
+          ));
   endtask
 
   function automatic real wrap_phase(input real value, input int period);
@@ -590,6 +803,8 @@ module tb_acq_bench #(
     failed = 0;
     hits = 0;
     runs = 0;
+    ideal_hits = 0;
+    ideal_unrefined_hits = 0;
     feeding = 1'b0;
     feed_band = 0;
     discontinuity_at = -1;
@@ -621,6 +836,8 @@ module tb_acq_bench #(
       search_and_check(-40, 81, start, phase, 1'b0, $sformatf("seed %0d", QUICK_SEED), hit,
                        search_cycles);
       hits += hit;
+      ideal_hits += ideal_hit;
+      ideal_unrefined_hits += ideal_hit_unrefined;
       runs++;
       if (FFT_PATHS == 2) begin
         check(search_cycles <= 64'(SEARCH_TARGET_CYCLES), $sformatf(
@@ -630,6 +847,18 @@ module tb_acq_bench #(
                  search_cycles);
       end
       check(irq_count == 1, "one done interrupt per search");
+
+      // Surface records of three bins around the truth, then optionally of all 81 bins
+      search_and_check(SURFACE_FIRST_BIN, 3, start, phase, 1'b0, "surfaces, 3 bins", hit,
+                       search_cycles, 1'b1);
+      check(hit, "surface search still reports the true bin and code phase");
+      $display("surface search over 3 bins took %0d cycles", search_cycles);
+      if ($test$plusargs("acq_surface_full")) begin
+        search_and_check(-40, 81, start, phase, 1'b0, "surfaces, 81 bins", hit, search_cycles,
+                         1'b1);
+        $display("surface search over 81 bins took %0d cycles (%.2f ms)", search_cycles,
+                 real'(search_cycles) / 368280.0);
+      end
 
       if (FFT_PATHS == 2) begin
         register_errors();
@@ -671,8 +900,10 @@ module tb_acq_bench #(
         capture(start, phase);
         search_and_check(-40, 81, start, phase, 1'b0, $sformatf("seed %0d", s), hit, search_cycles);
         hits += hit;
+        ideal_hits += ideal_hit;
+        ideal_unrefined_hits += ideal_hit_unrefined;
         runs++;
-        $display("running hit count %0d of %0d", hits, runs);
+        $display("running hit count %0d of %0d, ideal search %0d", hits, runs, ideal_hits);
         $fflush();
       end
       if (seeds == LONG_SEEDS) begin
@@ -680,6 +911,8 @@ module tb_acq_bench #(
               "%0d of %0d seeds right at 40 dB-Hz (target %0d)", hits, runs, HIT_TARGET));
       end
     end
+    $display("ideal hits %0d of %0d at 40 dB-Hz (without refinement %0d)", ideal_hits, runs,
+             ideal_unrefined_hits);
     $display("hits %0d of %0d at 40 dB-Hz", hits, runs);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "acquisition bench failed");

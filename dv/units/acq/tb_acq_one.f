@@ -18,6 +18,8 @@ rtl/acq/bbp_acq_replica.sv
 rtl/acq/bbp_acq_reorder.sv
 rtl/acq/bbp_acq_spectra.sv
 rtl/acq/bbp_acq_accum.sv
+rtl/acq/bbp_acq_refine.sv
+rtl/acq/bbp_acq_surface.sv
 rtl/acq/bbp_acq_ctrl.sv
 rtl/acq/bbp_acq.sv
 rtl/acq/bbp_acq_sva.sv

@@ -528,6 +528,7 @@ module tb_host;
   // Exact FIFO model, valid while nothing leaves the FIFO
   bit model_exact = 1'b0;
   int model_free = FIFO_BEATS;
+  localparam int SURFACE_RESERVE = 448;
   int unsigned model_drops[REC_TYPES];
   int unsigned acq_wait_cycles = 0;
 
@@ -636,7 +637,11 @@ module tb_host;
             mon_beats[p].delete();
             length = int'(rec.data[p][15:8]);
             if (model_exact) begin
-              if (p == 2) begin
+              if (p == 2 && rec.data[p][7:0] == REC_ACQ_SURFACE) begin
+                check(length + SURFACE_RESERVE <= model_free,
+                      "surface record taken without leaving the tracking share free");
+                model_free -= length;
+              end else if (p == 2) begin
                 check(length <= model_free, "acquisition record taken without room");
                 model_free -= length;
               end else if (length <= model_free) begin
@@ -1256,6 +1261,65 @@ module tb_host;
     clear_drop_counters();
   endtask
 
+  // Surface records wait while the tracking share would be touched, and tracking goes on
+  task automatic test_surface_share();
+    record_item surface;
+    record_item fitting;
+    record_item channel;
+    $display("[%0d] surface share of the record FIFO, DMA disabled", cycle);
+    reset_books();
+    program_buffer(40'h10_0000_0000, 40'h4000);
+    model_free  = FIFO_BEATS;
+    model_exact = 1'b1;
+
+    // Leave 452 free beats, four short of a surface record and its share
+    for (int i = 0; i < 12; i++) offer(make_record(0, REC_CORR, 5));
+    wait_offers_done();
+    wait_cycles(10);
+    surface = make_record(2, REC_ACQ_SURFACE, 9);
+    offer(surface);
+    wait_cycles(100);
+    check(!taken_by_serial.exists(surface.serial),
+          "surface record held while fewer than 457 beats are free");
+    channel = make_record(1, REC_MEAS_CHANNEL, 3);
+    offer(channel);
+    for (int i = 0; i < 200 && (offer_q[1].size() != 0 || prod_busy[1]); i++) @(posedge clk);
+    wait_cycles(10);
+    check(taken_by_serial.exists(channel.serial) && model_drops[2] == 0,
+          "tracking record taken while a surface record waits");
+    check(!taken_by_serial.exists(surface.serial), "surface record still held");
+
+    // Start again with exactly 457 free beats, where a surface record fits
+    model_exact = 1'b0;
+    reg_write(A_DMA_CTRL, 32'h31);
+    wait_offers_done();
+    wait_dma_idle();
+    consume();
+    check(taken_by_serial.exists(surface.serial), "held surface record written once room returns");
+    reg_write(A_DMA_CTRL, 32'h30);
+    wait_dma_idle();
+    check_accounting("surface share");
+    reset_books();
+    model_free  = FIFO_BEATS;
+    model_exact = 1'b1;
+    for (int i = 0; i < 11; i++) offer(make_record(0, REC_CORR, 5));
+    wait_offers_done();
+    wait_cycles(10);
+    fitting = make_record(2, REC_ACQ_SURFACE, 9);
+    offer(fitting);
+    wait_cycles(40);
+    check(taken_by_serial.exists(fitting.serial) && model_free == 448,
+          "surface record taken when exactly its share plus 448 beats are free");
+    model_exact = 1'b0;
+    reg_write(A_DMA_CTRL, 32'h31);
+    wait_offers_done();
+    wait_dma_idle();
+    consume();
+    check_accounting("surface share, fitting");
+    reg_write(A_DMA_CTRL, 32'h30);
+    clear_drop_counters();
+  endtask
+
   task automatic test_buffer_full();
     logic [31:0] data;
     int unsigned model_position;
@@ -1693,6 +1757,7 @@ module tb_host;
     test_same_cycle();
     test_config_lock();
     test_fifo_full();
+    test_surface_share();
     test_disable_hold();
     test_buffer_full();
     test_bad_buffer();
