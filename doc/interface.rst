@@ -3298,8 +3298,8 @@ a copy of it negated from the epoch to the end of the replica (samples below 16,
 modulo 16,384). Both powers of each block are brought to one exponent and the larger is kept. The
 five kept powers are summed per bin. A neighbour's sum must beat that of b* outright to be
 chosen, and if both neighbours tie, b* − 1 is taken. When the rule moves the bin, flag bit 2 of
-the record is set. The code phase, the peak value and the neighbour values stay those of the
-plain surface at b*.
+the record is set. The peak value and the neighbour values stay those of the plain surface at
+b*, and the code phase is refined from it as described next.
 
 Refined code phase and Doppler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3570,12 +3570,12 @@ Searches run in the order they were queued. A capture command is refused while a
 waits to start its record, so a queued search always uses the snapshot that was held when it
 started. A capture discards the held snapshot at once, and searches queued behind it wait for the
 new one. A core reset empties the queue, drops the snapshot and any search in progress without a
-record, and returns the registers to their reset values. The register bus answers from the first
+result record or further surface records, and returns the registers to their reset values. The register bus answers from the first
 cycle after reset. The engine needs 32,768 cycles after reset before it can transform, which is
 far less than one captured block.
 
-The result record is offered as one whole record and the engine waits for the host to take it.
-It does not drop results.
+The result record and every surface record are offered as whole records, and the engine waits
+for the host to take each one. It drops neither.
 
 Timing
 ------
