@@ -3658,19 +3658,34 @@ They write their files under ``build/acq`` in the folder they run in, and the pl
        both FFT forms: bit-identical results, and within 1 LSB RMS and 8 LSB peak of NumPy
    * - ``tb_acq.f``
      - Two paths. Seed 1001 at 40 dB-Hz over 81 bins against the NumPy surface model and the
-       truth, the 10 ms search time, register refusals, the queue, a reset in mid-search with an
-       access in the first cycle after it, the overlay 010101 case and a short BPSK code on band 1
-       with a discontinuity in the snapshot
+       truth, the 10 ms search time, surface records over three bins, register refusals, the
+       queue, a reset in mid-search with an access in the first cycle after it, the overlay 010101
+       case and a short BPSK code on band 1 with a discontinuity in the snapshot. The plusarg
+       ``+acq_surface_full`` adds a surface search over all 81 bins and prints its time.
    * - ``tb_acq_one.f``
-     - One path. Seed 1001 at 40 dB-Hz over 81 bins, and the search time
+     - One path. Seed 1001 at 40 dB-Hz over 81 bins with its search time, and the surface records
+       over three bins
    * - ``long_acq.f``
-     - Seeds 1001 to 1050 at 40 dB-Hz and the hit count. ``dv/units/acq/run_long.sh`` builds it
-       and runs it as parallel jobs.
+     - Seeds 1001 to 1050 at 40 dB-Hz, the hit count and the ideal search's hit count.
+       ``dv/units/acq/run_long.sh`` builds it and runs it as parallel jobs.
 
-The NumPy model applies this specification (mixer table, resampler, requantization, overlay rule)
-in floating point from the samples the testbench feeds. The design must report the same bin and a
-code phase within one sample. Its neighbour ratios to the peak must agree within 0.05, its
-second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. The stimulus is an E1-like signal with a random 4,092-chip code,
+The NumPy model applies this specification (mixer table, resampler, requantization, overlay rule,
+refinement) in floating point from the samples the testbench feeds. The design must report the
+same bin and a code phase within one sample. Its neighbour ratios to the peak must agree within
+0.05, its second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. When the surface
+peak lies at the same n*, the refined code phase must agree within 0.1 sample and the refined
+Doppler within 0.05 bin. The stimulus is an E1-like signal with a random 4,092-chip code,
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
 front-end levels.
+
+The surface records are checked for their count, order and header fields. The largest cell over
+all bins must equal the peak value of the result record at n*, and its neighbours must equal P−
+and P+. Every cell of the middle bin, divided by the peak value, must lie within 0.03 of the
+NumPy surface divided by its peak.
+
+The model also runs an ideal search for each seed, with a true exponential mixer, an
+integrate-and-dump window centred on each output instant, no requantization and floating-point
+transforms, on the same bin grid, blocks and decision rule. Its command ``losses`` repeats a
+seed's search with one fixed-point step at a time (requantization, resampling, stored 8-bit
+spectra and exponents, halving at every FFT stage) to find the step that loses a seed.
 
