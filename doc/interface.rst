@@ -3581,8 +3581,10 @@ Timing
 ------
 
 A search on a held snapshot takes 437 transforms (405 for the scan, 15 for the rerun of three
-bins, one replica, one flipped replica and 15 for the flipped rerun) plus pipeline fill and the
-code fetch. With two paths a transform takes 8,192 cycles and with one path 16,384.
+bins, one replica, one flipped replica and 15 for the flipped rerun) plus pipeline fill, the
+code fetch and about 50 cycles of refinement. With two paths a transform takes 8,192 cycles and
+with one path 16,384. With surface records each bin also waits for the FFT pipeline to drain
+and for its 512 records (4,608 beats) to be taken, so the search time then depends on the DMA.
 
 .. list-table:: Measured in the unit testbench
    :header-rows: 1
@@ -3591,11 +3593,14 @@ code fetch. With two paths a transform takes 8,192 cycles and with one path 16,3
      - Result
      - Target
    * - search time, two paths, 81 bins
-     - 3,623,656 cycles (9.84 ms)
+     - 3,623,713 cycles (9.84 ms)
      - 3,682,800 cycles (10 ms)
    * - search time, one path, 81 bins
-     - 7,244,520 cycles (19.67 ms)
+     - 7,244,575 cycles (19.67 ms)
      - 3,682,800 cycles (10 ms), missed
+   * - search time with surface records, two paths, 81 bins
+     - 4,920,972 cycles (13.36 ms)
+     - none
    * - seeds right at 40 dB-Hz (seeds 1001 to 1050)
      - 46 of 50
      - 48 of 50, missed

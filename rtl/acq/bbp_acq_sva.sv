@@ -12,6 +12,9 @@ module bbp_acq_sva #(
     input logic             record_ready,
     input logic             record_last,
     input logic [    127:0] record_data,
+    input logic             result_valid,
+    input logic             surface_valid,
+    input logic             surface_start,
     input logic             code_req,
     input logic             code_gnt,
     input logic [     15:0] code_addr,
@@ -44,6 +47,13 @@ module bbp_acq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) record_valid && !record_ready |=> $stable(
       record_data
   ));
+
+  // Surface records and the result record never meet, and a bin's surface starts only when idle
+  a_records_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(result_valid && surface_valid));
+  a_surface_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      surface_start |-> !surface_valid && !frame_active);
 
   // Code requests hold their address until granted
   a_code_held :
@@ -102,6 +112,9 @@ bind bbp_acq bbp_acq_sva #(
     .record_ready   (records.ready[PROD_INDEX]),
     .record_last    (records.last[PROD_INDEX]),
     .record_data    (records.data[PROD_INDEX]),
+    .result_valid   (result_valid),
+    .surface_valid  (surface_valid),
+    .surface_start  (surface_start),
     .code_req       (code.req[REQ_INDEX]),
     .code_gnt       (code.gnt[REQ_INDEX]),
     .code_addr      (code.addr[REQ_INDEX]),
