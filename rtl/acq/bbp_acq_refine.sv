@@ -1,7 +1,7 @@
 // Acquisition peak refinement
 
 // Square roots and quotients are formed one bit a cycle. The unit runs once per search, after
-// the overlay rerun, so its 48 cycles do not count against the scan.
+// the overlay rerun, so its 55 cycles hardly add to the search time.
 module bbp_acq_refine #(
     localparam int unsigned POS_W    = 14,
     localparam int unsigned VALUE_W  = 32,

@@ -292,7 +292,7 @@ class Search:
             return store_mantissas(spectrum)
         return spectrum, 0
 
-    def block_power(self, block, rotated, exponent_r):
+    def block_power(self, block, rotated):
         product = self.spectra[block] * np.conj(rotated)
         if 'store' in self.steps:
             shift = self.top - self.exponents[block]
@@ -307,12 +307,11 @@ class Search:
             power = np.abs(np.fft.ifft(product)) ** 2
         return power
 
-    def surface(self, b, reference=None):
-        reference = self.reference if reference is None else reference
-        rotated = np.roll(reference, b)
+    def surface(self, b):
+        rotated = np.roll(self.reference, b)
         total = np.zeros(POINTS)
         for block in range(BLOCKS):
-            total += self.block_power(block, rotated, 0)
+            total += self.block_power(block, rotated)
         return np.minimum(total, 2.0**32 - 1) if 'halve' in self.steps else total
 
     def run(self, first_bin, count):
@@ -335,8 +334,8 @@ class Search:
             b = int(self.bins[self.peak_index]) + offset
             total = 0.0
             for block in range(BLOCKS):
-                plain = self.block_power(block, np.roll(self.reference, b), 0)[phase]
-                flip = self.block_power(block, np.roll(flipped_reference, b), 0)[phase]
+                plain = self.block_power(block, np.roll(self.reference, b))[phase]
+                flip = self.block_power(block, np.roll(flipped_reference, b))[phase]
                 if 'store' in self.steps:
                     plain = np.floor(plain / 2.0**max(drop, 0))
                     flip = np.floor(flip / 2.0**max(-drop, 0))
