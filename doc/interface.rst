@@ -3411,7 +3411,9 @@ that does not fit is still taken beat by beat, but discarded, and the ``DROP_FIF
 type is incremented. These producers therefore never wait longer than one record of each other
 producer. An acquisition record is never dropped at admission. Its ``ready`` stays low until it
 fits, while records of the other producers are taken as usual, because acquisition is not real time
-and waits for the DMA instead.
+and waits for the DMA instead. An acquisition surface record (type 0x05) is admitted only if its
+length does not exceed the free beats less 448. Surface records therefore never hold more than 64
+beats, and at least 448 beats stay free for tracking records while surface records wait.
 
 Record DMA
 ----------
@@ -3751,7 +3753,8 @@ and the engine is idle, and it proceeds as follows:
    of these. Ties go to the lower code phase within a bin and to the earlier bin across bins.
 6. The peak bin b* and its neighbours b* − 1 and b* + 1 are correlated again at the peak code
    phase n*. This gives the neighbour values, and for b* the second peak and the surface sum.
-7. The overlay rule below is applied, and the result record is sent.
+7. The overlay rule below is applied, the code phase and Doppler are refined (see below), and
+   the result record is sent.
 
 The code phase n is the lag of the circular correlation, so the received primary-code epoch lies
 at resampled sample n of each block. The epoch is close to input sample
@@ -3776,13 +3779,39 @@ a copy of it negated from the epoch to the end of the replica (samples below 16,
 modulo 16,384). Both powers of each block are brought to one exponent and the larger is kept. The
 five kept powers are summed per bin. A neighbour's sum must beat that of b* outright to be
 chosen, and if both neighbours tie, b* − 1 is taken. When the rule moves the bin, flag bit 2 of
-the record is set. The code phase, the peak value and the neighbour values stay those of the
-plain surface at b*.
+the record is set. The peak value and the neighbour values stay those of the plain surface at
+b*, and the code phase is refined from it as described next.
+
+Refined code phase and Doppler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reported code phase and bin are chosen from refined estimates rather than from the surface
+cell alone. Let P0 be the peak value at n*, and P− and P+ the values of bin b* at n* − 1 and
+n* + 1 (modulo 16,384). The code phase offset is
+
+  q = floor(128 × abs(P+ − P−) / (P0 − min(P−, P+))), or 0 when the divisor is 0.
+
+The refined code phase C, in units of 1/256 sample, is 256 n* + 128 + q when P+ ≥ P− and
+256 n* + 128 − q otherwise, modulo 2^22. The term 128 moves the estimate half a sample later to
+undo the delay of the integrate-and-dump window. The reported code phase is
+floor((C + 128) / 256) modulo 16,384, which is n* + 1 or n*.
+
+The refined Doppler starts from the reported bin c (after the overlay rule) and its overlay
+metric Mc. The neighbour used is b* when c differs from b*. When c = b*, it is b* + 1 if
+M(b* + 1) ≥ M(b* − 1), else b* − 1. With Mn the neighbour's metric and s = +1 when the
+neighbour lies above c (−1 below), the offset is
+
+  d = floor(256 × isqrt(Mn) / (isqrt(Mc) + isqrt(Mn))), or 0 when the divisor is 0,
+
+where isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit
+two's complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the
+reported bin. The overlay metrics of the three bins are the sums of the five kept block powers
+described in the overlay rule.
 
 Result record
 -------------
 
-A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
+A search sends one ``REC_ACQ_RESULT`` record of four beats as producer 2.
 
 .. list-table::
    :header-rows: 1
@@ -3795,7 +3824,7 @@ A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
      - type, ``REC_ACQ_RESULT`` (0x04)
    * - 0
      - 15:8
-     - length, 3
+     - length, 4
    * - 0
      - 23:16
      - code slot
@@ -3805,7 +3834,7 @@ A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
        by the overlay rule
    * - 0
      - 45:32
-     - code phase n* (samples at 4.096 Msps)
+     - reported code phase, floor((C + 128) / 256) (samples at 4.096 Msps)
    * - 0
      - 55:48
      - reported bin, two's complement (Doppler = bin × 250 Hz from the center frequency)
@@ -3839,9 +3868,78 @@ A search sends one ``REC_ACQ_RESULT`` record of three beats as producer 2.
    * - 2
      - 127:96
      - search cycles, from the start of the search to the record
+   * - 3
+     - 31:0
+     - value of bin b* at n* − 1 (P−)
+   * - 3
+     - 63:32
+     - value of bin b* at n* + 1 (P+)
+   * - 3
+     - 85:64
+     - refined code phase C, 1/256 sample
+   * - 3
+     - 111:96
+     - refined Doppler, two's complement, 1/256 bin
+   * - 3
+     - 125:112
+     - code phase n* of the surface peak
+
+Bits not listed are 0.
 
 Surface values of one search share the surface exponent, so ratios between them need no
 scaling. ``irq_acq_done`` pulses for one cycle when the last beat of the record is taken.
+
+Surface records
+---------------
+
+When bit 23 of ``SEARCH`` is set, the search also writes the surface of every scanned bin as
+``REC_ACQ_SURFACE`` records. The accumulator holds the surface in FFT output order, and the
+records copy it in that order: slot t (0 to 16,383) holds the cell of code phase bitrev14(t),
+where bitrev14 reverses the 14 bits of t. Each record carries 32 cells, so a bin takes 512
+records, sent in slot order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - type, ``REC_ACQ_SURFACE`` (0x05)
+   * - 0
+     - 15:8
+     - length, 9
+   * - 0
+     - 23:16
+     - code slot
+   * - 0
+     - 31:24
+     - flags: bit 0 accumulator saturated in this search so far, bit 1 discontinuity in the
+       snapshot
+   * - 0
+     - 45:32
+     - first slot t0 of the record, a multiple of 32
+   * - 0
+     - 55:48
+     - bin, two's complement
+   * - 0
+     - 63:56
+     - surface exponent, as in the result record
+   * - 0
+     - 127:64
+     - snapshot start sample index
+   * - 1 to 8
+     - 32k + 31:32k
+     - cell of slot t0 + 4 (beat − 1) + k, for k = 0 to 3
+
+After the last block of a bin the engine sends the bin's 512 records before it starts the next
+bin. It does not drop them. It waits whenever the record FIFO refuses a record, so the scan runs
+at the pace of the DMA. The records of a search come in bin order and before its result record.
+Records of the other producers can be taken between any two surface records. The three bins of
+the overlay rerun are not sent. The host admits a surface record only while 448 beats of the
+record FIFO stay free after it (see the record FIFO), so surface records never hold more than 64
+beats and tracking records keep the rest.
 
 Registers
 ---------
@@ -3880,8 +3978,9 @@ nothing.
      - ``SEARCH``
      - W
      - queue a search: bits 5:0 slot, bit 6 BOC(1,1), bit 7 short code (1,023 chips repeated
-       four times), bits 15:8 first bin (two's complement), bits 22:16 bin count (1 to 81).
-       Refused when the queue is full or the count is 0 or above 81.
+       four times), bits 15:8 first bin (two's complement), bits 22:16 bin count (1 to 81),
+       bit 23 write surface records. Refused when the queue is full or the count is 0 or
+       above 81.
    * - 0x014
      - ``SNAP_INDEX_LO``
      - R
@@ -3897,7 +3996,7 @@ nothing.
    * - 0x020
      - ``RESULT_POSITION``
      - R
-     - bits 13:0 code phase, bits 23:16 reported bin, bits 29:24 slot
+     - bits 13:0 reported code phase, bits 23:16 reported bin, bits 29:24 slot
    * - 0x024
      - ``RESULT_PEAK``
      - R
@@ -3930,6 +4029,14 @@ nothing.
      - ``RESULT_CYCLES``
      - R
      - search cycles of the last result
+   * - 0x044
+     - ``RESULT_REFINED_PHASE``
+     - R
+     - bits 21:0 refined code phase C
+   * - 0x048
+     - ``RESULT_REFINED_DOPPLER``
+     - R
+     - bits 15:0 refined Doppler, two's complement, 1/256 bin
 
 ``CONTROL`` and ``SEARCH`` act on any write, whatever its strobes. Bin numbers are 8-bit two's
 complement, so the first bin plus the count less one should stay within −128 to 127. Beyond that
@@ -3944,19 +4051,21 @@ Searches run in the order they were queued. A capture command is refused while a
 waits to start its record, so a queued search always uses the snapshot that was held when it
 started. A capture discards the held snapshot at once, and searches queued behind it wait for the
 new one. A core reset empties the queue, drops the snapshot and any search in progress without a
-record, and returns the registers to their reset values. The register bus answers from the first
+result record or further surface records, and returns the registers to their reset values. The register bus answers from the first
 cycle after reset. The engine needs 32,768 cycles after reset before it can transform, which is
 far less than one captured block.
 
-The result record is offered as one whole record and the engine waits for the host to take it.
-It does not drop results.
+The result record and every surface record are offered as whole records, and the engine waits
+for the host to take each one. It drops neither.
 
 Timing
 ------
 
 A search on a held snapshot takes 437 transforms (405 for the scan, 15 for the rerun of three
-bins, one replica, one flipped replica and 15 for the flipped rerun) plus pipeline fill and the
-code fetch. With two paths a transform takes 8,192 cycles and with one path 16,384.
+bins, one replica, one flipped replica and 15 for the flipped rerun) plus pipeline fill, the
+code fetch and about 50 cycles of refinement. With two paths a transform takes 8,192 cycles and
+with one path 16,384. With surface records each bin also waits for the FFT pipeline to drain
+and for its 512 records (4,608 beats) to be taken, so the search time then depends on the DMA.
 
 .. list-table:: Measured in the unit testbench
    :header-rows: 1
@@ -3965,11 +4074,14 @@ code fetch. With two paths a transform takes 8,192 cycles and with one path 16,3
      - Result
      - Target
    * - search time, two paths, 81 bins
-     - 3,623,656 cycles (9.84 ms)
+     - 3,623,713 cycles (9.84 ms)
      - 3,682,800 cycles (10 ms)
    * - search time, one path, 81 bins
-     - 7,244,520 cycles (19.67 ms)
+     - 7,244,575 cycles (19.67 ms)
      - 3,682,800 cycles (10 ms), missed
+   * - search time with surface records, two paths, 81 bins
+     - 4,920,972 cycles (13.36 ms)
+     - none
    * - seeds right at 40 dB-Hz (seeds 1001 to 1050)
      - 46 of 50
      - 48 of 50, missed
@@ -4032,23 +4144,34 @@ They write their files under ``build/acq`` in the folder they run in, and the pl
        both FFT forms: bit-identical results, and within 1 LSB RMS and 8 LSB peak of NumPy
    * - ``tb_acq.f``
      - Two paths. Seed 1001 at 40 dB-Hz over 81 bins against the NumPy surface model and the
-       truth, the 10 ms search time, register refusals, the queue, a reset in mid-search with an
-       access in the first cycle after it, the overlay 010101 case and a short BPSK code on band 1
-       with a discontinuity in the snapshot
+       truth, the 10 ms search time, surface records over three bins, register refusals, the
+       queue, a reset in mid-search with an access in the first cycle after it, the overlay 010101
+       case and a short BPSK code on band 1 with a discontinuity in the snapshot. The plusarg
+       ``+acq_surface_full`` adds a surface search over all 81 bins and prints its time.
    * - ``tb_acq_one.f``
-     - One path. Seed 1001 at 40 dB-Hz over 81 bins, and the search time
+     - One path. Seed 1001 at 40 dB-Hz over 81 bins with its search time, and the surface records
+       over three bins
    * - ``long_acq.f``
-     - Seeds 1001 to 1050 at 40 dB-Hz and the hit count. ``dv/units/acq/run_long.sh`` builds it
-       and runs it as parallel jobs.
+     - Seeds 1001 to 1050 at 40 dB-Hz, the hit count and the ideal search's hit count.
+       ``dv/units/acq/run_long.sh`` builds it and runs it as parallel jobs.
 
-The NumPy model applies this specification (mixer table, resampler, requantization, overlay rule)
-in floating point from the samples the testbench feeds. The design must report the same bin and a
-code phase within one sample. Its neighbour ratios to the peak must agree within 0.05, its
-second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. The stimulus is an E1-like signal with a random 4,092-chip code,
+The NumPy model applies this specification (mixer table, resampler, requantization, overlay rule,
+refinement) in floating point from the samples the testbench feeds. The design must report the
+same bin and a code phase within one sample. Its neighbour ratios to the peak must agree within
+0.05, its second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. When the surface
+peak lies at the same n*, the refined code phase must agree within 0.1 sample and the refined
+Doppler within 0.05 bin. The stimulus is an E1-like signal with a random 4,092-chip code,
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
 front-end levels.
 
-Not built
----------
+The surface records are checked for their count, order and header fields. The largest cell over
+all bins must equal the peak value of the result record at n*, and its neighbours must equal P−
+and P+. Every cell of the middle bin, divided by the peak value, must lie within 0.03 of the
+NumPy surface divided by its peak.
 
-The diagnostic surface mode, which writes the surface of each bin through the DMA, is not built.
+The model also runs an ideal search for each seed, with a true exponential mixer, an
+integrate-and-dump window centred on each output instant, no requantization and floating-point
+transforms, on the same bin grid, blocks and decision rule. Its command ``losses`` repeats a
+seed's search with one fixed-point step at a time (requantization, resampling, stored 8-bit
+spectra and exponents, halving at every FFT stage) to find the step that loses a seed.
+
