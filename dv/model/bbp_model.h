@@ -228,6 +228,21 @@ double bbp_model_analytic_real(void *model, int corr, int q);
  * amplitude at delay_chips and phase mp_phase_cycles. */
 double bbp_model_envelope(void *model, double delay_chips, double mp_phase_cycles);
 
+/* Acquisition truth */
+
+/* Return the code phase that a search of a snapshot should report, from the generator: the
+ * position of the next pilot primary epoch of satellite sat, in samples at 4.096 Msps from the
+ * snapshot start at time index snap_index with resampler phase snap_phase, modulo 16,384. The
+ * peak itself is expected about half a sample earlier. Returns -1 for a bad satellite. */
+double bbp_model_acq_code_phase(void *model, int sat, long long snap_index, int snap_phase);
+
+/* Return the carrier of satellite sat at time_index in Hz from the acquisition mixer frequency
+ * given by the CENTER word. */
+double bbp_model_acq_doppler(void *model, int sat, long long time_index, long long center_word);
+
+/* Return the Doppler bin nearest a frequency offset in Hz. */
+int bbp_model_acq_bin(double offset_hz);
+
 #ifdef __cplusplus
 }
 #endif

@@ -88,4 +88,13 @@ import "DPI-C" function real bbp_model_analytic_real(input chandle model, input 
 import "DPI-C" function real bbp_model_envelope(input chandle model, input real delay_chips,
                                                 input real mp_phase_cycles);
 
+// Acquisition truth
+import "DPI-C" function real bbp_model_acq_code_phase(input chandle model, input int sat,
+                                                      input longint snap_index,
+                                                      input int snap_phase);
+import "DPI-C" function real bbp_model_acq_doppler(input chandle model, input int sat,
+                                                   input longint time_index,
+                                                   input longint center_word);
+import "DPI-C" function int bbp_model_acq_bin(input real offset_hz);
+
 `endif

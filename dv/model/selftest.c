@@ -17,6 +17,7 @@
 #define SEED_SUMS 0x5a45ull
 #define SEED_RATIO 0x4a710ull
 #define SEED_NOISE 0x401eull
+#define SEED_ACQ 0xac9ull
 
 static int passed;
 static int failed;
@@ -1465,6 +1466,80 @@ static void test_stop_before_update(void) {
   bbp_model_destroy(model);
 }
 
+/* Acquisition truth */
+
+/* Resample 4 ms of band 0 as the acquisition engine does (mixing in floating point), correlate
+ * with the engine's replica around the truth and check that the peak sits half a resampled sample
+ * before the reported epoch, as the integrate-and-dump window places it. */
+static void acq_truth_case(double code_phase, double doppler, int snap_phase) {
+  enum { N = 16384, FIRST = 1500, INPUTS = 163700 + FIRST };
+  static int si[INPUTS], sq[INPUTS];
+  static double yre[N], yim[N], replica[N];
+  void *model = bbp_model_create((long long)SEED_ACQ, 1);
+  bbp_model_slot_codes(model, 9, 4092, 4092, 25, 0, 0);
+  int sat = bbp_model_sat_add(model, 0, 9, BBP_SIG_BOC11, 60.0);
+  bbp_model_sat_set(model, sat, "doppler_hz", doppler);
+  bbp_model_sat_set(model, sat, "code_phase_chips", code_phase);
+  capture(model, si, sq, INPUTS);
+
+  /* Resample from time index FIRST */
+  memset(yre, 0, sizeof(yre));
+  memset(yim, 0, sizeof(yim));
+  for (int j = 0; FIRST + j < INPUTS; j++) {
+    long long out = ((long long)snap_phase + 512ll * j) / 5115;
+    if (out >= N) break;
+    double t = (FIRST + j) / BBP_SAMPLE_RATE;
+    double a = -2.0 * M_PI * doppler * t;
+    yre[out] += si[FIRST + j] * cos(a) - sq[FIRST + j] * sin(a);
+    yim[out] += si[FIRST + j] * sin(a) + sq[FIRST + j] * cos(a);
+  }
+
+  /* Build the replica */
+  for (int s = 0; s < N; s++) {
+    int h = (int)((long long)s * 1023 / 2048);
+    int chip = h / 2;
+    unsigned word = bbp_model_code_word(model, 9, chip / 32);
+    double c = ((word >> (chip % 32)) & 1) ? -1.0 : 1.0;
+    replica[s] = (h & 1) ? -c : c;
+  }
+
+  /* Correlate around the truth */
+  double truth = bbp_model_acq_code_phase(model, sat, FIRST, snap_phase);
+  int centre = (int)floor(truth);
+  double power[9];
+  int best = 0;
+  for (int lag = 0; lag < 9; lag++) {
+    int n = ((centre - 4 + lag) % N + N) % N;
+    double re = 0.0, im = 0.0;
+    for (int s = 0; s < N; s++) {
+      re += yre[(s + n) % N] * replica[s];
+      im += yim[(s + n) % N] * replica[s];
+    }
+    power[lag] = re * re + im * im;
+    if (power[lag] > power[best]) best = lag;
+  }
+  double peak = centre - 4 + best;
+  if (best > 0 && best < 8) {
+    double d = power[best - 1] - 2.0 * power[best] + power[best + 1];
+    if (d != 0.0) peak += 0.5 * (power[best - 1] - power[best + 1]) / d;
+  }
+  printf("  code phase %.2f chips, %.0f Hz, phase %d: truth %.3f, peak %.3f\n", code_phase,
+         doppler, snap_phase, truth, peak);
+  check(truth >= 0.0 && truth < N, "acquisition truth inside one block");
+  check(fabs(peak - (truth - 0.5)) <= 0.25, "correlation peak half a sample before the truth");
+  check(bbp_model_acq_bin(bbp_model_acq_doppler(model, sat, FIRST, 0)) ==
+            (int)floor(doppler / 250.0 + 0.5),
+        "acquisition truth bin");
+  bbp_model_destroy(model);
+}
+
+static void test_acq_truth(void) {
+  printf("acquisition truth: epoch position in resampled samples\n");
+  acq_truth_case(1234.3, 0.0, 0);
+  acq_truth_case(3000.77, 1830.0, 311);
+  acq_truth_case(17.1, -2260.0, 511);
+}
+
 int main(void) {
   test_spectrum();
   test_peak();
@@ -1485,6 +1560,7 @@ int main(void) {
   test_commands();
   test_cancel_start();
   test_stop_before_update();
+  test_acq_truth();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
