@@ -496,4 +496,76 @@ class firmware;
     tb_log::check(data === 32'd0, $sformatf("SLVERR read of 0x%05h returned 0x%08h", addr, data));
     env.axil.write_expect(addr, 32'h0, AXI_RESP_SLVERR);
   endtask
+
+  // Acquisition mixer word for a frequency in Hz
+  static function longint center_of(real hz);
+    return longint'(hz / 40.92e6 * 4294967296.0);
+  endfunction
+
+  // Point the acquisition engine at a band and mixer frequency
+  task acq_setup(int unsigned band, int unsigned shift, longint center);
+    env.wr(R_ACQ_CONFIG, {24'd0, 4'(shift), 2'd0, 2'(band)});
+    env.wr(R_ACQ_CENTER, 32'(center));
+  endtask
+
+  task automatic read_time(output longint unsigned time_index);
+    logic [31:0] low;
+    logic [31:0] high;
+    env.rd(R_TIME_LO, low);
+    env.rd(R_TIME_HI, high);
+    time_index = {high, low};
+  endtask
+
+  // Arm a capture between two reads of the time base
+  task automatic acq_capture(output longint unsigned armed_before,
+                             output longint unsigned armed_after,
+                             output logic [1:0] resp);
+    bit ok;
+    read_time(armed_before);
+    env.axil.write(R_ACQ_CONTROL, 32'd1, resp, ok);
+    read_time(armed_after);
+  endtask
+
+  task automatic acq_search(input int unsigned slot, input bit boc, input bit short_code,
+                            input int first_bin, input int unsigned count,
+                            output logic [1:0] resp);
+    bit ok;
+    env.axil.write(R_ACQ_SEARCH, {9'd0, 7'(count), 8'(first_bin), short_code, boc, 6'(slot)}, resp,
+                   ok);
+  endtask
+
+  // Poll STATUS until a bit reaches a level, every interval cycles
+  task automatic acq_wait_status(input int unsigned bit_index, input bit level,
+                                 input longint unsigned max_cycles, input int unsigned interval,
+                                 output logic [31:0] status, output bit reached);
+    longint unsigned waited = 0;
+    reached = 1'b0;
+    forever begin
+      env.rd(R_ACQ_STATUS, status);
+      if (status[bit_index] === level) begin
+        reached = 1'b1;
+        return;
+      end
+      if (waited >= max_cycles) return;
+      env.cycles(interval);
+      waited += interval;
+    end
+  endtask
+
+  // Poll STATUS until the completed-search count reaches a value
+  task automatic acq_wait_completed(input int unsigned count, input longint unsigned max_cycles,
+                                    output logic [31:0] status, output bit reached);
+    longint unsigned waited = 0;
+    reached = 1'b0;
+    forever begin
+      env.rd(R_ACQ_STATUS, status);
+      if (!$isunknown(status) && status[31:16] >= 16'(count)) begin
+        reached = 1'b1;
+        return;
+      end
+      if (waited >= max_cycles) return;
+      env.cycles(20_000);
+      waited += 20_000;
+    end
+  endtask
 endclass

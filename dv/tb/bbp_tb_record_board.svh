@@ -27,6 +27,31 @@ class record_board;
   // Set when the design may drop records, so that older expected records are skipped
   bit allow_drops;
 
+  // Decoded acquisition result records, in buffer order
+  typedef struct {
+    int unsigned     slot;
+    int unsigned     flags;
+    int unsigned     code_phase;
+    int              bin;
+    int unsigned     exponent;
+    longint unsigned snap_index;
+    int unsigned     snap_phase;
+    longint unsigned peak;
+    longint unsigned previous;
+    longint unsigned next;
+    longint unsigned second;
+    int unsigned     second_phase;
+    longint unsigned sum;
+    longint unsigned cycles;
+    int unsigned     length;
+    longint unsigned offset;
+  } acq_result_t;
+  acq_result_t acq_results[$];
+
+  // Acquisition surface records are kept whole for the scenario to decode
+  typedef logic [AXI_DATA_W-1:0] beat_list_t[$];
+  beat_list_t acq_surfaces[$];
+
   function new(axi_mem memory, chandle handle);
     mem   = memory;
     model = handle;
@@ -78,6 +103,15 @@ class record_board;
     end
     seen[rec_type]++;
 
+    // Keep acquisition records aside, because the model does not predict them
+    if (rec_type == ACQ_REC_RESULT || rec_type == ACQ_REC_SURFACE) begin
+      beat_list_t beats;
+      for (int unsigned k = 0; k < length; k++) beats.push_back(beat_at(offset + 16 * k));
+      if (rec_type == ACQ_REC_RESULT) acq_results.push_back(decode_acq_result(beats, offset));
+      else acq_surfaces.push_back(beats);
+      return 16 * length;
+    end
+
     // Skip expected records that the design dropped before this one. The model queues records
     // only as far as it has run, so run it up to this record first.
     if (allow_drops) begin
@@ -115,6 +149,51 @@ class record_board;
     return 16 * length;
   endfunction
 
+  // Unpack a result record as the acquisition section lays it out
+  static function acq_result_t decode_acq_result(beat_list_t beats, longint unsigned offset);
+    acq_result_t result;
+    logic [AXI_DATA_W-1:0] beat0 = beats[0];
+    logic [AXI_DATA_W-1:0] beat1 = beats.size() > 1 ? beats[1] : '0;
+    logic [AXI_DATA_W-1:0] beat2 = beats.size() > 2 ? beats[2] : '0;
+    result.length = beats.size();
+    result.offset = offset;
+    result.slot = beat0[23:16];
+    result.flags = beat0[31:24];
+    result.code_phase = beat0[45:32];
+    result.bin = int'(signed'(beat0[55:48]));
+    result.exponent = beat0[63:56];
+    result.snap_index = beat0[127:64];
+    result.peak = beat1[31:0];
+    result.previous = beat1[63:32];
+    result.next = beat1[95:64];
+    result.second = beat1[127:96];
+    result.sum = beat2[47:0];
+    result.second_phase = beat2[61:48];
+    result.snap_phase = beat2[76:64];
+    result.cycles = beat2[127:96];
+    return result;
+  endfunction
+
+  static function string acq_result_text(acq_result_t result);
+    return $sformatf(
+        "slot %0d flags 0x%02h phase %0d bin %0d exp %0d snap %0d/%0d peak %0d prev %0d next %0d second %0d at %0d sum %0d cycles %0d",
+        result.slot,
+        result.flags,
+        result.code_phase,
+        result.bin,
+        result.exponent,
+        result.snap_index,
+        result.snap_phase,
+        result.peak,
+        result.previous,
+        result.next,
+        result.second,
+        result.second_phase,
+        result.sum,
+        result.cycles
+    );
+  endfunction
+
   // Check every record between the read index and a newly published write index
   function int unsigned consume(longint unsigned write_index);
     int unsigned count = 0;
@@ -142,6 +221,8 @@ class record_board;
       skipped[t] = 0;
     end
     history.delete();
+    acq_results.delete();
+    acq_surfaces.delete();
   endfunction
 
   function string summary();

@@ -91,3 +91,36 @@ localparam logic [19:0] R_CHAN_STATE = 20'h00010;
 localparam logic [19:0] R_SCHED_OVERHEAD_LO = 20'h03010;
 localparam logic [19:0] R_SCHED_IDLE_LO = 20'h03018;
 localparam logic [19:0] R_SCHED_ROUNDS = 20'h03020;
+
+// Acquisition engine
+localparam logic [19:0] R_ACQ_CONTROL = 20'h05000;
+localparam logic [19:0] R_ACQ_STATUS = 20'h05004;
+localparam logic [19:0] R_ACQ_CONFIG = 20'h05008;
+localparam logic [19:0] R_ACQ_CENTER = 20'h0500C;
+localparam logic [19:0] R_ACQ_SEARCH = 20'h05010;
+localparam logic [19:0] R_ACQ_SNAP_INDEX_LO = 20'h05014;
+localparam logic [19:0] R_ACQ_SNAP_INDEX_HI = 20'h05018;
+localparam logic [19:0] R_ACQ_SNAP_PHASE = 20'h0501C;
+localparam logic [19:0] R_ACQ_RESULT_POSITION = 20'h05020;
+localparam logic [19:0] R_ACQ_RESULT_PEAK = 20'h05024;
+localparam logic [19:0] R_ACQ_RESULT_PREVIOUS = 20'h05028;
+localparam logic [19:0] R_ACQ_RESULT_NEXT = 20'h0502C;
+localparam logic [19:0] R_ACQ_RESULT_SECOND = 20'h05030;
+localparam logic [19:0] R_ACQ_RESULT_SECOND_PHASE = 20'h05034;
+localparam logic [19:0] R_ACQ_RESULT_SUM_LO = 20'h05038;
+localparam logic [19:0] R_ACQ_RESULT_SUM_HI = 20'h0503C;
+localparam logic [19:0] R_ACQ_RESULT_CYCLES = 20'h05040;
+
+localparam int unsigned ACQ_CAPTURING = 0;
+localparam int unsigned ACQ_SNAPSHOT = 1;
+localparam int unsigned ACQ_SEARCHING = 2;
+localparam int unsigned ACQ_QUEUE_FULL = 3;
+localparam int unsigned ACQ_DISCONTINUITY = 7;
+localparam int unsigned ACQ_IRQ_BIT = 10;
+
+// Acquisition record types and sizes
+localparam int unsigned ACQ_REC_RESULT = 4;
+localparam int unsigned ACQ_REC_SURFACE = 5;
+localparam int unsigned ACQ_FFT_POINTS = 16384;
+localparam int unsigned ACQ_MAX_BINS = 81;
+localparam real ACQ_BIN_HZ = 250.0;
