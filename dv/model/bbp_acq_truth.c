@@ -1,7 +1,9 @@
 /* Acquisition truth from the generator */
 
 #include <math.h>
+#include <stdio.h>
 
+#include "bbp_engine.h"
 #include "bbp_model_internal.h"
 
 #define ACQ_RESAMPLE_STEP 512.0
@@ -71,3 +73,24 @@ double bbp_model_acq_doppler(void *handle, int sat_index, long long time_index,
 
 /* Nearest Doppler bin of a frequency offset */
 int bbp_model_acq_bin(double offset_hz) { return (int)floor(offset_hz / ACQ_BIN_HZ + 0.5); }
+
+/* Write count front-end samples of a band from time index first as signed byte pairs (I, Q), the
+ * input of a snapshot for an independent recomputation. Returns the count written or -1. */
+int bbp_model_acq_dump(void *handle, int band, long long first, int count, const char *path) {
+  bbp_model *model = MODEL(handle);
+  if (model == NULL || path == NULL || count < 0) return -1;
+  FILE *file = fopen(path, "wb");
+  if (file == NULL) return -1;
+
+  int written = 0;
+  for (; written < count; written++) {
+    int packed = bbp_engine_fe_sample(model->engine, band, first + written);
+    if (packed < 0) break;
+    int i = packed & 7;
+    int q = (packed >> 3) & 7;
+    signed char pair[2] = {(signed char)(i >= 4 ? i - 8 : i), (signed char)(q >= 4 ? q - 8 : q)};
+    if (fwrite(pair, 1, 2, file) != 2) break;
+  }
+  if (fclose(file) != 0) return -1;
+  return written == count ? written : -1;
+}

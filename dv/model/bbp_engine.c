@@ -673,6 +673,13 @@ int bbp_engine_fe_stat(bbp_engine *engine, int band, long long window, const cha
 
 long long bbp_engine_fe_time(const bbp_engine *engine) { return engine->fe_time; }
 
+/* Return the front-end output of a band at a time index, packed as the history holds it. */
+int bbp_engine_fe_sample(bbp_engine *engine, int band, long long t) {
+  if (band < 0 || band >= engine->model->num_bands || t < 0) return -1;
+  if (fe_ensure(engine, t) < 0) return -1;
+  return engine->fe_buf[band][t & (BBP_HIST_SIZE - 1)];
+}
+
 /* Snapshots */
 
 static long long latch_time(const bbp_engine *engine, long long index) {

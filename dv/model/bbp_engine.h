@@ -296,6 +296,7 @@ long long bbp_fe_windows(void *fe, int band);
 long long bbp_fe_get(void *fe, int band, const char *field);
 long long bbp_fe_stat(void *fe, int band, long long window, const char *field);
 long long bbp_engine_fe_time(const bbp_engine *engine);
+int bbp_engine_fe_sample(bbp_engine *engine, int band, long long t);
 int bbp_engine_fe_stat(bbp_engine *engine, int band, long long window, const char *field,
                        long long *value);
 

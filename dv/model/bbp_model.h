@@ -243,6 +243,11 @@ double bbp_model_acq_doppler(void *model, int sat, long long time_index, long lo
 /* Return the Doppler bin nearest a frequency offset in Hz. */
 int bbp_model_acq_bin(double offset_hz);
 
+/* Write count front-end output samples of a band from time index first to a file, as signed byte
+ * pairs (I, Q), running the front end as far as needed. Returns count, or -1 if a sample is no
+ * longer held or the file cannot be written. */
+int bbp_model_acq_dump(void *model, int band, long long first, int count, const char *path);
+
 #ifdef __cplusplus
 }
 #endif

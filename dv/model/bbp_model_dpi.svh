@@ -96,5 +96,8 @@ import "DPI-C" function real bbp_model_acq_doppler(input chandle model, input in
                                                    input longint time_index,
                                                    input longint center_word);
 import "DPI-C" function int bbp_model_acq_bin(input real offset_hz);
+import "DPI-C" function int bbp_model_acq_dump(input chandle model, input int band,
+                                              input longint first, input int count,
+                                              input string path);
 
 `endif

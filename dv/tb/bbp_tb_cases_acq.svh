@@ -6,6 +6,7 @@
     case (env.scenario)
       "acq_search": acq_search();
       "acq_handoff": acq_handoff();
+      "acq_surface": acq_surface();
       default: handled = 1'b0;
     endcase
   endtask
@@ -33,6 +34,8 @@
     logic [31:0] sum_low;
     logic [31:0] sum_high;
     logic [31:0] cycles;
+    logic [31:0] refined_phase;
+    logic [31:0] refined_doppler;
   } acq_registers_t;
 
   longint acq_center;
@@ -96,6 +99,8 @@
     env.rd(R_ACQ_RESULT_SUM_LO, regs.sum_low);
     env.rd(R_ACQ_RESULT_SUM_HI, regs.sum_high);
     env.rd(R_ACQ_RESULT_CYCLES, regs.cycles);
+    env.rd(R_ACQ_RESULT_REFINED_PHASE, regs.refined_phase);
+    env.rd(R_ACQ_RESULT_REFINED_DOPPLER, regs.refined_doppler);
   endtask
 
   // Compare the result registers with the record they belong to
@@ -129,6 +134,18 @@
                   ));
     tb_log::check(regs.cycles === 32'(result.cycles), $sformatf(
                   "%s: RESULT_CYCLES %0d, record %0d", label, regs.cycles, result.cycles));
+    tb_log::check(regs.refined_phase === 32'(result.refined_phase), $sformatf(
+                  "%s: RESULT_REFINED_PHASE 0x%08h, record 0x%06h",
+                  label,
+                  regs.refined_phase,
+                  result.refined_phase
+                  ));
+    tb_log::check(regs.refined_doppler === {16'd0, 16'(result.refined_doppler)}, $sformatf(
+                  "%s: RESULT_REFINED_DOPPLER 0x%08h, record %0d",
+                  label,
+                  regs.refined_doppler,
+                  result.refined_doppler
+                  ));
   endfunction
 
   // Judge a result against the generator's truth and its own consistency
@@ -141,23 +158,38 @@
     int true_bin = bbp_model_acq_bin(true_offset);
     real error = acq_phase_difference(real'(result.code_phase), true_phase);
     real second_distance = acq_phase_difference(real'(result.second_phase),
-                                                real'(result.code_phase));
+                                                real'(result.peak_phase));
+    real refined_error = acq_phase_difference(real'(result.refined_phase) / 256.0, true_phase);
+    real doppler_error = real'(result.refined_doppler) / 256.0 * ACQ_BIN_HZ - true_offset;
+    longint unsigned low = result.before_peak < result.after_peak ? result.before_peak :
+        result.after_peak;
+    longint unsigned divisor = result.peak > low ? result.peak - low : 0;
+    longint unsigned spread = result.after_peak >= result.before_peak ?
+        result.after_peak - result.before_peak : result.before_peak - result.after_peak;
+    longint unsigned offset = divisor == 0 ? 0 : 128 * spread / divisor;
+    longint unsigned expected_refined = (256 * longint'(result.peak_phase) + 128 +
+                                         (result.after_peak >= result.before_peak ? offset :
+                                          -offset)) & 64'h3F_FFFF;
+    int unsigned expected_phase = ((expected_refined + 128) / 256) % ACQ_FFT_POINTS;
+    int refined_from_bin = result.refined_doppler - 256 * result.bin;
     int unsigned transforms = 5 * target.bin_count + 32;
     longint unsigned least_cycles = longint'(transforms) * (16384 / env.fft_paths);
 
     tb_log::note($sformatf("%s: %s", label, record_board::acq_result_text(result)));
     tb_log::note($sformatf(
-                 "%s: truth phase %.3f bin %0d (%.1f Hz), phase error %.3f samples, peak/second %.2f",
+                 "%s: truth phase %.3f bin %0d (%.1f Hz), phase error %.3f samples, refined %.3f samples and %.1f Hz, peak/second %.2f",
                  label,
                  true_phase,
                  true_bin,
                  true_offset,
                  error,
+                 refined_error,
+                 doppler_error,
                  result.second == 0 ? 0.0 : real'(result.peak) / real'(result.second)
                  ));
 
     // Header and snapshot
-    tb_log::check(result.length == 3, $sformatf("%s: record of %0d beats", label, result.length));
+    tb_log::check(result.length == 4, $sformatf("%s: record of %0d beats", label, result.length));
     tb_log::check(result.slot == target.slot, $sformatf(
                   "%s: record for slot %0d, searched slot %0d", label, result.slot, target.slot));
     tb_log::check(result.snap_index == acq_snap_index && result.snap_phase == acq_snap_phase,
@@ -185,6 +217,36 @@
                   true_phase
                   ));
 
+    // Refinement, recomputed from the record's own cells
+    tb_log::check(result.refined_phase == expected_refined, $sformatf(
+                  "%s: refined code phase %0d, the peak at %0d with %0d and %0d around it gives %0d",
+                  label,
+                  result.refined_phase,
+                  result.peak_phase,
+                  result.before_peak,
+                  result.after_peak,
+                  expected_refined
+                  ));
+    tb_log::check(result.code_phase == expected_phase, $sformatf(
+                  "%s: reported code phase %0d, refined phase gives %0d",
+                  label,
+                  result.code_phase,
+                  expected_phase
+                  ));
+    tb_log::check(refined_from_bin >= -128 && refined_from_bin <= 128, $sformatf(
+                  "%s: refined Doppler %0d/256 does not round to bin %0d",
+                  label,
+                  result.refined_doppler,
+                  result.bin
+                  ));
+    tb_log::check(result.before_peak <= result.peak && result.after_peak <= result.peak, $sformatf(
+                  "%s: cells %0d and %0d beside the peak %0d",
+                  label,
+                  result.before_peak,
+                  result.after_peak,
+                  result.peak
+                  ));
+
     // Surface consistency
     tb_log::check(result.second < result.peak, $sformatf(
                   "%s: second peak %0d not below the peak %0d", label, result.second, result.peak));
@@ -199,7 +261,7 @@
                   "%s: second peak at %0d is within a chip of the peak at %0d",
                   label,
                   result.second_phase,
-                  result.code_phase
+                  result.peak_phase
                   ));
     tb_log::check(result.sum >= result.peak + result.second &&
                   result.sum <= 64'(result.peak) * ACQ_FFT_POINTS, $sformatf(
@@ -400,13 +462,13 @@
                   ));
   endtask
 
-  // Where firmware expects the satellite from a result: the input sample of a pilot epoch, with
-  // the half-sample lead of the integrate-and-dump window taken out, and the carrier in Hz
+  // Where firmware expects the satellite from a result: the input sample of a pilot epoch and the
+  // carrier in Hz, both from the refined estimates
   function void acq_estimate(record_board::acq_result_t result, output real epoch_index,
                              output real carrier_hz);
     epoch_index = real'(result.snap_index) +
-        ((real'(result.code_phase) + 0.5) * 5115.0 - real'(result.snap_phase)) / 512.0;
-    carrier_hz = acq_center_hz(acq_center) + real'(result.bin) * ACQ_BIN_HZ;
+        (real'(result.refined_phase) / 256.0 * 5115.0 - real'(result.snap_phase)) / 512.0;
+    carrier_hz = acq_center_hz(acq_center) + real'(result.refined_doppler) / 256.0 * ACQ_BIN_HZ;
   endfunction
 
   // Fields of a measurement channel record that show the loops
@@ -587,4 +649,307 @@
     env.rd(fw.page(channel) + 20'h184, lock);
     tb_log::check(lock[1:0] == 2'b11 && lock[3], $sformatf("LOCK 0x%08h after %0d ms", lock,
                                                            track_ms));
+  endtask
+
+  static function int unsigned bit_reverse14(int unsigned value);
+    int unsigned reversed = 0;
+    for (int k = 0; k < 14; k++) reversed |= ((value >> k) & 1) << (13 - k);
+    return reversed;
+  endfunction
+
+  // Sample the record FIFO level until a search completes, keeping the largest
+  task automatic acq_watch_fifo(input int unsigned completed, output int unsigned largest,
+                                output logic [31:0] status, output bit reached);
+    logic [31:0] level;
+    longint unsigned waited = 0;
+    largest = 0;
+    reached = 1'b0;
+    while (waited < 12_000_000) begin
+      env.rd(R_FIFO_LEVEL, level);
+      if (level[9:0] > largest) largest = level[9:0];
+      env.rd(R_ACQ_STATUS, status);
+      if (status[31:16] >= 16'(completed)) begin
+        reached = 1'b1;
+        return;
+      end
+      env.cycles(997);
+      waited += 1000;
+    end
+  endtask
+
+  // Check the surface records of one search and assemble the surfaces, bin after bin
+  function void acq_collect_surfaces(record_board::acq_result_t result, acq_target_t target,
+                                     ref int unsigned cells[]);
+    int unsigned expected = 512 * target.bin_count;
+    int unsigned count = env.board.acq_surfaces.size();
+    int unsigned bad_header = 0;
+    int unsigned bad_order = 0;
+    int unsigned late = 0;
+
+    tb_log::check(count == expected, $sformatf(
+                  "%0d surface records for %0d bins, expected %0d", count, target.bin_count,
+                  expected));
+    cells = new[target.bin_count * ACQ_FFT_POINTS];
+    for (int unsigned j = 0; j < count && j < expected; j++) begin
+      record_board::beat_list_t beats = env.board.acq_surfaces[j];
+      logic [AXI_DATA_W-1:0] header = beats[0];
+      int unsigned bin_index = j / 512;
+      int unsigned first_slot = 32 * (j % 512);
+
+      // Header against the search and its result
+      if (beats.size() != 9 || header[23:16] != 8'(target.slot) || header[25:24] != 2'b00 ||
+          header[63:56] != 8'(result.exponent) || header[127:64] != result.snap_index) begin
+        if (bad_header < 5) begin
+          tb_log::note($sformatf("surface record %0d: %0d beats, header %032h", j, beats.size(),
+                                 header));
+        end
+        bad_header++;
+      end
+      if (header[55:48] != 8'(target.first_bin + int'(bin_index)) ||
+          header[45:32] != 14'(first_slot)) begin
+        if (bad_order < 5) begin
+          tb_log::note($sformatf(
+                       "surface record %0d: bin %0d slot %0d, expected bin %0d slot %0d",
+                       j,
+                       signed'(header[55:48]),
+                       header[45:32],
+                       target.first_bin + int'(bin_index),
+                       first_slot
+                       ));
+        end
+        bad_order++;
+      end
+      if (env.board.acq_surface_arrival[j] > result.arrival) late++;
+
+      // Place the cells by code phase
+      for (int unsigned beat = 1; beat < 9 && beat < beats.size(); beat++) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          int unsigned slot_index = first_slot + 4 * (beat - 1) + k;
+          int unsigned phase = bit_reverse14(slot_index);
+          cells[bin_index*ACQ_FFT_POINTS+phase] = beats[beat][32*k+:32];
+        end
+      end
+    end
+    tb_log::check(bad_header == 0, $sformatf(
+                  "%0d surface records with a wrong length, slot, flags, exponent or snapshot",
+                  bad_header));
+    tb_log::check(bad_order == 0, $sformatf("%0d surface records out of bin or slot order",
+                                            bad_order));
+    tb_log::check(late == 0, $sformatf("%0d surface records after the result record", late));
+  endfunction
+
+  // Check the result record against the surfaces it was taken from
+  function void acq_check_against_surfaces(record_board::acq_result_t result,
+                                           acq_target_t target, const ref int unsigned cells[]);
+    int unsigned best = 0;
+    int unsigned peak_bin = 0;
+    int unsigned peak_phase = 0;
+    int unsigned second = 0;
+    int unsigned base;
+    longint unsigned sum = 0;
+
+    // Find the peak as the search defines it, earliest bin and lowest phase on a tie
+    for (int unsigned b = 0; b < target.bin_count; b++) begin
+      for (int unsigned n = 0; n < ACQ_FFT_POINTS; n++) begin
+        if (cells[b*ACQ_FFT_POINTS+n] > best) begin
+          best = cells[b*ACQ_FFT_POINTS+n];
+          peak_bin = b;
+          peak_phase = n;
+        end
+      end
+    end
+    tb_log::note($sformatf(
+                 "surfaces: peak %0d in bin %0d at %0d", best, target.first_bin + int'(peak_bin),
+                 peak_phase));
+    tb_log::check(best == result.peak && peak_phase == result.peak_phase, $sformatf(
+                  "surface peak %0d at %0d, result peak %0d at %0d",
+                  best,
+                  peak_phase,
+                  result.peak,
+                  result.peak_phase
+                  ));
+    if (result.flags[2]) begin
+      tb_log::check(result.bin == target.first_bin + int'(peak_bin) - 1 ||
+                    result.bin == target.first_bin + int'(peak_bin) + 1, $sformatf(
+                    "overlay rule moved the bin to %0d from the surface peak bin %0d",
+                    result.bin,
+                    target.first_bin + int'(peak_bin)
+                    ));
+    end else begin
+      tb_log::check(result.bin == target.first_bin + int'(peak_bin), $sformatf(
+                    "reported bin %0d, surface peak bin %0d",
+                    result.bin,
+                    target.first_bin + int'(peak_bin)
+                    ));
+    end
+
+    // Cells beside the peak, in its bin and in the neighbour bins
+    base = peak_bin * ACQ_FFT_POINTS;
+    tb_log::check(
+        result.before_peak == cells[base+(peak_phase+ACQ_FFT_POINTS-1)%ACQ_FFT_POINTS] &&
+        result.after_peak == cells[base+(peak_phase+1)%ACQ_FFT_POINTS], $sformatf(
+        "cells beside the peak %0d and %0d, surface %0d and %0d",
+        result.before_peak,
+        result.after_peak,
+        cells[base+(peak_phase+ACQ_FFT_POINTS-1)%ACQ_FFT_POINTS],
+        cells[base+(peak_phase+1)%ACQ_FFT_POINTS]
+        ));
+    if (peak_bin > 0) begin
+      tb_log::check(result.previous == cells[base-ACQ_FFT_POINTS+peak_phase], $sformatf(
+                    "previous bin at the peak phase %0d, surface %0d",
+                    result.previous,
+                    cells[base-ACQ_FFT_POINTS+peak_phase]
+                    ));
+    end
+    if (peak_bin + 1 < target.bin_count) begin
+      tb_log::check(result.next == cells[base+ACQ_FFT_POINTS+peak_phase], $sformatf(
+                    "next bin at the peak phase %0d, surface %0d",
+                    result.next,
+                    cells[base+ACQ_FFT_POINTS+peak_phase]
+                    ));
+    end
+
+    // Second peak and sum of the peak bin
+    for (int unsigned n = 0; n < ACQ_FFT_POINTS; n++) begin
+      int unsigned distance = (n + ACQ_FFT_POINTS - peak_phase) % ACQ_FFT_POINTS;
+      if (distance > ACQ_FFT_POINTS / 2) distance = ACQ_FFT_POINTS - distance;
+      sum += cells[base+n];
+      if (distance > 4 && cells[base+n] > second) second = cells[base+n];
+    end
+    tb_log::check(result.second == second && cells[base+result.second_phase] == second,
+                  $sformatf(
+                  "second peak %0d at %0d, surface gives %0d (cell there %0d)",
+                  result.second,
+                  result.second_phase,
+                  second,
+                  cells[base+result.second_phase]
+                  ));
+    tb_log::check(result.sum == sum, $sformatf(
+                  "surface sum %0d, the peak bin adds up to %0d", result.sum, sum));
+  endfunction
+
+  // Hand the snapshot input and the surfaces to the NumPy recomputation and take its verdicts
+  task automatic acq_numpy_check(record_board::acq_result_t result, acq_target_t target,
+                                 const ref int unsigned cells[]);
+    string root;
+    string work;
+    string script;
+    string line;
+    int file;
+    int status;
+    int verdicts = 0;
+    int written;
+
+    if (!$value$plusargs("acq_root=%s", root)) root = ".";
+    if (!$value$plusargs("acq_work=%s", work)) work = "build/acq_top";
+    work = $sformatf("%s/%s_%0d", work, env.scenario, env.seed);
+    script = {root, "/dv/model/acq_surface.py"};
+    file = $fopen(script, "r");
+    if (file == 0) begin
+      tb_log::fail($sformatf("NumPy surface check not run: %s not found (set +acq_root)", script));
+      return;
+    end
+    $fclose(file);
+    void'($system({"mkdir -p ", work}));
+
+    // Input samples of the snapshot, from the model's front end
+    tb_log::note($sformatf("writing the snapshot input and %0d surfaces to %s", target.bin_count,
+                           work));
+    written = bbp_model_acq_dump(env.model, 0, longint'(result.snap_index), 820_000,
+                                 {work, "/fe.bin"});
+    tb_log::check(written == 820_000, $sformatf("model gave %0d snapshot samples", written));
+
+    // Search settings and the code
+    file = $fopen({work, "/meta.txt"}, "w");
+    $fwrite(file, "snap_index %0d\nsnap_phase %0d\ncenter %0d\nshift 6\n", result.snap_index,
+            result.snap_phase, acq_center);
+    $fwrite(file, "first_bin %0d\nbins %0d\nboc 1\ncode ", target.first_bin, target.bin_count);
+    for (int word = 0; word < 128; word++) begin
+      $fwrite(file, "%08h%s", bbp_model_code_word(env.model, int'(target.slot), word),
+              word == 127 ? "\n" : ",");
+    end
+    $fclose(file);
+    file = $fopen({work, "/surface.txt"}, "w");
+    foreach (cells[k]) $fwrite(file, "%0d\n", cells[k]);
+    $fclose(file);
+
+    // Run it and count its verdicts
+    void'($system({"rm -f ", work, "/checks.txt"}));
+    status = $system({"python3 ", script, " ", work});
+    tb_log::note($sformatf("NumPy recomputation exited with %0d", status));
+    file = $fopen({work, "/checks.txt"}, "r");
+    if (file != 0) begin
+      while ($fgets(line, file) > 0) begin
+        if (line.len() < 5) continue;
+        tb_log::check(line.substr(0, 3) == "PASS", $sformatf(
+                      "NumPy: %s", line.substr(5, line.len() - 2)));
+        verdicts++;
+      end
+      $fclose(file);
+    end
+    tb_log::check(verdicts > 0, "NumPy recomputation gave no verdict");
+  endtask
+
+  // Search with surface records under DMA backpressure, then check every surface against the
+  // result and against NumPy
+  task acq_surface();
+    acq_target_t target;
+    record_board::acq_result_t result;
+    int unsigned cells[];
+    logic [31:0] status;
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint unsigned armed_before;
+    longint unsigned armed_after;
+    int unsigned largest_level;
+    bit reached;
+    int bin = int'($urandom_range(40)) - 20;
+
+    bring_up(1, 1024 * 1024);
+    acq_center = firmware::center_of(fw.band_if_hz[0]);
+    fw.acq_setup(0, 6, acq_center);
+    acq_add_satellite(0, 6, 45.0, bin, real'(int'($urandom_range(120)) - 60), target);
+    target.bin_count = 21;
+    target.first_bin = bin - 10 + int'($urandom_range(8)) - 4;
+    env.cycles(40_000);
+
+    // Capture, then search with surfaces while memory stalls
+    tb_log::note($sformatf("capturing, then %0d bins with surface records from bin %0d",
+                           target.bin_count, target.first_bin));
+    fw.acq_capture(armed_before, armed_after, resp);
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf("capture command answered %0d", resp));
+    fw.acq_search(target.slot, 1'b1, 1'b0, target.first_bin, target.bin_count, resp, 1'b1);
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf("search answered %0d", resp));
+    acq_finish_capture(armed_before, armed_after);
+    env.mem.set_backpressure(40, 40, 40, 8);
+    acq_watch_fifo(1, largest_level, status, reached);
+    tb_log::check(reached, $sformatf("search did not complete (STATUS 0x%08h)", status));
+    tb_log::note($sformatf("search complete, record FIFO held at most %0d beats", largest_level));
+    tb_log::check(largest_level <= 68, $sformatf(
+                  "record FIFO held %0d beats with only surface records and one result",
+                  largest_level));
+    env.mem.set_backpressure(0, 0, 0, 2);
+    acq_drain_records();
+    tb_log::note(env.board.summary());
+
+    // Records and counters
+    if (env.board.acq_results.size() != 1) begin
+      tb_log::fail($sformatf("%0d result records, expected 1", env.board.acq_results.size()));
+      return;
+    end
+    result = env.board.acq_results[0];
+    acq_check_result(result, target, "surface search");
+    for (int unsigned t = 1; t <= REC_TYPES; t++) begin
+      expect_value(20'(R_DROP_FIFO + 4 * (t - 1)), 32'd0, $sformatf("DROP_FIFO[%0d]", t));
+      expect_value(20'(R_DROP_BUFFER + 4 * (t - 1)), 32'd0, $sformatf("DROP_BUFFER[%0d]", t));
+    end
+    env.rd(R_RECORDS, data);
+    tb_log::check(data == env.board.total(), $sformatf(
+                  "RECORDS reads %0d, the buffer held %0d records", data, env.board.total()));
+
+    // Surfaces
+    acq_collect_surfaces(result, target, cells);
+    if (cells.size() == 0) return;
+    acq_check_against_surfaces(result, target, cells);
+    acq_numpy_check(result, target, cells);
   endtask

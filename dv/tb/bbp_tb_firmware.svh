@@ -528,10 +528,10 @@ class firmware;
 
   task automatic acq_search(input int unsigned slot, input bit boc, input bit short_code,
                             input int first_bin, input int unsigned count,
-                            output logic [1:0] resp);
+                            output logic [1:0] resp, input bit surface = 1'b0);
     bit ok;
-    env.axil.write(R_ACQ_SEARCH, {9'd0, 7'(count), 8'(first_bin), short_code, boc, 6'(slot)}, resp,
-                   ok);
+    env.axil.write(R_ACQ_SEARCH, {
+                   8'd0, surface, 7'(count), 8'(first_bin), short_code, boc, 6'(slot)}, resp, ok);
   endtask
 
   // Poll STATUS until a bit reaches a level, every interval cycles

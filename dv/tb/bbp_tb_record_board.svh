@@ -43,14 +43,21 @@ class record_board;
     int unsigned     second_phase;
     longint unsigned sum;
     longint unsigned cycles;
+    longint unsigned before_peak;
+    longint unsigned after_peak;
+    int unsigned     refined_phase;
+    int              refined_doppler;
+    int unsigned     peak_phase;
     int unsigned     length;
     longint unsigned offset;
+    int unsigned     arrival;
   } acq_result_t;
   acq_result_t acq_results[$];
 
   // Acquisition surface records are kept whole for the scenario to decode
   typedef logic [AXI_DATA_W-1:0] beat_list_t[$];
   beat_list_t acq_surfaces[$];
+  int unsigned acq_surface_arrival[$];
 
   function new(axi_mem memory, chandle handle);
     mem   = memory;
@@ -107,8 +114,14 @@ class record_board;
     if (rec_type == ACQ_REC_RESULT || rec_type == ACQ_REC_SURFACE) begin
       beat_list_t beats;
       for (int unsigned k = 0; k < length; k++) beats.push_back(beat_at(offset + 16 * k));
-      if (rec_type == ACQ_REC_RESULT) acq_results.push_back(decode_acq_result(beats, offset));
-      else acq_surfaces.push_back(beats);
+      if (rec_type == ACQ_REC_RESULT) begin
+        acq_result_t decoded = decode_acq_result(beats, offset);
+        decoded.arrival = total();
+        acq_results.push_back(decoded);
+      end else begin
+        acq_surfaces.push_back(beats);
+        acq_surface_arrival.push_back(total());
+      end
       return 16 * length;
     end
 
@@ -155,6 +168,7 @@ class record_board;
     logic [AXI_DATA_W-1:0] beat0 = beats[0];
     logic [AXI_DATA_W-1:0] beat1 = beats.size() > 1 ? beats[1] : '0;
     logic [AXI_DATA_W-1:0] beat2 = beats.size() > 2 ? beats[2] : '0;
+    logic [AXI_DATA_W-1:0] beat3 = beats.size() > 3 ? beats[3] : '0;
     result.length = beats.size();
     result.offset = offset;
     result.slot = beat0[23:16];
@@ -171,20 +185,30 @@ class record_board;
     result.second_phase = beat2[61:48];
     result.snap_phase = beat2[76:64];
     result.cycles = beat2[127:96];
+    result.before_peak = beat3[31:0];
+    result.after_peak = beat3[63:32];
+    result.refined_phase = beat3[85:64];
+    result.refined_doppler = int'(signed'(beat3[111:96]));
+    result.peak_phase = beat3[125:112];
     return result;
   endfunction
 
   static function string acq_result_text(acq_result_t result);
     return $sformatf(
-        "slot %0d flags 0x%02h phase %0d bin %0d exp %0d snap %0d/%0d peak %0d prev %0d next %0d second %0d at %0d sum %0d cycles %0d",
+        "slot %0d flags 0x%02h phase %0d (peak %0d, refined %.3f) bin %0d (refined %.3f) exp %0d snap %0d/%0d peak %0d around %0d %0d prev %0d next %0d second %0d at %0d sum %0d cycles %0d",
         result.slot,
         result.flags,
         result.code_phase,
+        result.peak_phase,
+        real'(result.refined_phase) / 256.0,
         result.bin,
+        real'(result.refined_doppler) / 256.0,
         result.exponent,
         result.snap_index,
         result.snap_phase,
         result.peak,
+        result.before_peak,
+        result.after_peak,
         result.previous,
         result.next,
         result.second,
@@ -223,6 +247,7 @@ class record_board;
     history.delete();
     acq_results.delete();
     acq_surfaces.delete();
+    acq_surface_arrival.delete();
   endfunction
 
   function string summary();

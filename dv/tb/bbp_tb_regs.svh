@@ -110,6 +110,8 @@ localparam logic [19:0] R_ACQ_RESULT_SECOND_PHASE = 20'h05034;
 localparam logic [19:0] R_ACQ_RESULT_SUM_LO = 20'h05038;
 localparam logic [19:0] R_ACQ_RESULT_SUM_HI = 20'h0503C;
 localparam logic [19:0] R_ACQ_RESULT_CYCLES = 20'h05040;
+localparam logic [19:0] R_ACQ_RESULT_REFINED_PHASE = 20'h05044;
+localparam logic [19:0] R_ACQ_RESULT_REFINED_DOPPLER = 20'h05048;
 
 localparam int unsigned ACQ_CAPTURING = 0;
 localparam int unsigned ACQ_SNAPSHOT = 1;
