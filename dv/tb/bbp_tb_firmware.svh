@@ -549,6 +549,10 @@ class firmware;
       if (waited >= max_cycles) return;
       env.cycles(interval);
       waited += interval;
+      if (waited % 1_841_400 < interval) begin
+        tb_log::note($sformatf("waiting for acquisition STATUS bit %0d, now 0x%08h", bit_index,
+                               status));
+      end
     end
   endtask
 
@@ -566,6 +570,9 @@ class firmware;
       if (waited >= max_cycles) return;
       env.cycles(20_000);
       waited += 20_000;
+      if (waited % 1_840_000 == 0) begin
+        tb_log::note($sformatf("waiting for search %0d, STATUS 0x%08h", count, status));
+      end
     end
   endtask
 endclass
