@@ -471,6 +471,24 @@
     carrier_hz = acq_center_hz(acq_center) + real'(result.refined_doppler) / 256.0 * ACQ_BIN_HZ;
   endfunction
 
+  // Costas PLL of 10 Hz with FLL assist and a DLL for 4 ms integrations. The PLL terms give
+  // 0.107 and 0.0057 cycles of correction per cycle of error and update, the FLL removes a
+  // quarter of the frequency error per update and the DLL 5 % of the code error.
+  static function firmware::loop_profile_t acq_handoff_profile();
+    firmware::loop_profile_t profile = firmware::tracking_profile();
+    profile.mode = 1;
+    profile.c_pll_p = 22460;
+    profile.s_pll_p = 13;
+    profile.c_pll_i = 19180;
+    profile.s_pll_i = 9;
+    profile.c_fll = 26240;
+    profile.s_fll = 14;
+    profile.c_dll = 9750;
+    profile.s_dll = 12;
+    profile.cn0_offset = 6139;
+    return profile;
+  endfunction
+
   // Fields of a measurement channel record that show the loops
   typedef struct {
     longint unsigned latch;
@@ -533,6 +551,7 @@
 
     // Configure the channel that will track it, with the arctan discriminator because the
     // overlay index is not known from a search
+    fw.set_loop_profile(2, acq_handoff_profile());
     ch.band = 0;
     ch.slot = target.slot;
     ch.kind = SIG_BOC11;
@@ -542,7 +561,7 @@
     ch.code_len = 4092;
     ch.code_div = 10 * band_k(0);
     ch.rep_profile = 1;
-    ch.loop_profile = 1;
+    ch.loop_profile = 2;
     ch.tap_prompt = fw.tap_prompt_of[ch.rep_profile];
     ch.chips_per_sample = (10.23e6 * band_k(0) / ch.code_div) *
         (1.0 + target.doppler_hz / (band_k(0) * 10.23e6)) / 40.92e6;
