@@ -545,8 +545,8 @@
     acq_center = firmware::center_of(fw.band_if_hz[0]);
     fw.acq_setup(0, 6, acq_center);
     acq_add_satellite(0, 5, 45.0, bin, edge_hz, target);
-    target.first_bin = -40;
-    target.bin_count = ACQ_MAX_BINS;
+    target.bin_count = 21;
+    target.first_bin = bin - 10 + int'($urandom_range(8)) - 4;
     true_carrier = fw.band_if_hz[0] + target.doppler_hz;
 
     // Configure the channel that will track it, with the arctan discriminator because the
