@@ -135,6 +135,10 @@ def main():
     check(abs(total - model_total) <= 0.05 * model_total,
           f"surface sum ratio {total:.2f}, NumPy {model_total:.2f}")
 
+    # Compare every cell of the peak bin, each relative to its own peak
+    cell_error = np.abs(design[design_bin] / peak - model[design_bin] / model_peak).max()
+    check(cell_error <= 0.03, f"cells of the peak bin against the peak: worst difference {cell_error:.4f}")
+
     # Compare every bin's largest cell with the peak
     worst = 0.0
     for index in range(bins):
