@@ -595,10 +595,14 @@ class tb_cases;
     return phase - real'(code_len) * $floor(phase / real'(code_len));
   endfunction
 
+  // Time index at which the last stop of a running channel was written
+  longint stop_written;
+
   // Stop a running channel in mid-integration and wait until the stop is done
   task stop_running(int unsigned channel);
     logic [1:0] resp;
     wait_mid_integration(channel);
+    stop_written = env.time_now();
     fw.stop(channel, resp);
     tb_log::check(resp == AXI_RESP_OKAY, $sformatf("stop of channel %0d answered %0d", channel, resp
                   ));
@@ -624,6 +628,7 @@ class tb_cases;
     add_channel(2, 0, SIG_BOC11, 30, 45.0, random_doppler(), 1234.5);
     start_block = env.time_now() / 4092 + 4;
     start_near(2, start_block);
+    check.allow_absence(2, stop_written, 4092 * start_block - 1);
     expect_result(2, 1, "start after stop");
     env.rd(fw.page(2) + R_CMD_STATUS, status);
     tb_log::check(status[19:16] == 4'd2, $sformatf(
@@ -640,15 +645,18 @@ class tb_cases;
                 0, 1023, 1540, doppler, first_boundary));
     start_near(4, start_block, 0.0, 0.0);
     expect_result(4, 1, "start of channel 4");
+    check.allow_absence(4, stop_written, 4092 * start_block - 1);
 
     // The block holding the first boundary is not complete yet, so its dump cannot have been
     // processed and the channel is still starting when the stop arrives
     env.wait_time(first_boundary + 30);
+    stop_written = env.time_now();
     fw.stop(4, resp);
     expect_result(4, 1, "stop of a starting channel");
     add_channel(4, 0, SIG_BPSK1, 32, 45.0, random_doppler(), 77.25);
     start_block = env.time_now() / 4092 + 4;
     start_near(4, start_block);
+    check.allow_absence(4, stop_written, 4092 * start_block - 1);
     expect_result(4, 1, "start after the queued dump");
     env.rd(fw.page(4) + R_CMD_STATUS, status);
     tb_log::check(status[19:16] == 4'd3, $sformatf(
@@ -668,6 +676,7 @@ class tb_cases;
     end
     env.rd(R_LOOP_STALE_COUNT, stale);
     tb_log::note($sformatf("%0d stale dumps dropped", stale));
+    check.absences.delete();
 
     // Start again after a core reset in mid-tracking
     tb_log::note("core reset while tracking, then a fresh start");

@@ -4,6 +4,14 @@ class invariants;
   record_board board;
   firmware fw;
 
+  // Spans in which a stopped channel may be missing from a set, because it waits for a restart
+  typedef struct {
+    int unsigned channel;
+    longint first;
+    longint last;
+  } absence_t;
+  absence_t absences[$];
+
   function new(record_board records, firmware firmware_tasks);
     board = records;
     fw = firmware_tasks;
@@ -97,6 +105,26 @@ class invariants;
     return list.size();
   endfunction
 
+  // Let a channel be missing from the sets latched between a stop write and its restart
+  function void allow_absence(int unsigned channel, longint first, longint last);
+    absence_t span;
+    span.channel = channel;
+    span.first = first;
+    span.last = last;
+    absences.push_back(span);
+  endfunction
+
+  // Channels that must run at a latch, given the spans of stopped channels
+  function int unsigned running_at(longint unsigned latch, int unsigned active_min);
+    int unsigned count = active_min;
+    foreach (absences[a]) begin
+      bit inside_span = longint'(latch) >= absences[a].first &&
+          longint'(latch) <= absences[a].last;
+      if (inside_span && count > 0) count--;
+    end
+    return count;
+  endfunction
+
   // Every channel record of a set carries the set's latch time, on the programmed grid
   function int unsigned check_common_latch(int unsigned period_ms, int unsigned offset_blocks,
                                            int unsigned offset_sample, int unsigned active_min);
@@ -130,12 +158,12 @@ class invariants;
                       latch
                       ));
       end
-      tb_log::check(count >= active_min, $sformatf(
+      tb_log::check(count >= running_at(latch, active_min), $sformatf(
                     "set %0d at %0d: %0d channel records, at least %0d channels run",
                     h,
                     latch,
                     count,
-                    active_min
+                    running_at(latch, active_min)
                     ));
 
       // Channel records of the set
