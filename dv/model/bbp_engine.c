@@ -204,6 +204,10 @@ int bbp_engine_loop_profile_set(bbp_engine *engine, int profile, const char *fie
   else if (!strcmp(field, "cn0_threshold")) p->cn0_threshold = (int)value & 0xffff;
   else if (!strcmp(field, "pli_threshold")) p->pli_threshold = (int)value & 0xffff;
   else if (!strcmp(field, "slip_threshold")) p->slip_threshold = (int)value & 0xffff;
+  else if (!strcmp(field, "prompt_pll")) p->prompt_pll = value != 0;
+  else if (!strcmp(field, "prompt_cn0")) p->prompt_cn0 = value != 0;
+  else if (!strcmp(field, "cboc_v")) p->cboc_v = coef;
+  else if (!strcmp(field, "cboc_w")) p->cboc_w = coef;
   else return -1;
   return 0;
 }
@@ -223,7 +227,7 @@ int bbp_engine_channel_set(bbp_engine *engine, int channel, const char *field, l
   else if (!strcmp(field, "int_periods")) cfg->int_periods = (int)value & 0xff;
   else if (!strcmp(field, "corr_rec_en")) engine->channels[channel].corr_rec_en = value != 0;
   else if (!strcmp(field, "late_next")) engine->channels[channel].late_next = value != 0;
-  else return -1;
+  else return bbp_sync_set(&engine->channels[channel].sync_cfg, field, value);
   return 0;
 }
 
@@ -340,11 +344,13 @@ static void code_step(bbp_engine *engine, bbp_channel *ch, int channel) {
     }
   }
   ch->step++;
-  record_step(engine, ch);
+  if (!boundary) {
+    record_step(engine, ch);
+    return;
+  }
 
-  if (!boundary) return;
-
-  /* Apply the presented entry at the boundary step */
+  /* Apply the presented entry at the boundary step. A new overlay index already holds for the
+   * replica bits of this step. */
   if (ch->shadow_valid && ch->shadow.seq != ch->last_seq && ch->shadow.gen == ch->slice_gen) {
     ch->fcw = ch->shadow.carr_fcw;
     ch->rate_int = ch->shadow.rate_int;
@@ -352,7 +358,9 @@ static void code_step(bbp_engine *engine, bbp_channel *ch, int channel) {
     ch->block_int = ch->shadow.block_int;
     ch->block_rem = ch->shadow.block_rem;
     ch->last_seq = ch->shadow.seq;
+    if (ch->shadow.kind == BBP_SH_UPDATE && ch->shadow.ovl_set) ch->ovl_index = ch->shadow.ovl_index;
   }
+  record_step(engine, ch);
 
   ch->boundary_pending = 1;
   ch->boundary_time = ch->step + prof->tap_prompt;
@@ -378,20 +386,54 @@ static const int8_t *tap_value_at(const bbp_channel *ch, long long step) {
 static long long loop_time(int channel, long long boundary) {
   long long block = boundary / BBP_BLOCK_SAMPLES;
   long long position = boundary % BBP_BLOCK_SAMPLES;
-  return BBP_BLOCK_SAMPLES * (block + 1) + 472 * (channel % 8) + position / 9 + 20;
+  long long round_start = BBP_BLOCK_SAMPLES * (block + 1) + 472 * (channel % 8);
+  return round_start + position / 9 + 20 + BBP_LOOP_SLACK;
 }
 
-/* Run the loop engine on the dumps of a channel that it has taken by time now. */
-static void loop_catch_up(bbp_engine *engine, int channel, long long now) {
+/* Run the loop engine on the queued dumps of a channel due by time now, or with a boundary
+ * before limit. Returns 1 when the next dump waits for the design's decision on a command. */
+static int loop_process(bbp_engine *engine, int channel, long long now, long long limit) {
   bbp_channel *ch = &engine->channels[channel];
-  while (ch->loop_count > 0 && ch->loop_due[0] <= now) {
+  while (ch->loop_count > 0 &&
+         (ch->loop_due[0] <= now || ch->loop_queue[0].boundary_time < limit)) {
     bbp_dump dump = ch->loop_queue[0];
+    ch->loop_blocked = bbp_loop_dump(engine, channel, &dump);
+    if (ch->loop_blocked) return 1;
     for (int k = 1; k < ch->loop_count; k++) {
       ch->loop_queue[k - 1] = ch->loop_queue[k];
       ch->loop_due[k - 1] = ch->loop_due[k];
     }
     ch->loop_count--;
-    bbp_loop_dump(engine, channel, &dump);
+  }
+  return 0;
+}
+
+static int loop_catch_up(bbp_engine *engine, int channel, long long now) {
+  return loop_process(engine, channel, now, -1);
+}
+
+/* Return the last sample the slice can reach while a dump waits for a decision, which is before
+ * the step of the next boundary, because the code period is at least 8,192 samples. */
+static long long blocked_limit(const bbp_channel *ch) {
+  return ch->loop_queue[0].boundary_time + 8192 - BBP_TAP_LINE;
+}
+
+/* Count the channels whose loop waits for the design's decision on a command */
+int bbp_engine_waiting(const bbp_engine *engine) {
+  int count = 0;
+  for (int c = 0; c < BBP_CHANNELS; c++) {
+    const bbp_channel *ch = &engine->channels[c];
+    if (ch->loop_blocked) count++;
+  }
+  return count;
+}
+
+/* Take the queued dumps of a channel one by one while its command is pending and the design's
+ * decision is known, so that its command status is complete */
+void bbp_engine_settle(bbp_engine *engine, int channel) {
+  bbp_channel *ch = &engine->channels[channel];
+  while (ch->cmd_pending && ch->loop_count > 0) {
+    if (loop_process(engine, channel, -1, ch->loop_queue[0].boundary_time + 1)) return;
   }
 }
 
@@ -792,9 +834,15 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
       continue;
     }
 
-    /* Integrate up to the next block edge or the target */
+    /* Integrate up to the next block edge or the target, and no further than a boundary step
+     * that needs an entry still waiting for a decision */
     long long end = (n / BBP_BLOCK_SAMPLES + 1) * BBP_BLOCK_SAMPLES;
     if (end > target) end = target;
+    if (loop_catch_up(engine, channel, n)) {
+      long long limit = blocked_limit(ch);
+      if (n >= limit) return 1;
+      if (end > limit) end = limit;
+    }
     if (end > engine->fe_time || n < engine->fe_time - (long long)BBP_HIST_SIZE) {
       if (fe_ensure(engine, end - 1) < 0) return -1;
     }
@@ -802,7 +850,12 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
     const uint8_t *samples = engine->fe_buf[band];
     long long latch = channel_latch(engine, ch);
     for (long long m = n; m < end; m++) {
-      if (ch->loop_count > 0 && ch->loop_due[0] <= m) loop_catch_up(engine, channel, m);
+      if (ch->loop_count > 0 && ch->loop_due[0] <= m && loop_catch_up(engine, channel, m)) {
+        if (m >= blocked_limit(ch)) {
+          ch->time = m;
+          return 1;
+        }
+      }
       uint8_t packed = samples[m & (BBP_HIST_SIZE - 1)];
       int si = (packed & 4) ? (packed & 7) - 8 : (packed & 7);
       int sq = (packed & 0x20) ? ((packed >> 3) & 7) - 8 : ((packed >> 3) & 7);
@@ -859,8 +912,11 @@ static void emit_meas_set(bbp_engine *engine, long long index) {
     bbp_record_put(rec, 0, 27, 1, (uint64_t)lock.code_lock);
     bbp_record_put(rec, 0, 28, 1, (uint64_t)lock.bit_sync);
     bbp_record_put(rec, 0, 29, 1, (uint64_t)lock.slip);
+    bbp_record_put(rec, 0, 30, 1, (uint64_t)lock.sym_lock);
     bbp_record_put(rec, 0, 32, 16, (uint64_t)lock.cn0);
     bbp_record_put(rec, 0, 48, 4, (uint64_t)snap->gen);
+    bbp_record_put(rec, 0, 52, 5, (uint64_t)lock.bit_offset);
+    bbp_record_put(rec, 0, 57, 5, (uint64_t)lock.sym_offset);
     bbp_record_put(rec, 0, 64, 64, (uint64_t)latch);
     bbp_record_put(rec, 1, 0, 48, snap->carr_frac);
     bbp_record_put(rec, 1, 48, 32, snap->carr_cycles);
@@ -904,9 +960,16 @@ static void meas_poll(bbp_engine *engine) {
       engine->meas_enable = 0;
       return;
     }
-    long long done = meas_done_time(latch_time(engine, engine->meas_emitted));
+    long long latch = latch_time(engine, engine->meas_emitted);
+    long long done = meas_done_time(latch);
     for (int c = 0; c < BBP_CHANNELS; c++) {
       if (engine->channels[c].time <= done) return;
+    }
+
+    /* Take every dump up to the latch block, as done_block guarantees */
+    long long block_end = BBP_BLOCK_SAMPLES * (latch / BBP_BLOCK_SAMPLES + 1);
+    for (int c = 0; c < BBP_CHANNELS; c++) {
+      if (loop_process(engine, c, engine->channels[c].time, block_end)) return;
     }
     emit_meas_set(engine, engine->meas_emitted);
     engine->meas_emitted++;
@@ -994,7 +1057,9 @@ int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long samp
     long long limit = loop_time(channel, sample_time);
     while (bbp_engine_pending(engine, type, channel) == 0 && ch->time <= limit) {
       long long next = ch->time + 1;
-      if (advance_channel(engine, channel, next) < 0) return -1;
+      int progress = advance_channel(engine, channel, next);
+      if (progress < 0) return -1;
+      if (progress > 0) break;
     }
     meas_poll(engine);
     return 0;
@@ -1019,6 +1084,9 @@ int bbp_engine_start(bbp_engine *engine, int channel, long long time_index, long
   if (ch->cfg.code_div == 0 || ch->cfg.band == 3 || start_block < time_index / 4092 + 2) {
     ch->cmd_last_op = BBP_CMD_START;
     ch->cmd_last_result = 3;
+    ch->cmd_last_by_update = 0;
+    ch->cmd_last_seq = 0;
+    ch->cmd_last_epoch = 0;
     return -3;
   }
   bbp_loop_start(engine, channel, time_index, start_block, code_chip, (uint64_t)code_frac,
@@ -1030,7 +1098,6 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
                        long long value, long long value2) {
   bbp_channel *ch = &engine->channels[channel];
   int opcode;
-  (void)value2;
 
   /* Record a coast decided by the scheduler */
   if (!strcmp(kind, "coast")) {
@@ -1048,5 +1115,6 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
   if (time_index < channel_time(engine, channel)) return -2;
   if (engine->loop_only && engine->time < time_index) engine->time = time_index;
   if (bbp_engine_channel_to(engine, channel, time_index) < 0) return -1;
-  return bbp_loop_command(engine, channel, time_index, opcode, value, (int)value);
+  return bbp_loop_command(engine, channel, time_index, opcode, value, (int)value, value,
+                          (int)value2);
 }

@@ -17,7 +17,13 @@ extern "C" {
 #define BBP_RUN_LIMIT (1ll << 25)
 #define BBP_SNAP_KEEP 64
 #define BBP_TRAIL_SAMPLES (3 * 4092)
-#define BBP_LOOP_QUEUE 4
+#define BBP_LOOP_QUEUE 16
+
+/* Samples added to the estimated time at which the loop takes a dump, so that the model takes
+ * it after the design and a command written in between is still open for the design's choice */
+#define BBP_LOOP_SLACK 600
+#define BBP_DECISIONS 64
+#define BBP_SYNC_MAX 32
 
 /* Shadow entry kinds */
 enum { BBP_SH_NONE = 0, BBP_SH_START = 1, BBP_SH_UPDATE = 2, BBP_SH_STOP = 3 };
@@ -42,6 +48,7 @@ typedef struct {
   int rate_rem;
   uint64_t block_int;
   int block_rem;
+  int ovl_set;
 } bbp_shadow;
 
 typedef struct {
@@ -56,6 +63,10 @@ typedef struct {
   int cn0_threshold;
   int pli_threshold;
   int slip_threshold;
+  int prompt_pll;
+  int prompt_cn0;
+  int cboc_v;
+  int cboc_w;
 } bbp_loop_profile;
 
 typedef struct {
@@ -66,6 +77,9 @@ typedef struct {
   int phase_lock;
   int code_lock;
   int bit_sync;
+  int bit_offset;
+  int sym_lock;
+  int sym_offset;
   int slip;
   int slip_count;
 } bbp_lock_result;
@@ -79,7 +93,53 @@ typedef struct {
   int ph;
   uint64_t mag_p;
   uint64_t mag_n;
+  uint32_t epoch;
+  int ovl_index;
+  int sign_p;
+  int sign_dp;
 } bbp_lock_input;
+
+/* Synchronization settings of a channel, as SYNC_CTRL to SYNC_SYM_THRESH hold them */
+typedef struct {
+  int bit_en;
+  int bit_source;
+  int sym_en;
+  int sym_source;
+  int sym_length;
+  uint32_t pattern;
+  int bit_window;
+  int bit_min;
+  int bit_margin;
+  int sym_window;
+  int sym_min;
+  int sym_margin;
+} bbp_sync_settings;
+
+/* Bit and symbol synchronization state */
+typedef struct {
+  int prev_valid;
+  uint32_t prev_epoch;
+  int prev_sign[2];
+  int bins[20];
+  int bit_count;
+  int bit_sync;
+  int bit_offset;
+  int period_sum[BBP_SYNC_MAX];
+  int score[BBP_SYNC_MAX];
+  int sym_count;
+  int sym_lock;
+  int sym_offset;
+  uint32_t sym_epoch;
+  int sym_index;
+} bbp_sync_state;
+
+/* What the design did with a pending command at the update of one dump */
+typedef struct {
+  int valid;
+  int gen;
+  uint32_t epoch;
+  int opcode;
+} bbp_decision;
 
 typedef struct {
   int valid;
@@ -123,6 +183,19 @@ typedef struct {
   int cmd_profile;
   int cmd_last_op;
   int cmd_last_result;
+  int cmd_last_by_update;
+  int cmd_last_seq;
+  uint32_t cmd_last_epoch;
+  int cmd_undecided;
+  uint32_t cmd_epoch_arg;
+  int cmd_index;
+  int cmd_ovl_len;
+  int cmd_periods;
+  bbp_decision decisions[BBP_DECISIONS];
+  int decision_next;
+  int report_valid;
+  int report_gen;
+  uint32_t report_epoch;
   int started;
   long long updates;
   int late_updates;
@@ -136,6 +209,8 @@ typedef struct {
   int slip_count;
   int slip_answered;
   bbp_lock_result results[BBP_RESULTS_KEEP];
+  bbp_sync_settings sync_cfg;
+  bbp_sync_state sync;
 
   /* Shadow entry presented to the slice */
   bbp_shadow shadow;
@@ -200,6 +275,7 @@ typedef struct {
   bbp_dump loop_queue[BBP_LOOP_QUEUE];
   long long loop_due[BBP_LOOP_QUEUE];
   int loop_count;
+  int loop_blocked;
 
   /* Dumps kept for the API */
   bbp_dump dumps[BBP_DUMP_KEEP];
@@ -248,6 +324,7 @@ struct bbp_engine {
   int current_valid;
   bbp_lock_result lock_answer;
   int loop_only;
+  char error[1024];
 };
 
 /* Engine */
@@ -263,6 +340,8 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
 int bbp_engine_meas_set(bbp_engine *engine, const char *field, long long value);
 int bbp_engine_run_to(bbp_engine *engine, long long time_index);
 int bbp_engine_channel_to(bbp_engine *engine, int channel, long long time_index);
+int bbp_engine_waiting(const bbp_engine *engine);
+void bbp_engine_settle(bbp_engine *engine, int channel);
 int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long sample_time);
 bbp_record *bbp_engine_take(bbp_engine *engine, int type, int channel);
 const bbp_record *bbp_engine_peek(bbp_engine *engine, int type, int channel);
@@ -278,14 +357,23 @@ void bbp_record_put(bbp_record *record, int beat, int low_bit, int width, uint64
 void bbp_loop_start(bbp_engine *engine, int channel, long long time_index, long long start_block,
                     int code_chip, uint64_t code_frac, int ovl_index, int64_t carr_fcw);
 int bbp_loop_command(bbp_engine *engine, int channel, long long time_index, int opcode,
-                     int64_t fcw, int profile);
-void bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump);
+                     int64_t fcw, int profile, long long epoch, int index);
+int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump);
+int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index);
+void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch, int opcode);
+int bbp_loop_report(bbp_engine *engine, int channel, long long status, long long epoch);
+void bbp_engine_error(bbp_engine *engine, const char *text);
+void bbp_engine_stop_running(bbp_engine *engine, int channel, long long time_index);
 void bbp_code_rate(int64_t fcw, int64_t fcw_if, int band, int div, int64_t dll, bbp_shadow *entry);
 void bbp_cordic(int64_t i, int64_t q, uint64_t *magnitude, int *phase);
 int bbp_lock_cn0(uint64_t avg_p, uint64_t avg_n, int cn0_offset);
 int bbp_log2_256(uint64_t x);
 bbp_lock_result bbp_lock_query(bbp_engine *engine, int channel, long long time_index);
 long long bbp_loop_status(bbp_engine *engine, int channel, const char *field);
+void bbp_sync_clear(bbp_sync_state *state);
+void bbp_sync_update(const bbp_sync_settings *cfg, bbp_sync_state *state, const bbp_lock_input *in,
+                     bbp_lock_result *result);
+int bbp_sync_set(bbp_sync_settings *cfg, const char *field, long long value);
 
 /* Front end */
 void *bbp_fe_create(int num_bands);

@@ -1,5 +1,6 @@
 /* Bobr-BBP loop and lock engine model */
 
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -142,6 +143,7 @@ static void lock_clear(bbp_channel *ch) {
   ch->slip_count = 0;
   ch->slip_answered = 0;
   memset(ch->results, 0, sizeof(ch->results));
+  bbp_sync_clear(&ch->sync);
 }
 
 static uint64_t average(uint64_t avg, uint64_t sample, int k) {
@@ -149,8 +151,8 @@ static uint64_t average(uint64_t avg, uint64_t sample, int k) {
   return (uint64_t)((int64_t)avg + floor_shift(diff, k));
 }
 
-static void lock_update(bbp_engine *engine, bbp_channel *ch, const bbp_loop_profile *prof,
-                        long long boundary_time, const bbp_lock_input *in) {
+static void lock_update(bbp_channel *ch, const bbp_loop_profile *prof, long long boundary_time,
+                        const bbp_lock_input *in) {
   int abs_ph = in->ph < 0 ? -in->ph : in->ph;
 
   /* Average powers and phase error */
@@ -184,9 +186,10 @@ static void lock_update(bbp_engine *engine, bbp_channel *ch, const bbp_loop_prof
   ch->last_phase_lock = result.phase_lock;
   result.slip_count = ch->slip_count;
 
+  bbp_sync_update(&ch->sync_cfg, &ch->sync, in, &result);
+
   ch->results[1] = ch->results[0];
   ch->results[0] = result;
-  (void)engine;
 }
 
 /* Report a slip once, to the first query whose answer carries a new slip count. */
@@ -206,11 +209,30 @@ bbp_lock_result bbp_lock_query(bbp_engine *engine, int channel, long long time_i
   return none;
 }
 
-/* Shadow entries */
+/* Shadow entries and command results */
 
 static void present(bbp_channel *ch, const bbp_shadow *entry) {
   ch->shadow = *entry;
   ch->shadow_valid = 1;
+}
+
+static void complete(bbp_channel *ch, int opcode, int result, int by_update, int seq,
+                     uint32_t epoch) {
+  ch->cmd_pending = 0;
+  ch->cmd_undecided = 0;
+  ch->cmd_last_op = opcode;
+  ch->cmd_last_result = result;
+  ch->cmd_last_by_update = by_update;
+  ch->cmd_last_seq = by_update || result == 1 ? seq : 0;
+  ch->cmd_last_epoch = by_update ? epoch : 0;
+}
+
+void bbp_engine_error(bbp_engine *engine, const char *text) {
+  size_t used = strlen(engine->error);
+  if (used + strlen(text) + 2 < sizeof(engine->error)) {
+    strcat(engine->error, text);
+    strcat(engine->error, "\n");
+  }
 }
 
 void bbp_loop_start(bbp_engine *engine, int channel, long long time_index, long long start_block,
@@ -226,9 +248,9 @@ void bbp_loop_start(bbp_engine *engine, int channel, long long time_index, long 
   ch->loop_band = ch->cfg.band;
   ch->loop_div = ch->cfg.code_div;
   ch->loop_profile = ch->cfg.loop_profile;
-  ch->cmd_pending = 0;
-  ch->cmd_last_op = BBP_CMD_START;
-  ch->cmd_last_result = 1;
+  ch->next_profile_pending = 0;
+  complete(ch, BBP_CMD_START, 1, 0, 0, 0);
+  ch->report_valid = 0;
   ch->started = 1;
   ch->updates = 0;
   ch->late_updates = 0;
@@ -275,55 +297,140 @@ static void stop_running(bbp_engine *engine, int channel, long long block) {
   bbp_engine_unlatch(engine, channel, first);
 }
 
+/* Serve a stop to a starting channel: write SH_STOP and let the slice stop at its next restore */
+int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index) {
+  bbp_channel *ch = &engine->channels[channel];
+  bbp_shadow entry;
+  memset(&entry, 0, sizeof(entry));
+  entry.kind = BBP_SH_STOP;
+  ch->loop_seq = (ch->loop_seq + 1) & 0xff;
+  entry.seq = ch->loop_seq;
+  entry.gen = ch->loop_gen;
+  present(ch, &entry);
+  ch->loop_state = BBP_LOOP_STOPPED;
+  ch->start_pending = 0;
+  if (ch->active) stop_running(engine, channel, next_restore_block(channel, time_index));
+  complete(ch, BBP_CMD_STOP, 1, 0, entry.seq, 0);
+  return 1;
+}
+
+/* Tell whether the design may already have taken a dump of the starting generation: one is
+ * queued in the model and its block was complete at the write. */
+static int first_dump_may_be_taken(const bbp_channel *ch, long long time_index) {
+  for (int k = 0; k < ch->loop_count; k++) {
+    const bbp_dump *d = &ch->loop_queue[k];
+    if (d->gen == ch->loop_gen && d->boundary_time < 4092 * (time_index / 4092)) return 1;
+  }
+  return 0;
+}
+
 int bbp_loop_command(bbp_engine *engine, int channel, long long time_index, int opcode,
-                     int64_t fcw, int profile) {
+                     int64_t fcw, int profile, long long epoch, int index) {
   bbp_channel *ch = &engine->channels[channel];
 
   if (ch->cmd_pending) return -4;
-  ch->cmd_last_op = opcode;
-  if (opcode == BBP_CMD_SECONDARY) {
-    ch->cmd_last_result = 3;
-    return 3;
-  }
   if (ch->loop_state == BBP_LOOP_STOPPED) {
-    ch->cmd_last_result = 2;
+    complete(ch, opcode, 2, 0, 0, 0);
     return 2;
   }
 
-  /* Stop a channel that has not been updated yet at once */
-  if (opcode == BBP_CMD_STOP && ch->loop_state == BBP_LOOP_STARTING) {
-    bbp_shadow entry;
-    memset(&entry, 0, sizeof(entry));
-    entry.kind = BBP_SH_STOP;
-    ch->loop_seq = (ch->loop_seq + 1) & 0xff;
-    entry.seq = ch->loop_seq;
-    entry.gen = ch->loop_gen;
-    present(ch, &entry);
-    ch->loop_state = BBP_LOOP_STOPPED;
-    ch->start_pending = 0;
-    if (ch->active) stop_running(engine, channel, next_restore_block(channel, time_index));
-    ch->cmd_last_result = 1;
-    return 1;
-  }
-
-  ch->cmd_pending = 1;
   ch->cmd_kind = opcode;
   ch->cmd_time = time_index;
   ch->cmd_fcw = wrap_signed(fcw, 48);
   ch->cmd_profile = profile & 7;
+  ch->cmd_epoch_arg = (uint32_t)epoch;
+  ch->cmd_index = index & 0x7ff;
+  ch->cmd_ovl_len = ch->cfg.ovl_pilot_len & 0xfff;
+  ch->cmd_periods = ch->cfg.int_periods ? ch->cfg.int_periods : 1;
+  ch->report_valid = 0;
+
+  /* Stop a channel that has not been updated yet at once, unless the design may have taken its
+   * first dump already; the design's report or record then tells. */
+  if (opcode == BBP_CMD_STOP && ch->loop_state == BBP_LOOP_STARTING) {
+    if (engine->loop_only || !first_dump_may_be_taken(ch, time_index)) {
+      return bbp_loop_stop_at_once(engine, channel, time_index);
+    }
+    ch->cmd_pending = 1;
+    ch->cmd_undecided = 1;
+    return 0;
+  }
+
+  ch->cmd_pending = 1;
+  ch->cmd_undecided = 0;
   return 0;
+}
+
+/* Design decisions */
+
+void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch, int opcode) {
+  bbp_channel *ch = &engine->channels[channel];
+  bbp_decision *d = &ch->decisions[ch->decision_next];
+  ch->decision_next = (ch->decision_next + 1) % BBP_DECISIONS;
+  d->valid = 1;
+  d->gen = gen & 15;
+  d->epoch = epoch;
+  d->opcode = opcode & 7;
+}
+
+/* Return the opcode the design completed at the update of a dump, 0 for none, -1 if not known */
+static int decision_of(const bbp_channel *ch, const bbp_dump *dump) {
+  uint32_t epoch = (uint32_t)dump->epoch;
+  for (int k = 0; k < BBP_DECISIONS; k++) {
+    const bbp_decision *d = &ch->decisions[k];
+    if (d->valid && d->gen == dump->gen && d->epoch == epoch) return d->opcode;
+  }
+  if (ch->report_valid && ch->report_gen == dump->gen) {
+    if (ch->report_epoch == epoch) return ch->cmd_kind;
+    if ((int32_t)(ch->report_epoch - epoch) > 0) return 0;
+  }
+  return -1;
+}
+
+int bbp_loop_report(bbp_engine *engine, int channel, long long status, long long epoch) {
+  bbp_channel *ch = &engine->channels[channel];
+  int by_update = (int)((status >> 22) & 1);
+  if (!ch->cmd_pending) return 0;
+  if (ch->cmd_undecided && !by_update) return bbp_loop_stop_at_once(engine, channel, ch->cmd_time);
+  if (by_update) {
+    ch->cmd_undecided = 0;
+    ch->report_valid = 1;
+    ch->report_gen = (int)((status >> 16) & 15);
+    ch->report_epoch = (uint32_t)epoch;
+  }
+  return 0;
+}
+
+/* Secondary index outcome at an update whose dump has epoch count e: 1 done, 3 refused, 0 wait */
+static int secondary_outcome(const bbp_channel *ch, uint32_t e, int *index) {
+  int n = ch->cmd_periods;
+  int len = ch->cmd_ovl_len;
+  int32_t d = (int32_t)(ch->cmd_epoch_arg - e - (uint32_t)n);
+  if (len == 0 || ch->cmd_index >= len || d < 0 || d >= 65536) return 3;
+  if (d >= n) return 0;
+  *index = ((ch->cmd_index - d) % len + len) % len;
+  return 1;
 }
 
 /* Correlation record */
 
-static void corr_record(bbp_engine *engine, int channel, const bbp_dump *dump, int flags) {
+typedef struct {
+  int seq_written;
+  int opcode;
+  int result;
+  int use_c;
+  int32_t c_i;
+  int32_t c_q;
+} record_tail;
+
+static void corr_record(bbp_engine *engine, int channel, const bbp_dump *dump, int flags,
+                        const record_tail *extra) {
   bbp_record *rec = (bbp_record *)calloc(1, sizeof(*rec));
   if (rec == NULL) return;
   rec->type = BBP_REC_CORR;
   rec->channel = channel;
-  rec->beats = 5;
+  rec->beats = 6;
   bbp_record_put(rec, 0, 0, 8, BBP_REC_CORR);
-  bbp_record_put(rec, 0, 8, 8, 5);
+  bbp_record_put(rec, 0, 8, 8, 6);
   bbp_record_put(rec, 0, 16, 8, (uint64_t)channel);
   bbp_record_put(rec, 0, 24, 8, (uint64_t)flags);
   bbp_record_put(rec, 0, 32, 32, (uint64_t)dump->epoch);
@@ -334,39 +441,78 @@ static void corr_record(bbp_engine *engine, int channel, const bbp_dump *dump, i
     bbp_record_put(rec, beat, base, 32, (uint32_t)dump->sum_i[k]);
     bbp_record_put(rec, beat, base + 32, 32, (uint32_t)dump->sum_q[k]);
   }
+  bbp_record_put(rec, 5, 0, 8, (uint64_t)extra->seq_written);
+  bbp_record_put(rec, 5, 8, 4, (uint64_t)dump->gen);
+  bbp_record_put(rec, 5, 16, 8, (uint64_t)dump->seq);
+  bbp_record_put(rec, 5, 24, 3, (uint64_t)extra->opcode);
+  bbp_record_put(rec, 5, 28, 2, (uint64_t)extra->result);
+  bbp_record_put(rec, 5, 32, 11, (uint64_t)dump->ovl_index);
+  if (extra->use_c) {
+    bbp_record_put(rec, 5, 64, 32, (uint32_t)extra->c_i);
+    bbp_record_put(rec, 5, 96, 32, (uint32_t)extra->c_q);
+  }
   bbp_engine_push_record(engine, rec);
+}
+
+/* CBOC-matched prompt from the BOC(1,1) and BOC(6,1) prompts */
+static int32_t cboc_prompt(int64_t p, int64_t b, int v, int w) {
+  int64_t sum = (int64_t)v * (int32_t)p + (int64_t)w * (int32_t)b;
+  return (int32_t)wrap_signed(floor_shift(sum, 15), 32);
 }
 
 /* Dump processing */
 
-void bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
+static long long block_of(long long time_index) { return time_index / 4092; }
+
+int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   bbp_channel *ch = &engine->channels[channel];
   int dump_flags = dump->flags & 0xf;
+  record_tail extra;
+  memset(&extra, 0, sizeof(extra));
 
   /* Drop stale dumps */
-  if (dump->gen != ch->loop_gen || ch->loop_state == BBP_LOOP_STOPPED) return;
+  if (dump->gen != ch->loop_gen || ch->loop_state == BBP_LOOP_STOPPED) return 0;
+
+  const bbp_loop_profile *prof = &engine->loop_profiles[ch->loop_profile];
+  extra.use_c = prof->prompt_pll || prof->prompt_cn0;
+  extra.c_i = cboc_prompt(dump->sum_i[BBP_CORR_P], dump->sum_i[BBP_CORR_B61], prof->cboc_v,
+                          prof->cboc_w);
+  extra.c_q = cboc_prompt(dump->sum_q[BBP_CORR_P], dump->sum_q[BBP_CORR_B61], prof->cboc_v,
+                          prof->cboc_w);
 
   /* Record flagged dumps without an update */
   if (dump_flags & 0xe) {
-    if (ch->corr_rec_en) corr_record(engine, channel, dump, dump_flags | 0x40);
-    return;
+    if (ch->corr_rec_en) corr_record(engine, channel, dump, dump_flags | 0x40, &extra);
+    return 0;
   }
 
-  const bbp_loop_profile *prof = &engine->loop_profiles[ch->loop_profile];
+  /* Learn whether the design took the pending command at this update */
+  int late = ch->late_next;
+  int considered = ch->cmd_pending && !late;
+  int design_op = 0;
+  if (considered && !engine->loop_only) {
+    design_op = decision_of(ch, dump);
+    if (design_op < 0) return 1;
+    ch->cmd_undecided = 0;
+  }
+  ch->late_next = 0;
 
   /* Discriminators */
-  uint64_t mag_p, mag_e, mag_l, mag_n;
-  int phi_p, phi_unused;
-  bbp_cordic(dump->sum_i[2], dump->sum_q[2], &mag_p, &phi_p);
-  bbp_cordic(dump->sum_i[1], dump->sum_q[1], &mag_e, &phi_unused);
-  bbp_cordic(dump->sum_i[3], dump->sum_q[3], &mag_l, &phi_unused);
-  bbp_cordic(dump->sum_i[7], dump->sum_q[7], &mag_n, &phi_unused);
+  uint64_t mag_p, mag_e, mag_l, mag_n, mag_c = 0;
+  int phi_p, phi_c = 0, phi_unused;
+  bbp_cordic(dump->sum_i[BBP_CORR_P], dump->sum_q[BBP_CORR_P], &mag_p, &phi_p);
+  if (extra.use_c) bbp_cordic(extra.c_i, extra.c_q, &mag_c, &phi_c);
+  bbp_cordic(dump->sum_i[BBP_CORR_E], dump->sum_q[BBP_CORR_E], &mag_e, &phi_unused);
+  bbp_cordic(dump->sum_i[BBP_CORR_L], dump->sum_q[BBP_CORR_L], &mag_l, &phi_unused);
+  bbp_cordic(dump->sum_i[BBP_CORR_N], dump->sum_q[BBP_CORR_N], &mag_n, &phi_unused);
+  int phi_pll = prof->prompt_pll ? phi_c : phi_p;
+  uint64_t mag_lock = prof->prompt_cn0 ? mag_c : mag_p;
 
-  int ph = prof->mode ? fold(phi_p) : phi_p;
+  int ph = prof->mode ? fold(phi_pll) : phi_pll;
   int dph_valid = ch->prev_valid;
   int dph = 0;
   if (dph_valid) {
-    dph = (int)wrap_signed(phi_p - ch->prev_phi, 16);
+    dph = (int)wrap_signed(phi_pll - ch->prev_phi, 16);
     if (prof->mode) dph = fold(dph);
   }
 
@@ -378,18 +524,57 @@ void bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   else if (abs_num >= den) e = num < 0 ? -32767 : 32767;
   else e = (int)((num < 0 ? -1 : 1) * ((abs_num << 15) / den));
 
+  /* Decide what the pending command does at this update */
+  int kind = 0;
+  int result = 0;
+  int new_index = 0;
+  long long kb = block_of(dump->boundary_time);
+  long long kw = block_of(ch->cmd_time);
+  char text[256];
+  if (considered && ch->cmd_kind == BBP_CMD_SECONDARY) {
+    result = secondary_outcome(ch, (uint32_t)dump->epoch, &new_index);
+    if (!engine->loop_only && design_op && result == 0) {
+      snprintf(text, sizeof(text),
+               "channel %d: secondary index completed at epoch %lld, %d periods before its boundary",
+               channel, dump->epoch, (int)(ch->cmd_epoch_arg - (uint32_t)dump->epoch));
+      bbp_engine_error(engine, text);
+      result = 3;
+    }
+    if (!engine->loop_only && !design_op && result != 0) {
+      if (kb >= kw) {
+        snprintf(text, sizeof(text),
+                 "channel %d: secondary index not completed at boundary %lld, written in block "
+                 "%lld",
+                 channel, dump->boundary_time, kw);
+        bbp_engine_error(engine, text);
+      }
+      result = 0;
+    }
+    if (result) kind = BBP_CMD_SECONDARY;
+  } else if (considered) {
+    int served = engine->loop_only ? 1 : design_op != 0;
+    if (!engine->loop_only && served && kb < kw - 3) {
+      snprintf(text, sizeof(text),
+               "channel %d: command %d served at boundary %lld, before block %lld of the window",
+               channel, ch->cmd_kind, dump->boundary_time, kw - 3);
+      bbp_engine_error(engine, text);
+    }
+    if (!engine->loop_only && !served && kb >= kw) {
+      snprintf(text, sizeof(text),
+               "channel %d: command %d not served at boundary %lld, written in block %lld",
+               channel, ch->cmd_kind, dump->boundary_time, kw);
+      bbp_engine_error(engine, text);
+    }
+    if (served) {
+      kind = ch->cmd_kind;
+      result = 1;
+    }
+  }
+
   /* Discard a late update but keep its lock update and record */
-  int late = ch->late_next;
-  ch->late_next = 0;
   ch->updates++;
   if (late) ch->late_updates++;
-  int served = 0;
   if (!late) {
-    served = ch->cmd_pending;
-    int kind = served ? ch->cmd_kind : 0;
-    ch->cmd_pending = 0;
-    if (served) ch->cmd_last_result = 1;
-
     /* Filters */
     int64_t v_next, w_next, fcw;
     if (kind == BBP_CMD_RETUNE) {
@@ -419,15 +604,25 @@ void bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
       entry.kind = BBP_SH_UPDATE;
       entry.carr_fcw = fcw;
       bbp_code_rate(fcw, engine->fcw_if[ch->loop_band], ch->loop_band, ch->loop_div, dll, &entry);
+      if (kind == BBP_CMD_SECONDARY && result == 1) {
+        entry.ovl_set = 1;
+        entry.ovl_index = new_index;
+      }
       ch->loop_state = BBP_LOOP_RUNNING;
     }
     present(ch, &entry);
+    extra.seq_written = entry.seq;
 
     ch->v = v_next;
     ch->w = w_next;
-    ch->prev_phi = phi_p;
+    ch->prev_phi = phi_pll;
     ch->prev_valid = (kind != BBP_CMD_RETUNE);
     if (kind == BBP_CMD_PROFILE) ch->next_profile_pending = 1;
+    if (kind) {
+      complete(ch, kind, result, 1, entry.seq, (uint32_t)dump->epoch);
+      extra.opcode = kind;
+      extra.result = result;
+    }
   }
 
   /* Pass the update to the lock engine with this update's profile */
@@ -436,9 +631,13 @@ void bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   in.ph = ph;
   in.dph = dph;
   in.dph_valid = dph_valid;
-  in.mag_p = mag_p;
+  in.mag_p = mag_lock;
   in.mag_n = mag_n;
-  lock_update(engine, ch, prof, dump->boundary_time, &in);
+  in.epoch = (uint32_t)dump->epoch;
+  in.ovl_index = dump->ovl_index;
+  in.sign_p = (int)(((uint32_t)dump->sum_i[BBP_CORR_P] >> 31) & 1);
+  in.sign_dp = (int)(((uint32_t)dump->sum_i[BBP_CORR_DP] >> 31) & 1);
+  lock_update(ch, prof, dump->boundary_time, &in);
 
   if (ch->next_profile_pending) {
     ch->loop_profile = ch->cmd_profile;
@@ -446,8 +645,10 @@ void bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   }
 
   if (ch->corr_rec_en) {
-    corr_record(engine, channel, dump, dump_flags | (late ? 0x10 : 0) | (served ? 0x20 : 0));
+    int flags = dump_flags | (late ? 0x10 : 0) | (extra.opcode ? 0x20 : 0);
+    corr_record(engine, channel, dump, flags, &extra);
   }
+  return 0;
 }
 
 /* Status registers */
@@ -455,12 +656,14 @@ void bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
 long long bbp_loop_status(bbp_engine *engine, int channel, const char *field) {
   const bbp_channel *ch = &engine->channels[channel];
   const bbp_lock_result *r = &ch->results[0];
-  if (!ch->started) return 0;
   if (!strcmp(field, "cmd_status")) {
     return (long long)ch->cmd_pending | ((long long)(ch->cmd_pending ? ch->cmd_kind : 0) << 1) |
            ((long long)ch->cmd_last_op << 4) | ((long long)ch->cmd_last_result << 8) |
-           ((long long)ch->loop_gen << 16) | ((long long)ch->loop_state << 20);
+           ((long long)ch->loop_gen << 16) | ((long long)ch->loop_state << 20) |
+           ((long long)ch->cmd_last_by_update << 22) | ((long long)ch->cmd_last_seq << 24);
   }
+  if (!strcmp(field, "cmd_epoch")) return (long long)ch->cmd_last_epoch;
+  if (!ch->started) return 0;
   if (!strcmp(field, "cn0")) return r->valid ? r->cn0 : 0;
   if (!strcmp(field, "lock")) {
     if (!r->valid) return 0;
@@ -473,5 +676,12 @@ long long bbp_loop_status(bbp_engine *engine, int channel, const char *field) {
            ((long long)(ch->slip_count & 0xff) << 24);
   }
   if (!strcmp(field, "time")) return r->valid ? r->boundary_time : 0;
+  if (!strcmp(field, "sync_status")) {
+    if (!r->valid) return 0;
+    return (long long)r->bit_sync | ((long long)r->sym_lock << 1) |
+           ((long long)r->bit_offset << 8) | ((long long)r->sym_offset << 16);
+  }
+  if (!strcmp(field, "sym_epoch")) return (long long)ch->sync.sym_epoch;
+  if (!strcmp(field, "sym_index")) return (long long)ch->sync.sym_index;
   return -1;
 }

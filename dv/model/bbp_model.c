@@ -282,6 +282,13 @@ int bbp_model_record_check(void *handle) {
   int channel = (model->observed[0][0] >> 16) & 0xff;
   uint64_t time_bits = ((uint64_t)model->observed[0][3] << 32) | model->observed[0][2];
   long long sample_time = (long long)time_bits;
+
+  /* Learn from a correlation record which command, if any, its update completed */
+  if (type == BBP_REC_CORR && length == 6 && beats >= 6 && channel < BBP_CHANNELS) {
+    int gen = (int)((model->observed[5][0] >> 8) & 15);
+    int opcode = (int)((model->observed[5][0] >> 24) & 7);
+    bbp_loop_decision(model->engine, channel, gen, model->observed[0][1], opcode);
+  }
   if (bbp_engine_prepare(model->engine, type, channel, sample_time) < 0) {
     snprintf(model->diff, sizeof(model->diff), "model could not run to sample time %lld",
              sample_time);
@@ -424,6 +431,9 @@ long long bbp_model_lock_field(void *handle, const char *field) {
   if (!strcmp(field, "phase_lock")) return r->phase_lock;
   if (!strcmp(field, "code_lock")) return r->code_lock;
   if (!strcmp(field, "bit_sync")) return r->bit_sync;
+  if (!strcmp(field, "bit_offset")) return r->bit_offset;
+  if (!strcmp(field, "sym_lock")) return r->sym_lock;
+  if (!strcmp(field, "sym_offset")) return r->sym_offset;
   if (!strcmp(field, "slip")) return r->slip;
   if (!strcmp(field, "slip_count")) return r->slip_count;
   if (!strcmp(field, "boundary_time")) return r->boundary_time;
@@ -445,5 +455,29 @@ long long bbp_model_fe_stat(void *handle, int band, long long window, const char
 long long bbp_model_status(void *handle, int channel, const char *field) {
   bbp_model *model = MODEL(handle);
   if (model == NULL || field == NULL || channel < 0 || channel >= BBP_CHANNELS) return -1;
+  bbp_engine_settle(model->engine, channel);
   return bbp_loop_status(model->engine, channel, field);
+}
+
+/* Command timing */
+
+int bbp_model_command_report(void *handle, int channel, long long status, long long epoch) {
+  bbp_model *model = MODEL(handle);
+  if (model == NULL || channel < 0 || channel >= BBP_CHANNELS) return -1;
+  return bbp_loop_report(model->engine, channel, status, epoch);
+}
+
+int bbp_model_waiting(void *handle) {
+  bbp_model *model = MODEL(handle);
+  if (model == NULL) return -1;
+  return bbp_engine_waiting(model->engine);
+}
+
+const char *bbp_model_error(void *handle) {
+  bbp_model *model = MODEL(handle);
+  if (model == NULL) return "no model";
+  strncpy(model->error_copy, model->engine->error, sizeof(model->error_copy) - 1);
+  model->error_copy[sizeof(model->error_copy) - 1] = '\0';
+  model->engine->error[0] = '\0';
+  return model->error_copy;
 }

@@ -106,8 +106,11 @@ int bbp_model_loop_profile_set(void *model, int profile, const char *field, long
 
 /* Set a channel configuration field, named as in chan_cfg_t (band, slot, code_len, data_en,
  * ovl_pilot_len, ovl_data_len, ovl_data_base, code_div, rep_profile, loop_profile, int_periods,
- * corr_rec_en), or late_next (1 makes the channel's next update late, as when the scheduler has
- * already restored its round). */
+ * corr_rec_en), late_next (1 makes the channel's next update late, as when the scheduler has
+ * already restored its round), or a synchronization setting of the lock engine (bit_en,
+ * bit_source, sym_en, sym_source, sym_length, sync_pattern, bit_window, bit_min, bit_margin,
+ * sym_window, sym_min, sym_margin). The ARG_OVERLAY values of a secondary-index command are taken
+ * from ovl_pilot_len and int_periods. */
 int bbp_model_channel_set(void *model, int channel, const char *field, long long value);
 
 /* Start a channel by command written at time_index. Returns 0, -2 if the model has already run
@@ -120,12 +123,27 @@ int bbp_model_channel_start(void *model, int channel, long long time_index, long
  * profile (value is the loop profile), secondary (value is the epoch count, value2 the index), or
  * tell the model that the scheduler coasts the channel over block value (kind coast, before any
  * record of that block is checked).
- * Returns 0 if it is pending, 1 if done at once, 2 if rejected, 3 if refused, -2 if the model has
- * already run past time_index and -4 if a command is pending. The model lets the loop take the
- * dump of boundary b at 4092 (k + 1) + 472 r + (b mod 4092) / 9 + 20, with k the block of b and r
- * the channel's round, so a command is served by the first update taken after time_index. */
+ * Returns 0 if it is pending, 1 if done at once, 2 if rejected, -2 if the model has already run
+ * past time_index and -4 if a command is pending. The model takes the dump of boundary b no
+ * earlier than 4092 (k + 1) + 472 r + (b mod 4092) / 9 + 620, with k the block of b and r the
+ * channel's round. Which update serves a pending command is the design's choice, read from the
+ * correlation record of each update (or from bbp_model_command_report), and the model applies the
+ * command at that update. A choice outside the window of the command timing table is reported by
+ * bbp_model_error. A channel whose update waits for that choice holds back the measurement sets
+ * that need it (see bbp_model_waiting). */
 int bbp_model_command(void *model, int channel, long long time_index, const char *kind,
                       long long value, long long value2);
+
+/* Tell the model the CMD_STATUS and CMD_EPOCH that a channel shows once its command has
+ * completed, for channels without correlation records and for a stop that met a starting channel
+ * whose first dump the design may already have taken. */
+int bbp_model_command_report(void *model, int channel, long long status, long long epoch);
+
+/* Return the number of channels whose next update waits for the design's command choice. */
+int bbp_model_waiting(void *model);
+
+/* Return the command timing errors found since the last call, one a line, and clear them. */
+const char *bbp_model_error(void *model);
 
 /* Set a measurement parameter: period_ms, offset_blocks, offset_sample, enable_time (the time
  * index of the next MEAS_CTRL write) and enable (1 arms at enable_time, 0 stops arming). */
@@ -197,14 +215,15 @@ long long bbp_model_shadow_get(void *model, int channel, const char *field);
  * reported slip flag). Returns 1 if a result qualifies, else 0. */
 int bbp_model_lock_query(void *model, int channel, long long time_index);
 
-/* Return a field of the last lock query: cn0, pli, phase_lock, code_lock, bit_sync, slip,
- * slip_count, boundary_time. */
+/* Return a field of the last lock query: cn0, pli, phase_lock, code_lock, bit_sync, bit_offset,
+ * sym_lock, sym_offset, slip, slip_count, boundary_time. */
 long long bbp_model_lock_field(void *model, const char *field);
 
 /* Return the expected value of a channel register once the updates and commands given to the
- * model so far have been processed: cmd_status (CMD_STATUS), cn0, lock, pli, counts and time (the
- * lock engine's CN0, LOCK, PLI, COUNTS and BOUNDARY_LO/HI). A channel not started since reset reads
- * 0. */
+ * model so far have been processed: cmd_status (CMD_STATUS), cmd_epoch (CMD_EPOCH), cn0, lock,
+ * pli, counts, time, sync_status, sym_epoch and sym_index (the lock engine's CN0, LOCK, PLI,
+ * COUNTS, BOUNDARY_LO/HI, SYNC_STATUS, SYM_EPOCH and SYM_INDEX). The lock registers of a channel
+ * not started since reset read 0. */
 long long bbp_model_status(void *model, int channel, const char *field);
 
 /* Analytic correlator mode */

@@ -74,6 +74,11 @@ import "DPI-C" function int bbp_model_lock_query(input chandle model, input int 
                                                  input longint time_index);
 import "DPI-C" function longint bbp_model_lock_field(input chandle model, input string field);
 
+import "DPI-C" function int bbp_model_command_report(input chandle model, input int channel,
+                                                     input longint status, input longint epoch);
+import "DPI-C" function int bbp_model_waiting(input chandle model);
+import "DPI-C" function string bbp_model_error(input chandle model);
+
 import "DPI-C" function longint bbp_model_status(input chandle model, input int channel,
                                                 input string field);
 

@@ -216,6 +216,7 @@ typedef struct {
   uint32_t observed[BBP_REC_MAX_BEATS][4];
   int observed_beats;
   char diff[4096];
+  char error_copy[1024];
 } bbp_model;
 
 /* Generator */

@@ -596,12 +596,12 @@ static void test_sums(int el_mode, int el_neg, int p_mode, int p_neg, int d_mode
 
 static int record_flags(void *model, int ch, long long *time, long long *prompt_i) {
   uint32_t beat[4];
-  if (bbp_model_expect_beat(model, BBP_REC_CORR, ch, 0, beat) != 5) return -1;
+  if (bbp_model_expect_beat(model, BBP_REC_CORR, ch, 0, beat) != 6) return -1;
   *time = (long long)(((unsigned long long)beat[3] << 32) | beat[2]);
   int flags = (beat[0] >> 24) & 0xff;
   bbp_model_expect_beat(model, BBP_REC_CORR, ch, 2, beat);
   *prompt_i = (int32_t)beat[0];
-  for (int k = 0; k < 5; k++) {
+  for (int k = 0; k < 6; k++) {
     bbp_model_expect_beat(model, BBP_REC_CORR, ch, k, beat);
     bbp_model_record_beat(model, beat);
   }
@@ -1314,9 +1314,9 @@ static int feed(void *model, int channel, int gen, long long boundary, int first
   sums[2 * BBP_CORR_N + 1] = 3000;
   bbp_model_loop_dump(model, sums, channel, gen, 0, boundary, 1, 0, first);
   uint32_t beat[4];
-  if (bbp_model_expect_beat(model, BBP_REC_CORR, channel, 0, beat) != 5) return -1;
+  if (bbp_model_expect_beat(model, BBP_REC_CORR, channel, 0, beat) != 6) return -1;
   int flags = (beat[0] >> 24) & 0xff;
-  for (int k = 0; k < 5; k++) {
+  for (int k = 0; k < 6; k++) {
     bbp_model_expect_beat(model, BBP_REC_CORR, channel, k, beat);
     bbp_model_record_beat(model, beat);
   }
@@ -1351,7 +1351,9 @@ static void test_commands(void) {
   check(flags == 0x21, "the serving update is marked");
   check(bbp_model_shadow_get(model, ch, "carr_fcw") == 7000000, "retune sets the carrier word");
   status = bbp_model_status(model, ch, "cmd_status");
-  check(status == ((3 << 4) | (1 << 8) | (gen << 16) | (2 << 20)), "retune done, channel running");
+  check(status == ((3 << 4) | (1 << 8) | (gen << 16) | (2 << 20) | (1 << 22) | (1 << 24)),
+        "retune done by the update of sequence number 1, channel running");
+  check(bbp_model_status(model, ch, "cmd_epoch") == 1, "CMD_EPOCH names the serving dump");
 
   check(bbp_model_command(model, ch, 4092 * 21, "profile", 1, 0) == 0, "profile switch pending");
   feed(model, ch, gen, 4092 * 30, 0);
@@ -1366,7 +1368,7 @@ static void test_commands(void) {
   sums[2 * BBP_CORR_P + 1] = 1000;
   bbp_model_loop_dump(model, sums, ch, gen, 0, 4092 * 41 - 100, 1, 0, 0);
   uint32_t beat[4];
-  for (int k = 0; k < 5; k++) {
+  for (int k = 0; k < 6; k++) {
     bbp_model_expect_beat(model, BBP_REC_CORR, ch, k, beat);
     if (k == 3) beat[1] ^= 0x10;
     bbp_model_record_beat(model, beat);
@@ -1376,8 +1378,12 @@ static void test_commands(void) {
   check(verdict == 0 && strstr(bbp_model_diff(model), "beat 3") != NULL,
         "a corrupted beat is reported");
 
-  check(bbp_model_command(model, ch, 4092 * 41, "secondary", 0, 0) == 3, "secondary index refused");
-  check(bbp_model_command(model, ch, 4092 * 42, "stop", 0, 0) == 0, "stop pending");
+  check(bbp_model_command(model, ch, 4092 * 41, "secondary", 0, 0) == 0, "secondary index pending");
+  flags = feed(model, ch, gen, 4092 * 45, 0);
+  status = bbp_model_status(model, ch, "cmd_status");
+  printf("  secondary index without an overlay: record flags %02x, CMD_STATUS %08llx\n", flags, status);
+  check(flags == 0x20 && ((status >> 4) & 0x37) == 0x34, "refused at the next update, no overlay");
+  check(bbp_model_command(model, ch, 4092 * 46, "stop", 0, 0) == 0, "stop pending");
   feed(model, ch, gen, 4092 * 50, 0);
   check(bbp_model_shadow_get(model, ch, "kind") == 3, "stop written at the next update");
   check(feed(model, ch, gen, 4092 * 60, 0) == -1, "no record after the stop");
@@ -1465,6 +1471,204 @@ static void test_stop_before_update(void) {
   bbp_model_destroy(model);
 }
 
+/* Secondary index, CBOC-matched prompt and synchronization through the loop model */
+
+static void *loop_model(int ch, int ovl_len) {
+  void *model = bbp_model_create((long long)SEED_NOISE + 17, 1);
+  bbp_model_loop_only(model, 1);
+  bbp_model_channel_set(model, ch, "code_div", 1540);
+  bbp_model_channel_set(model, ch, "corr_rec_en", 1);
+  bbp_model_channel_set(model, ch, "ovl_pilot_len", ovl_len);
+  bbp_model_channel_set(model, ch, "int_periods", 1);
+  return model;
+}
+
+/* Feed one dump with a chosen prompt sign and overlay index and take its record */
+static int feed_dump(void *model, int ch, int gen, long long epoch, int ovl, int sign_p,
+                     int sign_dp, const uint32_t *extra_sums, uint32_t *beat5) {
+  uint32_t sums[16] = {0};
+  if (extra_sums) memcpy(sums, extra_sums, sizeof(sums));
+  sums[2 * BBP_CORR_P + 1] = (uint32_t)(sign_p ? -90000 : 90000);
+  sums[2 * BBP_CORR_DP + 1] = (uint32_t)(sign_dp ? -40000 : 40000);
+  sums[2 * BBP_CORR_E + 1] = 60000;
+  sums[2 * BBP_CORR_L + 1] = 50000;
+  sums[2 * BBP_CORR_N + 1] = 3000;
+  bbp_model_loop_dump(model, sums, ch, gen, 0, 40920 * (epoch + 1), epoch, ovl, 0);
+  uint32_t beat[4];
+  if (bbp_model_expect_beat(model, BBP_REC_CORR, ch, 0, beat) != 6) return -1;
+  int flags = (beat[0] >> 24) & 0xff;
+  for (int k = 0; k < 6; k++) {
+    bbp_model_expect_beat(model, BBP_REC_CORR, ch, k, beat);
+    if (k == 5 && beat5) memcpy(beat5, beat, sizeof(beat));
+    bbp_model_record_beat(model, beat);
+  }
+  bbp_model_record_check(model);
+  return flags;
+}
+
+static void test_secondary(void) {
+  printf("secondary index: wait, land at the last boundary before the epoch, refuse late or bad\n");
+  const int ch = 6;
+  void *model = loop_model(ch, 25);
+  check(bbp_model_channel_start(model, ch, 4092, 10, 0, 0, 0, 5000000) == 0, "start");
+  int gen = (int)bbp_model_shadow_get(model, ch, "gen");
+  uint32_t beat5[4];
+  feed_dump(model, ch, gen, 100, 5, 0, 0, NULL, beat5);
+
+  /* E = 104 with index 20: d = 104 - e - 1 is 2, 1, then 0 at the dump of epoch 103 */
+  check(bbp_model_command(model, ch, 40920 * 102, "secondary", 104, 20) == 0, "pending");
+  int flags = feed_dump(model, ch, gen, 101, 6, 0, 0, NULL, beat5);
+  check(flags == 0 && ((beat5[0] >> 24) & 7) == 0, "still pending two epochs ahead");
+  feed_dump(model, ch, gen, 102, 7, 0, 0, NULL, beat5);
+  check((bbp_model_status(model, ch, "cmd_status") & 1) == 1, "still pending one epoch ahead");
+  flags = feed_dump(model, ch, gen, 103, 8, 0, 0, NULL, beat5);
+  long long status = bbp_model_status(model, ch, "cmd_status");
+  printf("  landing update: flags %02x, beat 5 %08x, entry index %lld, CMD_STATUS %08llx\n", flags,
+         beat5[0], bbp_model_shadow_get(model, ch, "ovl_index"), status);
+  check(flags == 0x20 && ((beat5[0] >> 24) & 7) == 4 && ((beat5[0] >> 28) & 3) == 1,
+        "done at the update before the named epoch");
+  check(bbp_model_shadow_get(model, ch, "ovl_index") == 20, "entry carries index I for d = 0");
+  check(((status >> 8) & 3) == 1 && ((status >> 22) & 1) == 1, "CMD_STATUS shows done by update");
+  check(bbp_model_status(model, ch, "cmd_epoch") == 103, "CMD_EPOCH is the serving dump's epoch");
+
+  /* An epoch already passed is refused */
+  check(bbp_model_command(model, ch, 40920 * 105, "secondary", 100, 3) == 0, "pending again");
+  feed_dump(model, ch, gen, 104, 21, 0, 0, NULL, beat5);
+  check(((beat5[0] >> 24) & 7) == 4 && ((beat5[0] >> 28) & 3) == 3, "an epoch in the past refused");
+
+  /* An index beyond the overlay is refused */
+  check(bbp_model_command(model, ch, 40920 * 106, "secondary", 200, 25) == 0, "pending, bad index");
+  feed_dump(model, ch, gen, 105, 22, 0, 0, NULL, beat5);
+  check(((beat5[0] >> 28) & 3) == 3, "index at the overlay length refused");
+
+  /* With two periods per integration the index lands d = 1 behind */
+  bbp_model_channel_set(model, ch, "int_periods", 2);
+  check(bbp_model_command(model, ch, 40920 * 107, "secondary", 110, 0) == 0, "pending, N = 2");
+  feed_dump(model, ch, gen, 107, 24, 0, 0, NULL, beat5);
+  check(((beat5[0] >> 24) & 7) == 4 && ((beat5[0] >> 28) & 3) == 1, "done with d = 1 < N");
+  check(bbp_model_shadow_get(model, ch, "ovl_index") == 24, "index (0 - 1) mod 25");
+  bbp_model_destroy(model);
+}
+
+static void test_cboc_prompt(void) {
+  printf("CBOC-matched prompt: C from P and B, used for the PLL and for C/N0\n");
+  const int ch = 7;
+  void *model = loop_model(ch, 0);
+  bbp_model_loop_profile_set(model, 2, "c_pll_p", 8000);
+  bbp_model_loop_profile_set(model, 2, "s_pll_p", 20);
+  bbp_model_loop_profile_set(model, 2, "cboc_v", 31243);
+  bbp_model_loop_profile_set(model, 2, "cboc_w", -9880);
+  bbp_model_loop_profile_set(model, 2, "prompt_pll", 1);
+  bbp_model_channel_set(model, ch, "loop_profile", 2);
+  check(bbp_model_channel_start(model, ch, 4092, 10, 0, 0, 0, 0) == 0, "start");
+  int gen = (int)bbp_model_shadow_get(model, ch, "gen");
+
+  /* P points at +30 degrees, B at -60 degrees, so C lies in between */
+  uint32_t sums[16] = {0};
+  sums[2 * BBP_CORR_B61 + 1] = (uint32_t)(int32_t)25000;
+  sums[2 * BBP_CORR_B61] = (uint32_t)(int32_t)-43301;
+  uint32_t beat5[4];
+  uint32_t raw[16];
+  memcpy(raw, sums, sizeof(raw));
+  raw[2 * BBP_CORR_P + 1] = 90000;
+  raw[2 * BBP_CORR_P] = 51962;
+  bbp_model_loop_dump(model, raw, ch, gen, 0, 40920, 0, 0, 0);
+  uint32_t beat[4];
+  for (int k = 0; k < 6; k++) {
+    bbp_model_expect_beat(model, BBP_REC_CORR, ch, k, beat);
+    if (k == 5) memcpy(beat5, beat, sizeof(beat));
+    bbp_model_record_beat(model, beat);
+  }
+  bbp_model_record_check(model);
+  long long c_i = (long long)floor((31243.0 * 90000 - 9880.0 * 25000) / 32768.0);
+  long long c_q = (long long)floor((31243.0 * 51962 - 9880.0 * -43301) / 32768.0);
+  printf("  C = %d %d, expected %lld %lld\n", (int32_t)beat5[2], (int32_t)beat5[3], c_i, c_q);
+  check((int32_t)beat5[2] == c_i && (int32_t)beat5[3] == c_q, "record carries C");
+  double angle = atan2((double)c_q, (double)c_i) / (2 * M_PI);
+  long long fcw = bbp_model_shadow_get(model, ch, "carr_fcw");
+  double expected = angle * 65536.0 * 8000.0 * 16.0;
+  printf("  FCW %lld from the angle of C %.4f cycle, expected about %.0f\n", fcw, angle, expected);
+  check(fabs((double)fcw - expected) < 0.01 * fabs(expected), "PLL uses the angle of C");
+
+  /* Without either bit the record leaves C at zero */
+  bbp_model_loop_profile_set(model, 2, "prompt_pll", 0);
+  feed_dump(model, ch, gen, 1, 0, 0, 0, sums, beat5);
+  check(beat5[2] == 0 && beat5[3] == 0, "C is zero when the profile does not select it");
+  bbp_model_destroy(model);
+}
+
+static void test_bit_sync(void) {
+  printf("bit sync: 20 ms data bits on the prompt, sync declared, then lost without bits\n");
+  const int ch = 3;
+  void *model = loop_model(ch, 0);
+  bbp_model_channel_set(model, ch, "bit_en", 1);
+  bbp_model_channel_set(model, ch, "bit_window", 200);
+  bbp_model_channel_set(model, ch, "bit_min", 4);
+  bbp_model_channel_set(model, ch, "bit_margin", 3);
+  check(bbp_model_channel_start(model, ch, 4092, 10, 0, 0, 0, 0) == 0, "start");
+  int gen = (int)bbp_model_shadow_get(model, ch, "gen");
+
+  /* Bits begin at epochs with e mod 20 = 13 */
+  unsigned long long bits = 0xb5a3c96e4d21f7a9ull;
+  long long epoch = 0;
+  for (; epoch < 201; epoch++) {
+    int bit = (int)((bits >> (((epoch + 7) / 20) % 64)) & 1);
+    feed_dump(model, ch, gen, epoch, 0, bit, 0, NULL, NULL);
+  }
+  bbp_model_lock_query(model, ch, 1ll << 40);
+  long long sync = bbp_model_lock_field(model, "bit_sync");
+  long long offset = bbp_model_lock_field(model, "bit_offset");
+  printf("  after %lld epochs: bit_sync %lld, offset %lld, SYNC_STATUS %05llx\n", epoch, sync,
+         offset, bbp_model_status(model, ch, "sync_status"));
+  check(sync == 1 && offset == 13, "sync at offset 13");
+
+  /* A gap in the epochs gives no comparison, and no bits lose sync at the next window */
+  for (epoch = 205; epoch < 405; epoch++) feed_dump(model, ch, gen, epoch, 0, 0, 0, NULL, NULL);
+  bbp_model_lock_query(model, ch, 1ll << 40);
+  check(bbp_model_lock_field(model, "bit_sync") == 1, "held until the window ends");
+  feed_dump(model, ch, gen, epoch++, 0, 0, 0, NULL, NULL);
+  bbp_model_lock_query(model, ch, 1ll << 40);
+  check(bbp_model_lock_field(model, "bit_sync") == 0, "lost once a window sees no bit edge");
+
+  /* Disabling clears the offset */
+  bbp_model_channel_set(model, ch, "bit_en", 0);
+  feed_dump(model, ch, gen, epoch++, 0, 0, 0, NULL, NULL);
+  check(bbp_model_status(model, ch, "sync_status") == 0, "BIT_EN 0 clears the state");
+  bbp_model_destroy(model);
+}
+
+static void test_sym_sync(void) {
+  printf("symbol sync: NH20 phase found from the pilot sign and the replica index\n");
+  const int ch = 2;
+  const int n = 20;
+  const uint32_t nh20 = 0x0004d5b2u;
+  const int shift = 7;
+  void *model = loop_model(ch, n);
+  bbp_model_channel_set(model, ch, "sym_en", 1);
+  bbp_model_channel_set(model, ch, "sym_length", n - 1);
+  bbp_model_channel_set(model, ch, "sync_pattern", nh20);
+  bbp_model_channel_set(model, ch, "sym_window", 400);
+  bbp_model_channel_set(model, ch, "sym_min", 300);
+  bbp_model_channel_set(model, ch, "sym_margin", 100);
+  check(bbp_model_channel_start(model, ch, 4092, 10, 0, 0, 0, 0) == 0, "start");
+  int gen = (int)bbp_model_shadow_get(model, ch, "gen");
+
+  /* The replica index runs from 11, the signal's is shift ahead */
+  for (long long epoch = 0; epoch < 400; epoch++) {
+    int x = (int)((11 + epoch) % n);
+    int signal = (int)((nh20 >> ((x + shift) % n)) & 1);
+    int replica = (int)((nh20 >> x) & 1);
+    feed_dump(model, ch, gen, epoch, (x + 1) % n, signal ^ replica, 0, NULL, NULL);
+  }
+  long long status = bbp_model_status(model, ch, "sync_status");
+  long long index = bbp_model_status(model, ch, "sym_index");
+  long long epoch_read = bbp_model_status(model, ch, "sym_epoch");
+  printf("  SYNC_STATUS %05llx, SYM_EPOCH %lld, SYM_INDEX %lld\n", status, epoch_read, index);
+  check(((status >> 1) & 1) == 1 && ((status >> 16) & 31) == shift, "lock at the right offset");
+  check(index == (((11 + epoch_read) % n + 1) % n + shift) % n, "SYM_INDEX names the signal index");
+  bbp_model_destroy(model);
+}
+
 int main(void) {
   test_spectrum();
   test_peak();
@@ -1485,6 +1689,10 @@ int main(void) {
   test_commands();
   test_cancel_start();
   test_stop_before_update();
+  test_secondary();
+  test_cboc_prompt();
+  test_bit_sync();
+  test_sym_sync();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
