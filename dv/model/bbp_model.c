@@ -467,6 +467,13 @@ int bbp_model_command_report(void *handle, int channel, long long status, long l
   return bbp_loop_report(model->engine, channel, status, epoch);
 }
 
+int bbp_model_ready(void *handle, int rec_type, int channel, long long sample_time) {
+  bbp_model *model = MODEL(handle);
+  if (model == NULL) return -1;
+  if (bbp_engine_prepare(model->engine, rec_type, channel, sample_time) < 0) return -1;
+  return bbp_engine_pending(model->engine, rec_type, channel) > 0;
+}
+
 int bbp_model_waiting(void *handle) {
   bbp_model *model = MODEL(handle);
   if (model == NULL) return -1;

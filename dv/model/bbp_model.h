@@ -139,6 +139,10 @@ int bbp_model_command(void *model, int channel, long long time_index, const char
  * whose first dump the design may already have taken. */
 int bbp_model_command_report(void *model, int channel, long long status, long long epoch);
 
+/* Run the model as a check of a record of this type, channel and sample time would, and return 1
+ * if the expected record is there, 0 if it is not (yet). */
+int bbp_model_ready(void *model, int rec_type, int channel, long long sample_time);
+
 /* Return the number of channels whose next update waits for the design's command choice. */
 int bbp_model_waiting(void *model);
 

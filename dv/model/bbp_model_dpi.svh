@@ -76,6 +76,8 @@ import "DPI-C" function longint bbp_model_lock_field(input chandle model, input 
 
 import "DPI-C" function int bbp_model_command_report(input chandle model, input int channel,
                                                      input longint status, input longint epoch);
+import "DPI-C" function int bbp_model_ready(input chandle model, input int rec_type,
+                                            input int channel, input longint sample_time);
 import "DPI-C" function int bbp_model_waiting(input chandle model);
 import "DPI-C" function string bbp_model_error(input chandle model);
 

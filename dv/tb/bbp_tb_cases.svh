@@ -276,7 +276,7 @@ class tb_cases;
         tb_log::check(bbp_model_slot_codes(env.model, int'(slot), 1023, 1023, 0, 0, 0) >= 0,
                       "model refused the codes");
       end
-      SIG_BOC11: begin
+      SIG_BOC11, SIG_CBOC: begin
         ch.code_len = 4092;
         ch.code_div = 10 * band_k(band);
         ch.rep_profile = 1;
@@ -337,6 +337,9 @@ class tb_cases;
     return after + longint'($ceil(to_go / ch.chips_per_sample));
   endfunction
 
+  // Code periods of the satellite before each channel's start sample, from the truth
+  longint start_periods[MAX_CHANNELS];
+
   // Start a channel at a block, offset from its satellite's truth by small errors
   task automatic start_near(input int unsigned channel, input longint start_block,
                             input real code_error = 0.05, input real doppler_error = 15.0,
@@ -352,6 +355,7 @@ class tb_cases;
 
     if (ch.code_len == 4092) ovl = int'(periods) % 25;
     if (ch.code_len == 10230) ovl = int'(periods) % 20;
+    start_periods[channel] = longint'(periods);
     fw.start(channel, start_block, chip, frac, ovl, firmware::fcw_of(
              fw.band_if_hz[ch.band] + ch.doppler_hz + doppler_error), resp);
     if (expect_okay) begin
@@ -417,6 +421,7 @@ class tb_cases;
     env.dma_polling = 1'b0;
     env.cycles(8000);
     env.dma_service();
+    env.board.finish_deferred();
     tb_log::note(env.board.summary());
     tb_log::check(env.board.seen[REC_CORR] > 0, "no correlation record arrived");
     if (!drops_allowed) begin

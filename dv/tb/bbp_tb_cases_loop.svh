@@ -4,6 +4,635 @@
   task loop_cases(output bit handled);
     handled = 1'b1;
     case (env.scenario)
+      "cmd_random": cmd_random();
+      "retune_mid": retune_mid();
+      "sec_index": sec_index();
+      "bit_sync": bit_sync();
+      "sym_sync": sym_sync();
+      "cboc_prompt": cboc_prompt();
       default: handled = 1'b0;
     endcase
+  endtask
+
+  // Commands waiting for completion, by channel
+  int in_flight_op[MAX_CHANNELS];
+  bit running[MAX_CHANNELS];
+  int unsigned commands_done[8];
+
+  // Put every channel of the build on a satellite, 16 per band, and start them on one block
+  task start_every_channel();
+    int unsigned sats_per_band = 16;
+    longint start_block;
+    for (int unsigned channel = 0; channel < env.num_channels; channel++) begin
+      int unsigned band = channel % env.num_bands;
+      int unsigned index = channel / env.num_bands;
+      if (index < sats_per_band) begin
+        int kind = band == 0 ? (index % 2 == 0 ? SIG_BPSK1 : SIG_BOC11) : SIG_BPSK10;
+        add_channel(channel, band, kind, band * sats_per_band + index, 45.0, random_doppler(),
+                    real'($urandom_range(1000)) + 0.29);
+      end else begin
+        copy_channel(channel, channel - env.num_bands * sats_per_band);
+      end
+    end
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    start_block = env.time_now() / 4092 + 4;
+    tb_log::note($sformatf("starting %0d channels at block %0d", env.num_channels, start_block));
+    for (int unsigned channel = 0; channel < env.num_channels; channel++) begin
+      start_near(channel, start_block, 0.03 * real'(channel / (env.num_bands * 16)));
+      running[channel] = 1'b1;
+      in_flight_op[channel] = 0;
+    end
+  endtask
+
+  // Epoch count and time of the newest correlation record of a channel, or -1
+  function longint last_epoch(int unsigned channel, output longint boundary);
+    boundary = -1;
+    for (int k = env.board.history.size() - 1; k >= 0; k--) begin
+      if (env.board.history[k].channel == channel &&
+          env.board.history[k].beats[0][7:0] == REC_CORR) begin
+        boundary = longint'(env.board.history[k].time_stamp);
+        return longint'(env.board.history[k].word1);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Overlay length of a channel whose slot does not follow its code length, 0 for the usual one
+  int unsigned overlay_override[MAX_CHANNELS];
+
+  // Overlay index of the satellite at a channel's epoch count, from the truth at its start
+  function int unsigned true_overlay(int unsigned channel, longint epoch);
+    int unsigned length = overlay_override[channel] != 0 ? overlay_override[channel] :
+        firmware::ovl_pilot_len(fw.channels[channel].code_len);
+    if (length == 0) return 0;
+    return int'((start_periods[channel] + epoch) % longint'(length));
+  endfunction
+
+  // Compare CMD_STATUS and CMD_EPOCH of a channel with the model
+  task automatic compare_command(int unsigned channel, string what);
+    logic [31:0] epoch;
+    longint expected;
+    compare_cmd_status(channel, what);
+    expected = bbp_model_status(env.model, int'(channel), "cmd_epoch");
+    env.rd(fw.page(channel) + R_CMD_EPOCH, epoch);
+    tb_log::check(epoch == 32'(expected), $sformatf(
+                  "%s: CMD_EPOCH of channel %0d is %0d, model %0d", what, channel, epoch, expected));
+  endtask
+
+  // Collect the commands that have completed, report them to the model and compare their status
+  task collect_commands();
+    for (int unsigned channel = 0; channel < env.num_channels; channel++) begin
+      logic [31:0] status;
+      if (in_flight_op[channel] == 0) continue;
+      env.rd(fw.page(channel) + R_CMD_STATUS, status);
+      if (status[0]) continue;
+      fw.report_command(channel, status);
+      compare_command(channel, $sformatf("opcode %0d", in_flight_op[channel]));
+      commands_done[in_flight_op[channel]]++;
+      if (in_flight_op[channel] == OP_STOP && status[9:8] == 2'd1) running[channel] = 1'b0;
+      in_flight_op[channel] = 0;
+    end
+  endtask
+
+  // Issue one random command on a channel that has none pending
+  task automatic random_command(int unsigned channel);
+    logic [1:0] resp;
+    int unsigned choice = $urandom_range(99);
+    firmware::channel_t ch = fw.channels[channel];
+    longint boundary;
+    longint epoch = last_epoch(channel, boundary);
+
+    // Restart a stopped channel on its own satellite
+    if (!running[channel]) begin
+      longint start_block = env.time_now() / 4092 + 3 + $urandom_range(2);
+      start_near(channel, start_block, 0.04, 10.0);
+      running[channel] = 1'b1;
+      commands_done[OP_START]++;
+      return;
+    end
+
+    if (choice < 40) begin
+      longint fcw = firmware::fcw_of(
+          fw.band_if_hz[ch.band] + ch.doppler_hz + real'(int'($urandom_range(40)) - 20));
+      fw.retune(channel, fcw, resp);
+      in_flight_op[channel] = OP_RETUNE;
+    end else if (choice < 65) begin
+      int unsigned profile = ch.loop_profile ^ 2;
+      fw.profile_switch(channel, profile, resp);
+      in_flight_op[channel] = OP_PROFILE;
+    end else if (choice < 90) begin
+      longint target;
+      if (epoch < 0) return;
+      target = epoch + longint'($urandom_range(9)) - 2;
+      fw.secondary(channel, target, true_overlay(channel, target), resp);
+      in_flight_op[channel] = OP_SECONDARY;
+    end else begin
+      fw.stop(channel, resp);
+      in_flight_op[channel] = OP_STOP;
+    end
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf(
+                  "command %0d to channel %0d answered %0d", in_flight_op[channel], channel, resp));
+    if (resp != AXI_RESP_OKAY) in_flight_op[channel] = 0;
+  endtask
+
+  // Starts, retunes, profile switches, secondary-index commands and stops at random cycles on
+  // every channel, with every record compared with the model
+  task cmd_random();
+    longint finish;
+    int unsigned issued = 0;
+    firmware::loop_profile_t lp;
+
+    bring_up((1 << env.num_bands) - 1, 256 * 1024);
+
+    // Give profiles 2 and 3 other gains, so a switch changes the rates
+    lp = firmware::tracking_profile();
+    lp.c_pll_p = 9000;
+    lp.c_fll = 2000;
+    fw.set_loop_profile(2, lp);
+    lp.mode = 1;
+    fw.set_loop_profile(3, lp);
+
+    start_every_channel();
+    env.wait_time(4092 * (fw.channels[0].start_block + 12));
+
+    // Write commands at random cycles, at most eight waiting at a time
+    finish = env.time_now() + 40920 * longint'(env.duration_ms);
+    while (env.time_now() < finish) begin
+      int unsigned waiting = 0;
+      int unsigned channel = $urandom_range(env.num_channels - 1);
+      env.cycles($urandom_range(12000, 400));
+      collect_commands();
+      foreach (in_flight_op[k]) if (in_flight_op[k] != 0) waiting++;
+      if (waiting >= 8 || in_flight_op[channel] != 0) continue;
+      random_command(channel);
+      issued++;
+      if (issued % 50 == 0) begin
+        tb_log::note($sformatf(
+                     "%0d commands issued, time index %0d, %s",
+                     issued,
+                     env.time_now(),
+                     env.board.summary()
+                     ));
+      end
+    end
+
+    // Let the last commands complete
+    for (int poll = 0; poll < 200; poll++) begin
+      int unsigned waiting = 0;
+      collect_commands();
+      foreach (in_flight_op[k]) if (in_flight_op[k] != 0) waiting++;
+      if (waiting == 0) break;
+      env.cycles(4000);
+    end
+    foreach (in_flight_op[k]) begin
+      tb_log::check(in_flight_op[k] == 0, $sformatf(
+                    "channel %0d: command %0d never completed", k, in_flight_op[k]));
+    end
+    tb_log::note($sformatf(
+                 "%0d commands: %0d starts, %0d stops, %0d retunes, %0d secondary, %0d switches",
+                 issued,
+                 commands_done[OP_START],
+                 commands_done[OP_STOP],
+                 commands_done[OP_RETUNE],
+                 commands_done[OP_SECONDARY],
+                 commands_done[OP_PROFILE]
+                 ));
+    tb_log::check(commands_done[OP_RETUNE] > 0 && commands_done[OP_STOP] > 0 &&
+                  commands_done[OP_SECONDARY] > 0 && commands_done[OP_PROFILE] > 0,
+                  "every kind of command was served");
+    finish_records(1'b0);
+  endtask
+
+  // Retunes at random cycles inside integrations, with the carrier phase followed across them
+  task retune_mid();
+    int unsigned count = 16;
+    int unsigned retunes = 0;
+    longint finish;
+    logic [31:0] counts;
+
+    bring_up(1);
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      add_channel(channel, 0, channel % 2 == 0 ? SIG_BPSK1 : SIG_BOC11, channel, 45.0,
+                  random_doppler(), real'($urandom_range(1022)) + 0.43);
+    end
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    begin
+      longint start_block = env.time_now() / 4092 + 4;
+      for (int unsigned channel = 0; channel < count; channel++) start_near(channel, start_block);
+      env.wait_time(4092 * (start_block + 30));
+    end
+
+    // Retune a channel to within a few hertz of its Doppler at a random point of its integration
+    finish = env.time_now() + 40920 * longint'(env.duration_ms);
+    while (env.time_now() < finish) begin
+      int unsigned channel = $urandom_range(count - 1);
+      firmware::channel_t ch = fw.channels[channel];
+      real length = integration_samples(channel);
+      longint now = env.time_now();
+      longint epoch = next_epoch(channel, now);
+      longint target = epoch - longint'(length * (0.15 + 0.7 * real'($urandom_range(1000)) / 1000.0));
+      logic [1:0] resp;
+      if (target < now + 100) target += longint'(length);
+      env.wait_time(target);
+      fw.retune(channel, firmware::fcw_of(
+                fw.band_if_hz[ch.band] + ch.doppler_hz + real'(int'($urandom_range(8)) - 4)), resp);
+      tb_log::check(resp == AXI_RESP_OKAY, $sformatf("retune of channel %0d answered %0d", channel,
+                                                     resp));
+      expect_result(channel, 1, "retune in mid-integration");
+      compare_command(channel, "retune in mid-integration");
+      retunes++;
+      if (retunes % 10 == 0) tb_log::note($sformatf("%0d retunes, %s", retunes,
+                                                    env.board.summary()));
+    end
+    run_for_ms(5);
+    finish_records(1'b0);
+    check_invariants(0, count, count);
+
+    // No slip on any channel
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      env.rd(fw.page(channel) + 20'h18C, counts);
+      tb_log::check(counts[31:24] == 8'd0, $sformatf(
+                    "channel %0d counted %0d slips across its retunes", channel, counts[31:24]));
+      tb_log::check(counts == 32'(bbp_model_status(env.model, int'(channel), "counts")), $sformatf(
+                    "channel %0d COUNTS 0x%08h, model 0x%08h",
+                    channel,
+                    counts,
+                    bbp_model_status(
+                        env.model, int'(channel), "counts"
+                    )
+                    ));
+    end
+    foreach (env.board.history[k]) begin
+      if (env.board.history[k].beats[0][7:0] == REC_MEAS_CHANNEL) begin
+        tb_log::check(!env.board.history[k].beats[0][29], $sformatf(
+                      "channel %0d reports a slip at latch %0d",
+                      env.board.history[k].channel,
+                      env.board.history[k].time_stamp
+                      ));
+      end
+    end
+    tb_log::note($sformatf("%0d retunes", retunes));
+  endtask
+
+  // Overlay index of the record of a channel's dump with a given epoch count, or -1
+  function int record_overlay(int unsigned channel, longint epoch);
+    foreach (env.board.history[k]) begin
+      if (env.board.history[k].channel == channel &&
+          env.board.history[k].beats[0][7:0] == REC_CORR &&
+          longint'(env.board.history[k].word1) == epoch) begin
+        return int'(env.board.history[k].beats[5][42:32]);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Secondary-index commands that land where an epoch, a dump and a block edge meet, and one
+  // that names an epoch already passed
+  task sec_index();
+    longint start_block;
+    longint first_edge;
+    longint target[3];
+    int unsigned index[3];
+    int expected[3];
+    logic [1:0] resp;
+
+    // Channels 0 and 1 carry E1-like codes of 40 blocks with every prompt epoch on the first
+    // sample of a block, channel 1 integrating two periods. Channel 2 has an ordinary phase.
+    bring_up(1);
+    start_block = env.time_now() / 4092 + 8;
+    first_edge = start_block + 30;
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      real doppler = real'(int'($urandom_range(600)) - 300);
+      real phase = channel < 2 ? phase_for_epoch(0, 4092, 1540, doppler, 4092 * first_edge) :
+          311.7;
+      add_channel(channel, 0, SIG_BOC11, channel, 48.0, doppler, phase);
+    end
+    fw.channels[1].int_periods = 2;
+    fw.configure_channel(1);
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    for (int unsigned channel = 0; channel < 3; channel++) start_near(channel, start_block, 0.0, 0.0);
+
+    // Between the first and second epochs name, for channel 0, the third epoch (two blocks of
+    // boundaries ahead) and, for channel 1, the fourth, which is its second boundary. Both lie on
+    // block edges. The index is five ahead of the truth so that the change shows in the records.
+    env.wait_time(4092 * (first_edge + 20));
+    target[0] = 3;
+    target[1] = 4;
+    for (int unsigned channel = 0; channel < 2; channel++) begin
+      index[channel] = (true_overlay(channel, target[channel]) + 5) % 25;
+      expected[channel] = 1;
+      tb_log::note($sformatf(
+                   "channel %0d: naming epoch %0d, at block %0d, with index %0d",
+                   channel,
+                   target[channel],
+                   first_edge + 40 * (target[channel] - 1),
+                   index[channel]
+                   ));
+      fw.secondary(channel, target[channel], index[channel], resp);
+      tb_log::check(resp == AXI_RESP_OKAY, "secondary-index command answered with an error");
+    end
+
+    // Name for channel 2 an epoch count that has already passed
+    target[2] = 0;
+    index[2] = true_overlay(2, 0);
+    expected[2] = 3;
+    fw.secondary(2, target[2], index[2], resp);
+    tb_log::check(resp == AXI_RESP_OKAY, "secondary-index command answered with an error");
+
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      expect_result(channel, expected[channel], "secondary-index command");
+      compare_command(channel, "secondary-index command");
+    end
+    env.wait_time(4092 * (first_edge + 40 * 3 + 20));
+    finish_records(1'b0);
+
+    // The channel has the named index at the named epoch, on a block edge
+    for (int unsigned channel = 0; channel < 2; channel++) begin
+      int seen = record_overlay(channel, target[channel]);
+      longint edge_time = 4092 * (first_edge + 40 * (target[channel] - 1));
+      tb_log::check(seen == int'(index[channel]), $sformatf(
+                    "channel %0d: overlay index %0d at epoch %0d, named %0d",
+                    channel,
+                    seen,
+                    target[channel],
+                    index[channel]
+                    ));
+      foreach (env.board.history[k]) begin
+        if (env.board.history[k].channel == channel &&
+            env.board.history[k].beats[0][7:0] == REC_CORR &&
+            longint'(env.board.history[k].word1) == target[channel]) begin
+          longint boundary = longint'(env.board.history[k].time_stamp);
+          tb_log::note($sformatf(
+                       "channel %0d: boundary of epoch %0d at %0d, block edge %0d",
+                       channel,
+                       target[channel],
+                       boundary,
+                       edge_time
+                       ));
+          tb_log::check(boundary >= edge_time - 2 && boundary <= edge_time + 2, $sformatf(
+                        "channel %0d: epoch %0d is not on the block edge %0d", channel,
+                        target[channel], edge_time));
+        end
+      end
+    end
+  endtask
+
+  // Bit synchronization on C/A-like channels with 20 ms data bits, then loss when the bits stop
+  task bit_sync();
+    int unsigned count = 2;
+    int unsigned window = 60;
+    int unsigned offset[2];
+    bit found[2];
+    longint start_block;
+    firmware::sync_t sync;
+    logic [31:0] status;
+
+    bring_up(1);
+    sync = firmware::sync_off();
+    sync.bit_en = 1'b1;
+    sync.bit_window = window;
+    sync.bit_min = 1;
+    sync.bit_margin = 1;
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      add_channel(channel, 0, SIG_BPSK1, channel, 48.0, random_doppler(),
+                  real'($urandom_range(1022)) + 0.5);
+      fw.set_sync(channel, sync);
+    end
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    start_block = env.time_now() / 4092 + 4;
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      start_near(channel, start_block);
+
+      // Bits begin at generator epochs that are multiples of 20, and the dump with epoch count e
+      // holds generator epoch start_periods + e - 1
+      offset[channel] = int'(((1 - start_periods[channel]) % 20 + 20) % 20);
+      found[channel] = 1'b0;
+      tb_log::note($sformatf("channel %0d: bit edges at epoch offset %0d", channel,
+                             offset[channel]));
+    end
+
+    // Read the sync state after every window; sync must come at the true offset within three
+    for (int unsigned round = 0; round < 3; round++) begin
+      run_for_ms(window);
+      for (int unsigned channel = 0; channel < count; channel++) begin
+        env.rd(fw.page(channel) + R_SYNC_STATUS, status);
+        compare_lock_register(channel, R_SYNC_STATUS, "sync_status");
+        if (status[0]) begin
+          tb_log::check(status[12:8] == 5'(offset[channel]), $sformatf(
+                        "channel %0d: bit sync at offset %0d, the bits begin at %0d",
+                        channel,
+                        status[12:8],
+                        offset[channel]
+                        ));
+          found[channel] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      tb_log::check(found[channel], $sformatf("channel %0d never declared bit sync", channel));
+    end
+
+    // Stop the data bits and expect the sync to go within two windows
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      tb_log::check(bbp_model_sat_set(env.model, fw.channels[channel].sat, "data_bits", 0) >= 0,
+                    "model refused a satellite setting");
+    end
+    tb_log::note("data bits stopped");
+    run_for_ms(2 * window + 5);
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      env.rd(fw.page(channel) + R_SYNC_STATUS, status);
+      tb_log::check(status[0] == 1'b0, $sformatf(
+                    "channel %0d keeps bit sync without data bits (0x%08h)", channel, status));
+      compare_lock_register(channel, R_SYNC_STATUS, "sync_status");
+    end
+    finish_records(1'b0);
+  endtask
+
+  // Compare a lock register of a channel with the model once the model has caught up
+  task automatic compare_lock_register(int unsigned channel, logic [19:0] offset, string field);
+    logic [31:0] value;
+    longint expected;
+    void'(bbp_model_run_to(env.model, env.time_now() - 3 * 4092));
+    env.rd(fw.page(channel) + offset, value);
+    expected = bbp_model_status(env.model, int'(channel), field);
+    tb_log::check(value == 32'(expected), $sformatf(
+                  "channel %0d %s 0x%08h, model 0x%08h", channel, field, value, expected));
+  endtask
+
+  // Overlay bits of a slot from the model's code store image, as SYNC_PATTERN takes them
+  function logic [31:0] overlay_pattern(int unsigned slot, int unsigned base, int unsigned length);
+    logic [31:0] pattern = '0;
+    for (int unsigned bit_index = 0; bit_index < length; bit_index++) begin
+      int unsigned position = base + bit_index;
+      logic [31:0] word = bbp_model_code_word(env.model, int'(slot), int'(640 + position / 32));
+      pattern[bit_index] = word[position%32];
+    end
+    return pattern;
+  endfunction
+
+  // Symbol synchronization on an E5a-like pilot (20 bits), its data (10 bits) and an E1-like
+  // BOC(1,1) pilot of 1 ms periods with a 25-bit overlay, each started seven bits off its
+  // overlay phase, then aligned with the secondary-index command from the phase it found
+  task sym_sync();
+    int unsigned window[3] = '{40, 30, 50};
+    int unsigned length[3] = '{20, 10, 25};
+    longint start_block;
+    logic [31:0] status;
+    logic [31:0] sym_epoch;
+    logic [31:0] sym_index;
+    logic [1:0] resp;
+
+    bring_up(3);
+
+    // Channel 1 tracks a signal whose overlays are 10 bits long and whose data lies in phase
+    // with the pilot, so that the I sum of the data prompt carries the data symbols
+    add_channel(0, 1, SIG_BPSK10, 0, 50.0, random_doppler(), 2100.3);
+    add_channel(1, 1, SIG_BPSK10, 1, 50.0, random_doppler(), 4321.9, 1'b0);
+    tb_log::check(bbp_model_slot_codes(env.model, 1, 10230, 10230, 10, 10, 1024) >= 0,
+                  "model refused the codes");
+    tb_log::check(bbp_model_sat_set(env.model, fw.channels[1].sat, "data_phase_cycles", 0.0) >= 0,
+                  "model refused a satellite setting");
+    fw.load_codes(1);
+    overlay_override[1] = 10;
+    env.wr(fw.page(1) + 20'h008, {4'd0, 12'd10, 4'd0, 12'd10});
+    fw.model_channel_set(1, "ovl_pilot_len", 10);
+    fw.model_channel_set(1, "ovl_data_len", 10);
+
+    // Channel 2 carries a 1,023-chip BOC(1,1) code with a 25-bit pilot overlay
+    add_channel(2, 0, SIG_BOC11, 2, 50.0, random_doppler(), 500.2, 1'b0);
+    tb_log::check(bbp_model_slot_codes(env.model, 2, 1023, 1023, 25, 0, 0) >= 0,
+                  "model refused the codes");
+    fw.load_codes(2);
+    fw.channels[2].code_len = 1023;
+    fw.configure_channel(2);
+    overlay_override[2] = 25;
+    env.wr(fw.page(2) + 20'h008, {4'd0, 12'd0, 4'd0, 12'd25});
+    fw.model_channel_set(2, "ovl_pilot_len", 25);
+
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      firmware::sync_t sync = firmware::sync_off();
+      sync.sym_en = 1'b1;
+      sync.sym_source = channel == 1;
+      sync.sym_length = length[channel] - 1;
+      sync.pattern = overlay_pattern(channel, channel == 1 ? 1024 : 0, length[channel]);
+      sync.sym_window = window[channel];
+      sync.sym_min = length[channel];
+      sync.sym_margin = length[channel] / 2;
+      fw.set_sync(channel, sync);
+    end
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+
+    // Start each replica seven overlay bits ahead of the signal
+    start_block = env.time_now() / 4092 + 4;
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      firmware::channel_t ch = fw.channels[channel];
+      real phase = true_code_phase(channel, 4092 * start_block);
+      real periods = $floor(phase / real'(ch.code_len));
+      real in_code = phase - periods * real'(ch.code_len);
+      longint frac = longint'((in_code - $floor(in_code)) * 281474976710656.0);
+      start_periods[channel] = longint'(periods);
+      fw.start(channel, start_block, int'($floor(in_code)), frac,
+               (true_overlay(channel, 0) + 7) % length[channel], firmware::fcw_of(
+               fw.band_if_hz[ch.band] + ch.doppler_hz), resp);
+      tb_log::check(resp == AXI_RESP_OKAY, $sformatf("start of channel %0d answered %0d", channel,
+                                                     resp));
+      expect_result(channel, 1, "start seven overlay bits ahead");
+    end
+
+    // After two whole windows each channel reports the offset, and is aligned from it
+    run_for_ms(2 * window[2] + 8);
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      longint boundary;
+      longint target;
+      int unsigned aligned;
+      env.rd(fw.page(channel) + R_SYNC_STATUS, status);
+      env.rd(fw.page(channel) + R_SYM_EPOCH, sym_epoch);
+      env.rd(fw.page(channel) + R_SYM_INDEX, sym_index);
+      tb_log::note($sformatf(
+                   "channel %0d: SYNC_STATUS 0x%08h, SYM_EPOCH %0d, SYM_INDEX %0d",
+                   channel,
+                   status,
+                   sym_epoch,
+                   sym_index
+                   ));
+      compare_lock_register(channel, R_SYNC_STATUS, "sync_status");
+      compare_lock_register(channel, R_SYM_EPOCH, "sym_epoch");
+      compare_lock_register(channel, R_SYM_INDEX, "sym_index");
+      tb_log::check(status[1] == 1'b1 && status[20:16] == 5'(length[channel] - 7), $sformatf(
+                    "channel %0d: symbol lock %0b at offset %0d, expected lock at %0d",
+                    channel,
+                    status[1],
+                    status[20:16],
+                    length[channel] - 7
+                    ));
+      tb_log::check(sym_index == 32'(true_overlay(channel, longint'(sym_epoch))), $sformatf(
+                    "channel %0d: SYM_INDEX %0d at epoch %0d, the signal has %0d",
+                    channel,
+                    sym_index,
+                    sym_epoch,
+                    true_overlay(
+                        channel, longint'(sym_epoch)
+                    )
+                    ));
+      target = last_epoch(channel, boundary) + 4;
+      aligned = int'((longint'(sym_index) + target - longint'(sym_epoch)) %
+                     longint'(length[channel]));
+      fw.secondary(channel, target, aligned, resp);
+      expect_result(channel, 1, "alignment from the symbol phase");
+    end
+
+    // The windows after the hand-off report offset 0
+    run_for_ms(2 * window[2] + 8);
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      env.rd(fw.page(channel) + R_SYNC_STATUS, status);
+      tb_log::check(status[1] == 1'b1 && status[20:16] == 5'd0, $sformatf(
+                    "channel %0d: after alignment symbol lock %0b at offset %0d",
+                    channel,
+                    status[1],
+                    status[20:16]
+                    ));
+      compare_lock_register(channel, R_SYNC_STATUS, "sync_status");
+    end
+    finish_records(1'b0);
+    check_invariants(0, 3, 3);
+  endtask
+
+  // CBOC-matched prompt on E1-like CBOC signals, for the PLL on one channel, for C/N0 on
+  // another and for both on a third, against a channel on the plain prompt
+  task cboc_prompt();
+    int unsigned count = 4;
+    longint start_block;
+    firmware::loop_profile_t lp;
+    logic [31:0] cn0[4];
+
+    bring_up(1);
+    for (int unsigned selection = 1; selection <= 3; selection++) begin
+      lp = firmware::tracking_profile();
+      lp.prompt_pll = selection[0];
+      lp.prompt_cn0 = selection[1];
+      lp.cboc_v = 31243;
+      lp.cboc_w = -9880;
+      fw.set_loop_profile(4 + selection, lp);
+    end
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      add_channel(channel, 0, SIG_CBOC, channel, 45.0, random_doppler(),
+                  real'($urandom_range(4000)) + 0.21);
+    end
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    start_block = env.time_now() / 4092 + 4;
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      fw.channels[channel].loop_profile = channel == 0 ? 0 : 4 + channel;
+      fw.configure_channel(channel);
+      start_near(channel, start_block);
+    end
+    run_for_ms(env.duration_ms);
+    finish_records(1'b0);
+    check_invariants(0, count, count);
+    for (int unsigned channel = 0; channel < count; channel++) begin
+      env.rd(fw.page(channel) + 20'h180, cn0[channel]);
+      tb_log::check(cn0[channel] == 32'(bbp_model_status(env.model, int'(channel), "cn0")),
+                    $sformatf("channel %0d CN0 0x%04h, model 0x%04h", channel, cn0[channel],
+                              bbp_model_status(env.model, int'(channel), "cn0")));
+      tb_log::note($sformatf("channel %0d: C/N0 %0.2f dB-Hz", channel, real'(cn0[channel]) / 256.0));
+    end
   endtask

@@ -21,7 +21,27 @@ class firmware;
     int unsigned cn0_threshold;
     int unsigned pli_threshold;
     int unsigned slip_threshold;
+    bit          prompt_pll;
+    bit          prompt_cn0;
+    int          cboc_v;
+    int          cboc_w;
   } loop_profile_t;
+
+  // Bit and symbol synchronization settings of a channel
+  typedef struct {
+    bit          bit_en;
+    bit          bit_source;
+    bit          sym_en;
+    bit          sym_source;
+    int unsigned sym_length;
+    logic [31:0] pattern;
+    int unsigned bit_window;
+    int unsigned bit_min;
+    int unsigned bit_margin;
+    int unsigned sym_window;
+    int unsigned sym_min;
+    int unsigned sym_margin;
+  } sync_t;
 
   // What the testbench knows of each channel
   typedef struct {
@@ -100,7 +120,9 @@ class firmware;
   // Write a loop profile and give it to the model
   task set_loop_profile(int unsigned profile, loop_profile_t lp);
     logic [19:0] base = 20'(20'h04100 + 20'h20 * profile);
-    env.wr(base + 20'h00, {16'(lp.c_pll_a), 3'd0, 5'(lp.s_pll_a), 7'd0, 1'(lp.mode)});
+    env.wr(base + 20'h00, {
+           16'(lp.c_pll_a), 3'd0, 5'(lp.s_pll_a), 5'd0, lp.prompt_cn0, lp.prompt_pll, 1'(lp.mode)
+           });
     env.wr(base + 20'h04, {11'd0, 5'(lp.s_pll_p), 16'(lp.c_pll_p)});
     env.wr(base + 20'h08, {11'd0, 5'(lp.s_pll_i), 16'(lp.c_pll_i)});
     env.wr(base + 20'h0C, {11'd0, 5'(lp.s_fll), 16'(lp.c_fll)});
@@ -108,6 +130,7 @@ class firmware;
     env.wr(base + 20'h14, {16'(lp.cn0_offset), 12'd0, 4'(lp.cn0_shift)});
     env.wr(base + 20'h18, {16'(lp.pli_threshold), 16'(lp.cn0_threshold)});
     env.wr(base + 20'h1C, {16'd0, 16'(lp.slip_threshold)});
+    env.wr(20'(R_LOOP_PROF_CBOC + 4 * profile), {16'(lp.cboc_w), 16'(lp.cboc_v)});
     model_loop_profile_set(int'(profile), "mode", lp.mode);
     if (lp.c_pll_a != 0) begin
       model_loop_profile_set(int'(profile), "c_pll_a", lp.c_pll_a);
@@ -126,6 +149,10 @@ class firmware;
     model_loop_profile_set(int'(profile), "cn0_threshold", lp.cn0_threshold);
     model_loop_profile_set(int'(profile), "pli_threshold", lp.pli_threshold);
     model_loop_profile_set(int'(profile), "slip_threshold", lp.slip_threshold);
+    model_loop_profile_set(int'(profile), "prompt_pll", lp.prompt_pll);
+    model_loop_profile_set(int'(profile), "prompt_cn0", lp.prompt_cn0);
+    model_loop_profile_set(int'(profile), "cboc_v", lp.cboc_v);
+    model_loop_profile_set(int'(profile), "cboc_w", lp.cboc_w);
   endtask
 
   // A second-order PLL with FLL assist and a slow DLL for 1 ms to 4 ms integrations
@@ -147,6 +174,10 @@ class firmware;
     lp.cn0_threshold = 35 * 256;
     lp.pli_threshold = 3000;
     lp.slip_threshold = 8000;
+    lp.prompt_pll = 1'b0;
+    lp.prompt_cn0 = 1'b0;
+    lp.cboc_v = 0;
+    lp.cboc_w = 0;
     return lp;
   endfunction
 
@@ -171,10 +202,18 @@ class firmware;
       env.rd(page(channel) + R_CMD_STATUS, status);
       if (!status[0]) begin
         result = int'(status[9:8]);
+        report_command(channel, status);
         return;
       end
       env.cycles(poll < 20 ? 200 : 2000);
     end
+  endtask
+
+  // Give the model the update that completed a command, for a channel whose records do not tell
+  task automatic report_command(int unsigned channel, logic [31:0] status);
+    logic [31:0] epoch;
+    env.rd(page(channel) + R_CMD_EPOCH, epoch);
+    void'(bbp_model_command_report(env.model, int'(channel), longint'(status), longint'(epoch)));
   endtask
 
   // Start a channel at a block, mirrored into the model at the time of the command write
@@ -229,6 +268,81 @@ class firmware;
                     env.model, int'(channel), env.time_now(), "retune", carr_fcw, 0) >= 0,
                     "model refused a retune");
     end
+  endtask
+
+  // Name the overlay index that a channel must have at an epoch count
+  task automatic secondary(input int unsigned channel, input longint epoch,
+                           input int unsigned index, output logic [1:0] resp);
+    channel_t ch = channels[channel];
+    env.wr(page(channel) + R_ARG_EPOCH, 32'(epoch));
+    env.wr(page(channel) + R_ARG_CODE, {5'd0, 11'(index), 16'd0});
+    env.wr(page(channel) + R_ARG_OVERLAY, {
+           8'd0, 8'(ch.int_periods), 4'd0, 12'(ovl_pilot_len(ch.code_len))});
+    command(channel, OP_SECONDARY, resp);
+    if (resp == AXI_RESP_OKAY) begin
+      tb_log::check(bbp_model_command(
+                    env.model, int'(channel), env.time_now(), "secondary", epoch, longint'(index)
+                    ) >= 0, "model refused a secondary-index command");
+    end
+  endtask
+
+  // Switch a channel to another loop profile from the update after the one that serves it
+  task automatic profile_switch(input int unsigned channel, input int unsigned profile,
+                                output logic [1:0] resp);
+    channel_t ch = channels[channel];
+    env.wr(page(channel) + R_ARG_CONFIG, {
+           5'd0, 3'(profile), 6'd0, 2'(ch.band), 4'd0, 12'(ch.code_div)});
+    command(channel, OP_PROFILE, resp);
+    if (resp == AXI_RESP_OKAY) begin
+      tb_log::check(bbp_model_command(
+                    env.model, int'(channel), env.time_now(), "profile", longint'(profile), 0) >= 0,
+                    "model refused a profile switch");
+      channels[channel].loop_profile = profile;
+      model_channel_set(int'(channel), "loop_profile", profile);
+    end
+  endtask
+
+  // Settings with both searches off
+  static function sync_t sync_off();
+    sync_t sync;
+    sync.bit_en = 1'b0;
+    sync.bit_source = 1'b0;
+    sync.sym_en = 1'b0;
+    sync.sym_source = 1'b0;
+    sync.sym_length = 0;
+    sync.pattern = '0;
+    sync.bit_window = 0;
+    sync.bit_min = 0;
+    sync.bit_margin = 0;
+    sync.sym_window = 0;
+    sync.sym_min = 0;
+    sync.sym_margin = 0;
+    return sync;
+  endfunction
+
+  // Write a channel's synchronization settings, before its start, and give them to the model
+  task automatic set_sync(int unsigned channel, sync_t sync);
+    logic [19:0] base = page(channel);
+    env.wr(base + R_SYNC_PATTERN, sync.pattern);
+    env.wr(base + R_SYNC_BIT, {
+           1'b0, 7'(sync.bit_margin), 1'b0, 7'(sync.bit_min), 5'd0, 11'(sync.bit_window)});
+    env.wr(base + R_SYNC_SYM_WINDOW, {21'd0, 11'(sync.sym_window)});
+    env.wr(base + R_SYNC_SYM_THRESH, {5'd0, 11'(sync.sym_margin), 5'd0, 11'(sync.sym_min)});
+    env.wr(base + R_SYNC_CTRL, {
+           19'd0, 5'(sync.sym_length), 4'd0, sync.sym_source, sync.sym_en, sync.bit_source,
+           sync.bit_en});
+    model_channel_set(int'(channel), "sync_pattern", longint'(sync.pattern));
+    model_channel_set(int'(channel), "bit_window", sync.bit_window);
+    model_channel_set(int'(channel), "bit_min", sync.bit_min);
+    model_channel_set(int'(channel), "bit_margin", sync.bit_margin);
+    model_channel_set(int'(channel), "sym_window", sync.sym_window);
+    model_channel_set(int'(channel), "sym_min", sync.sym_min);
+    model_channel_set(int'(channel), "sym_margin", sync.sym_margin);
+    model_channel_set(int'(channel), "sym_length", sync.sym_length);
+    model_channel_set(int'(channel), "bit_source", sync.bit_source);
+    model_channel_set(int'(channel), "sym_source", sync.sym_source);
+    model_channel_set(int'(channel), "bit_en", sync.bit_en);
+    model_channel_set(int'(channel), "sym_en", sync.sym_en);
   endtask
 
   // Program the measurement grid and enable the latch

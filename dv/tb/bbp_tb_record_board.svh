@@ -27,6 +27,11 @@ class record_board;
   // Set when the design may drop records, so that older expected records are skipped
   bit allow_drops;
 
+  // Measurement records held back while the model waits for the design's choice of the update
+  // that serves a command, which the correlation records still to come will tell
+  record_t deferred[$];
+  int unsigned deferred_total;
+
   function new(axi_mem memory, chandle handle);
     mem   = memory;
     model = handle;
@@ -61,7 +66,6 @@ class record_board;
     int unsigned length = header[15:8];
     int unsigned channel = header[23:16];
     record_t record;
-    int result;
 
     if ($isunknown(header) || length == 0 || 16 * length > available) begin
       tb_log::fail($sformatf(
@@ -98,21 +102,57 @@ class record_board;
     for (int unsigned k = 0; k < length; k++) begin
       bit [127:0] beat = beat_at(offset + 16 * k);
       record.beats.push_back(beat);
-      void'(bbp_model_record_beat(model, beat));
     end
+    if (rec_type != REC_CORR && (deferred.size() > 0 || !model_ready(record))) begin
+      deferred.push_back(record);
+      deferred_total++;
+    end else begin
+      judge(record);
+    end
+    release_deferred();
+    return 16 * length;
+  endfunction
+
+  // Compare one record with the model and report any command timing error it found
+  function void judge(record_t record);
+    int unsigned rec_type = record.beats[0][7:0];
+    string errors;
+    int result;
+    foreach (record.beats[k]) void'(bbp_model_record_beat(model, record.beats[k]));
     result = bbp_model_record_check(model);
     if (result == 1) matched[rec_type]++;
     tb_log::check(result == 1, $sformatf(
                   "record type %0d channel %0d time %0d: %s",
                   rec_type,
-                  channel,
-                  header[127:64],
+                  record.channel,
+                  record.time_stamp,
                   bbp_model_diff(
                       model
                   )
                   ));
+    errors = bbp_model_error(model);
+    tb_log::check(errors == "", $sformatf("command timing: %s", errors));
     if (keep_history) history.push_back(record);
-    return 16 * length;
+  endfunction
+
+  // Tell whether the model holds the expected record, or holds it back for a command choice
+  function bit model_ready(record_t record);
+    if (bbp_model_waiting(model) == 0) return 1'b1;
+    return bbp_model_ready(model, int'(record.beats[0][7:0]), int'(record.channel),
+                           longint'(record.time_stamp)) == 1;
+  endfunction
+
+  // Check the held measurement records, in order, as soon as the model has them
+  function void release_deferred();
+    while (deferred.size() > 0 && model_ready(deferred[0])) judge(deferred.pop_front());
+  endfunction
+
+  // Fail on measurement records that are still held when the checks end, then compare them
+  function void finish_deferred();
+    release_deferred();
+    tb_log::check(deferred.size() == 0, $sformatf(
+                  "%0d measurement records still wait for a command choice", deferred.size()));
+    while (deferred.size() > 0) judge(deferred.pop_front());
   endfunction
 
   // Check every record between the read index and a newly published write index

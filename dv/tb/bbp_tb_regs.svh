@@ -61,6 +61,7 @@ localparam logic [19:0] R_CODE_WIN = 20'h80000;
 localparam int SIG_BPSK1 = 0;
 localparam int SIG_BPSK10 = 1;
 localparam int SIG_BOC11 = 2;
+localparam int SIG_CBOC = 3;
 
 // Loop engine counters and channel command page
 localparam logic [19:0] R_LOOP_UPDATE_COUNT = 20'h04020;
@@ -71,6 +72,25 @@ localparam logic [19:0] R_LOOP_QUEUE_PEAK = 20'h04034;
 localparam logic [19:0] R_CMD = 20'h00140;
 localparam logic [19:0] R_CMD_STATUS = 20'h00144;
 localparam logic [19:0] R_CHAN_CTRL = 20'h00148;
+localparam logic [19:0] R_ARG_CODE = 20'h00104;
+localparam logic [19:0] R_ARG_CONFIG = 20'h00118;
+localparam logic [19:0] R_ARG_EPOCH = 20'h0011C;
+localparam logic [19:0] R_ARG_OVERLAY = 20'h00120;
+localparam logic [19:0] R_CMD_EPOCH = 20'h0014C;
+localparam logic [19:0] R_SYNC_CTRL = 20'h001A0;
+localparam logic [19:0] R_SYNC_PATTERN = 20'h001A4;
+localparam logic [19:0] R_SYNC_BIT = 20'h001A8;
+localparam logic [19:0] R_SYNC_SYM_WINDOW = 20'h001AC;
+localparam logic [19:0] R_SYNC_SYM_THRESH = 20'h001B0;
+localparam logic [19:0] R_SYNC_STATUS = 20'h001B4;
+localparam logic [19:0] R_SYM_EPOCH = 20'h001B8;
+localparam logic [19:0] R_SYM_INDEX = 20'h001BC;
+localparam logic [19:0] R_LOOP_PROF_CBOC = 20'h04200;
+localparam int unsigned OP_START = 1;
+localparam int unsigned OP_STOP = 2;
+localparam int unsigned OP_RETUNE = 3;
+localparam int unsigned OP_SECONDARY = 4;
+localparam int unsigned OP_PROFILE = 5;
 
 // Band, scheduler and code store registers
 localparam logic [19:0] R_BAND_CTRL = 20'h01000;
