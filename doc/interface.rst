@@ -1986,8 +1986,9 @@ estimate assumes.
 Two bits of ``PROF_MODE`` choose the prompt. ``prompt_pll`` selects ``C`` instead of ``P`` for the
 phase and frequency discriminators, so ``phi_p`` and ``prev`` are angles of ``C``. ``prompt_cn0``
 selects ``C`` instead of ``P`` for the magnitude passed to the lock engine. The CORDIC runs on
-``C`` only when one of the bits is set, and ``C`` is then run directly after ``P``. An update that
-uses ``C`` takes 17 cycles more than one that does not.
+``C`` only when one of the bits is set, and ``C`` is then run directly after ``P``. Because the
+filters wait for the phase of ``C``, an update whose PLL uses ``C`` takes longer (see
+`Special cases`_).
 
 The code discriminator is ``e = (mag_e - mag_l) / (mag_e + mag_l)`` in units of 2^-15, truncated
 toward zero. With ``num = mag_e - mag_l`` and ``den = mag_e + mag_l``: ``e = 0`` if ``den = 0``,
@@ -2294,8 +2295,10 @@ you need it served at the next boundary.
 When a command completes, ``CMD_STATUS`` bits 31:24 give the sequence number of the shadow entry
 written at that point (0 for a start, that of the ``SH_STOP`` entry for a stop) and bit 22 is set
 if a dump's update completed it. ``CMD_EPOCH`` then holds the dump's epoch count, which with the
-generation in ``CMD_STATUS`` identifies the boundary. A command rejected or refused at once,
-and a refused start, clear bit 22 and both values. The correlation record of the serving update
+generation in ``CMD_STATUS`` identifies the boundary, and it reads 0 after a start or a stop
+served at once. A command rejected at its write and a refused start clear bit 22 and both values.
+A secondary-index command refused at an update is completed by that update like any other, so it
+sets bit 22 and reports the update's entry and epoch. The correlation record of the serving update
 also carries the command (see `Correlation records`_), so a scoreboard can apply it in a model at
 the same boundary.
 
@@ -2341,7 +2344,8 @@ wait in the queue. The loop engine itself never drops a record.
    * - 5, 42:32
      - ``ovl_index`` of the dump
    * - 5, 95:64 and 127:96
-     - I and Q of the CBOC-matched prompt ``C`` when the profile selects it for either use, else 0
+     - I and Q of the CBOC-matched prompt ``C`` when the profile selects it for either use and the
+       dump gives an update (late or not), else 0
 
 .. list-table::
    :header-rows: 1
@@ -2754,8 +2758,9 @@ dump is not granted keeps offering it, so no dump is lost. Sixteen slices can du
 while the previous round's dumps are still queued, and a full queue only delays the slices'
 buffers.
 
-The engine takes 145 cycles per full update in a full queue (measured in the unit testbench) and
-shows the figure of the last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
+The engine takes 145 cycles per full update in a full queue, and 160 cycles for an update whose
+PLL uses the CBOC-matched prompt (both measured in the unit testbench). It shows the figure of the
+last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
 
 Measurements, time base and PPS
 ===============================
