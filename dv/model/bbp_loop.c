@@ -480,8 +480,9 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   extra.c_q = cboc_prompt(dump->sum_q[BBP_CORR_P], dump->sum_q[BBP_CORR_B61], prof->cboc_v,
                           prof->cboc_w);
 
-  /* Record flagged dumps without an update */
+  /* Record flagged dumps without an update, and without C */
   if (dump_flags & 0xe) {
+    extra.use_c = 0;
     if (ch->corr_rec_en) corr_record(engine, channel, dump, dump_flags | 0x40, &extra);
     return 0;
   }
