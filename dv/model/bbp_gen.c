@@ -370,6 +370,11 @@ static void generate_one(bbp_model *model) {
       re += gb->jammer_amp * cos(2.0 * M_PI * cycles);
       im += gb->jammer_amp * sin(2.0 * M_PI * cycles);
     }
+    if (gb->jammer2_amp != 0.0) {
+      double cycles = floor_mod(gb->jammer2_hz * ((double)n / BBP_SAMPLE_RATE), 1.0);
+      re += gb->jammer2_amp * cos(2.0 * M_PI * cycles);
+      im += gb->jammer2_amp * sin(2.0 * M_PI * cycles);
+    }
     if (gb->pulse_period > 0 && gb->pulse_width > 0 && n >= gb->pulse_first) {
       long long phase = (n - gb->pulse_first) % gb->pulse_period;
       if (phase < gb->pulse_width) {

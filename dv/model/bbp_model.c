@@ -45,6 +45,8 @@ int bbp_model_band_set(void *handle, int band, const char *field, double value) 
     gb->fir_ready = 0;
   } else if (!strcmp(field, "jammer_hz")) gb->jammer_hz = value;
   else if (!strcmp(field, "jammer_amp")) gb->jammer_amp = value;
+  else if (!strcmp(field, "jammer2_hz")) gb->jammer2_hz = value;
+  else if (!strcmp(field, "jammer2_amp")) gb->jammer2_amp = value;
   else if (!strcmp(field, "pulse_first")) gb->pulse_first = (long long)value;
   else if (!strcmp(field, "pulse_period")) gb->pulse_period = (long long)value;
   else if (!strcmp(field, "pulse_width")) gb->pulse_width = (long long)value;

@@ -54,14 +54,21 @@ void bbp_model_destroy(void *model);
 
 /* Set a generator parameter of a band: noise_rms (LSB per component, also the reference for
  * C/N0), noise (0 leaves the noise out), if_hz, cutoff_hz (0 for no band-limiting filter),
- * jammer_hz, jammer_amp (LSB), pulse_first, pulse_period, pulse_width (samples), pulse_amp (LSB
- * rms). Set the scenario before the first sample is generated. */
+ * jammer_hz, jammer_amp (LSB), jammer2_hz, jammer2_amp (a second tone), pulse_first,
+ * pulse_period, pulse_width (samples), pulse_amp (LSB rms). Set the scenario before the first
+ * sample is generated. */
 int bbp_model_band_set(void *model, int band, const char *field, double value);
 
 /* Fill a code slot with random codes of the given lengths, drawn from the seed and the slot. The
  * data overlay starts at bit ovl_data_base of the overlay area. */
 int bbp_model_slot_codes(void *model, int slot, int pilot_len, int data_len, int ovl_pilot_len,
                          int ovl_data_len, int ovl_data_base);
+
+/* Overwrite or read one bit of a slot's overlay area (0 to 2047), for example to store a data
+ * secondary code repeated to the pilot overlay length. Call it after bbp_model_slot_codes and
+ * before the slot is loaded or its first sample is generated. */
+int bbp_model_slot_ovl_set(void *model, int slot, int bit, int value);
+int bbp_model_slot_ovl_get(void *model, int slot, int bit);
 
 /* Return code store word (0 to 1023) of a slot, laid out as the code store holds it. */
 unsigned int bbp_model_code_word(void *model, int slot, int word);

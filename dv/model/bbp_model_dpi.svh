@@ -12,6 +12,10 @@ import "DPI-C" function int bbp_model_slot_codes(input chandle model, input int 
                                                  input int pilot_len, input int data_len,
                                                  input int ovl_pilot_len, input int ovl_data_len,
                                                  input int ovl_data_base);
+import "DPI-C" function int bbp_model_slot_ovl_set(input chandle model, input int slot,
+                                                   input int bit_index, input int value);
+import "DPI-C" function int bbp_model_slot_ovl_get(input chandle model, input int slot,
+                                                   input int bit_index);
 import "DPI-C" function int unsigned bbp_model_code_word(input chandle model, input int slot,
                                                          input int word);
 import "DPI-C" function int bbp_model_sat_add(input chandle model, input int band, input int slot,

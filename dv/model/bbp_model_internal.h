@@ -99,6 +99,8 @@ typedef struct {
   double cutoff_hz;
   double jammer_hz;
   double jammer_amp;
+  double jammer2_hz;
+  double jammer2_amp;
   long long pulse_first;
   long long pulse_period;
   long long pulse_width;

@@ -5,6 +5,9 @@ class tb_cases;
   firmware fw;
   invariants check;
 
+  // Set once a case has run the invariant checks
+  bit invariants_run;
+
   // Latch grid in force
   int unsigned meas_period_ms = 1;
   int unsigned meas_offset_blocks = 0;
@@ -47,7 +50,30 @@ class tb_cases;
         if (!handled) tb_log::fail($sformatf("unknown scenario %s", env.scenario));
       end
     endcase
+    if (!invariants_run) any_case_invariants();
     tb_log::finish();
+  endtask
+
+  // Run the three invariants over every channel that left correlation records, for a case
+  // that did not run them itself
+  task any_case_invariants();
+    int unsigned list[$];
+    if (env.board.allow_drops) begin
+      tb_log::note("invariants: not run, because this case lets the design drop records");
+      return;
+    end
+    for (int unsigned channel = 0; channel < env.num_channels; channel++) begin
+      record_board::record_t history[$];
+      if (!fw.channels[channel].configured) continue;
+      check.corr_records(channel, history);
+      if (history.size() > 0) list.push_back(channel);
+    end
+    if (list.size() == 0) begin
+      tb_log::note("invariants: no channel left a correlation record, nothing to check");
+      return;
+    end
+    tb_log::note($sformatf("invariants over the %0d channels with records", list.size()));
+    check_list_invariants(list, list.size());
   endtask
 
   // Expect SLVERR on a read (data zero) and on a write
@@ -449,6 +475,7 @@ class tb_cases;
     int unsigned sets;
     int unsigned ranges = 0;
     int unsigned skipped_total = 0;
+    invariants_run = 1'b1;
     for (int unsigned channel = first_channel; channel < first_channel + count; channel++) begin
       int unsigned skipped;
       void'(check.check_tiling(channel, integration_samples(channel), 1'b1));

@@ -4,6 +4,1103 @@
   task signal_cases(output bit handled);
     handled = 1'b1;
     case (env.scenario)
+      "sig_l1ca": sig_l1ca();
+      "sig_e1_cboc": sig_e1_cboc();
+      "sig_l1c_tmboc": sig_l1c_tmboc();
+      "sig_l5": sig_l5();
+      "sig_l2": sig_l2();
+      "sig_mixed": sig_mixed();
+      "corner_rollover": corner_rollover();
+      "corner_doppler_zero": corner_doppler_zero();
+      "corner_blank_block": corner_blank_block();
+      "corner_jammer": corner_jammer();
+      "corner_three_breaks": corner_three_breaks();
+      "corner_drift": corner_drift();
       default: handled = 1'b0;
     endcase
+  endtask
+
+  // Channel configuration and generator kind of one signal
+  typedef struct {
+    string       name;
+    int          kind;
+    int unsigned band;
+    int unsigned code_len;
+    int unsigned code_div;
+    int unsigned ovl_pilot_len;
+    int unsigned ovl_data_len;
+    int unsigned ovl_data_base;
+    int unsigned data_repeat;
+    int unsigned rep_profile;
+    int unsigned loop_profile;
+    bit          data_en;
+  } signal_t;
+
+  signal_t signals[MAX_CHANNELS];
+  int unsigned sat_ovl[MAX_CHANNELS];
+
+  // Front-end words written while the sample domain is still in reset
+  logic [31:0] early_blank[MAX_BANDS];
+  logic [31:0] early_notch_ctrl[MAX_BANDS][2];
+  bit early_writes;
+
+  // Mean prompt replica power of each replica profile, for the tracking check
+  real prompt_power[REP_PROFILES];
+
+  function signal_t signal_named(string name);
+    signal_t sig;
+    sig.name = name;
+    sig.ovl_pilot_len = 0;
+    sig.ovl_data_len = 0;
+    sig.ovl_data_base = 0;
+    sig.data_repeat = 0;
+    sig.data_en = 1'b0;
+    sig.loop_profile = 0;
+    case (name)
+      "l1ca": begin
+        sig.kind = SIG_BPSK1;
+        sig.band = 0;
+        sig.code_len = 1023;
+        sig.code_div = 10 * band_k(0);
+        sig.rep_profile = 0;
+        sig.loop_profile = 1;
+      end
+      "e1": begin
+        sig.kind = SIG_CBOC;
+        sig.band = 0;
+        sig.code_len = 4092;
+        sig.code_div = 10 * band_k(0);
+        sig.ovl_pilot_len = 25;
+        sig.rep_profile = 3;
+        sig.data_en = 1'b1;
+      end
+      "l1c": begin
+        sig.kind = SIG_TMBOC;
+        sig.band = 0;
+        sig.code_len = 10230;
+        sig.code_div = 10 * band_k(0);
+        sig.ovl_pilot_len = 1800;
+        sig.rep_profile = 4;
+        sig.data_en = 1'b1;
+      end
+      "l5", "l2bpsk10": begin
+        sig.kind = SIG_BPSK10;
+        sig.band = name == "l5" ? 1 : 2;
+        sig.code_len = 10230;
+        sig.code_div = band_k(sig.band);
+        sig.ovl_pilot_len = 20;
+        sig.ovl_data_len = 20;
+        sig.ovl_data_base = 1024;
+        sig.data_repeat = 10;
+        sig.rep_profile = 2;
+        sig.data_en = 1'b1;
+      end
+      "l2cm": begin
+        sig.kind = SIG_L2CM;
+        sig.band = 2;
+        sig.code_len = 10230;
+        sig.code_div = 20 * band_k(2);
+        sig.rep_profile = 5;
+        sig.loop_profile = 1;
+      end
+      "l2ca": begin
+        sig.kind = SIG_BPSK1;
+        sig.band = 2;
+        sig.code_len = 1023;
+        sig.code_div = 10 * band_k(2);
+        sig.rep_profile = 0;
+        sig.loop_profile = 1;
+      end
+      default: tb_log::fail($sformatf("no signal named %s", name));
+    endcase
+    return sig;
+  endfunction
+
+  // Add the E1, L1C and L2C replica profiles to the three the firmware sets
+  task setup_signal_profiles();
+    rep_profile_t profile;
+
+    // E1 with TM6(0.5) early and late, a BOC(1,1) prompt and a CBOC data prompt
+    profile = '0;
+    profile.early_late.mode = SC_TMUX;
+    profile.early_late.boc61_neg = 1'b1;
+    profile.prompt.mode = SC_BOC11;
+    profile.data.mode = SC_CBOC;
+    profile.tm_mask = 33'h1;
+    profile.tm_period = 6'd2;
+    profile.cboc_v = 4'd10;
+    profile.cboc_w = 4'd3;
+    profile.tap_early = 7'd8;
+    profile.tap_prompt = 7'd12;
+    profile.tap_late = 7'd16;
+    profile.tap_very_late = 7'd24;
+    fw.write_replica_profile(3, profile);
+
+    // L1C with TMBOC on the pilot taps and BOC(1,1) on the data
+    profile = '0;
+    profile.early_late.mode = SC_TMUX;
+    profile.prompt.mode = SC_TMUX;
+    profile.data.mode = SC_BOC11;
+    profile.tm_mask = 33'h0000_0000 | (33'd1 << 0) | (33'd1 << 4) | (33'd1 << 6) | (33'd1 << 29);
+    profile.tm_period = 6'd33;
+    profile.tap_early = 7'd8;
+    profile.tap_prompt = 7'd12;
+    profile.tap_late = 7'd16;
+    profile.tap_very_late = 7'd24;
+    fw.write_replica_profile(4, profile);
+
+    // L2C CM with the CL half-chips gated out
+    profile = '0;
+    profile.early_late.mode = SC_HALF_GATE;
+    profile.prompt.mode = SC_HALF_GATE;
+    profile.data.mode = SC_HALF_GATE;
+    profile.tm_period = 6'd1;
+    profile.tap_early = 7'd10;
+    profile.tap_prompt = 7'd20;
+    profile.tap_late = 7'd30;
+    profile.tap_very_late = 7'd40;
+    fw.write_replica_profile(5, profile);
+
+    foreach (prompt_power[p]) prompt_power[p] = 1.0;
+    prompt_power[5] = 0.5;
+  endtask
+
+  // Reset as env.reset_all does, but write the front-end words before the first sample
+  task reset_with_front_end(int unsigned core_cycles = 20);
+    env.pins.rst_n = 1'b1;
+    env.pins.rst_sample_n = 1'b1;
+    #1ps;
+    env.pins.rst_n = 1'b0;
+    env.pins.rst_sample_n = 1'b0;
+    env.pins.time_mark_in = 1'b0;
+    env.mem.reset_hold = 1'b1;
+    env.axil.idle_pins();
+    env.cycles(core_cycles);
+    env.pins.rst_n = 1'b1;
+    env.mem.reset_hold = 1'b0;
+    env.cycles(8);
+
+    // Write the band words while no sample is popped
+    if (early_writes) begin
+      for (int unsigned band = 0; band < env.num_bands; band++) begin
+        logic [19:0] page = 20'('h100 * band);
+        env.wr(R_BAND_BLANK + page, early_blank[band]);
+        for (int unsigned n = 0; n < 2; n++) begin
+          env.wr(20'(R_BAND_NOTCH_CTRL + page + 8 * n), early_notch_ctrl[band][n]);
+        end
+      end
+    end
+
+    env.cycles(60);
+    @(negedge env.pins.clk_sample);
+    env.pins.rst_sample_n = 1'b1;
+    env.release_edge = env.pins.sample_edge;
+  endtask
+
+  // Give the model the early front-end words, after the firmware has set its own defaults
+  task mirror_front_end();
+    if (!early_writes) return;
+    for (int unsigned band = 0; band < env.num_bands; band++) begin
+      fw.model_fe_set(int'(band), "band_blank", longint'(early_blank[band]));
+      fw.model_fe_set(int'(band), "notch0_ctrl", longint'(early_notch_ctrl[band][0]));
+      fw.model_fe_set(int'(band), "notch1_ctrl", longint'(early_notch_ctrl[band][1]));
+    end
+  endtask
+
+  // Bring up every band of the build with the signal profiles and the record buffer
+  task signal_bring_up(int unsigned band_mask, longint unsigned buffer_bytes = 128 * 1024);
+    reset_with_front_end();
+    env.align_time();
+    fw.bring_up(band_mask);
+    mirror_front_end();
+    setup_signal_profiles();
+    env.dma_start(40'h00_8000_0000, buffer_bytes);
+    env.dma_polling = 1'b1;
+  endtask
+
+  // Load a signal's codes, put its satellite into the generator and configure a channel on it
+  task automatic add_signal(input int unsigned channel, input string name, input int unsigned slot,
+                            input real cn0, input real doppler_hz, input real code_phase,
+                            input int unsigned ovl_at_gen0 = 0, input bit load_codes = 1'b1);
+    signal_t sig = signal_named(name);
+    firmware::channel_t ch;
+    int sat;
+    int unsigned k = band_k(sig.band);
+
+    // Codes, with a short data overlay stored repeated to the pilot overlay length
+    tb_log::check(bbp_model_slot_codes(env.model, int'(slot), int'(sig.code_len), int'(sig.code_len),
+                                       int'(sig.ovl_pilot_len), int'(sig.ovl_data_len),
+                                       int'(sig.ovl_data_base)) >= 0, "model refused the codes");
+    if (sig.data_repeat != 0) begin
+      for (int unsigned bit_index = sig.data_repeat; bit_index < sig.ovl_data_len; bit_index++) begin
+        int value = bbp_model_slot_ovl_get(env.model, int'(slot), int'(
+                                           sig.ovl_data_base + bit_index - sig.data_repeat));
+        tb_log::check(value >= 0 && bbp_model_slot_ovl_set(env.model, int'(slot), int'(
+                      sig.ovl_data_base + bit_index), value) >= 0,
+                      "model refused an overlay bit");
+      end
+    end
+
+    // Satellite in the generator
+    sat = bbp_model_sat_add(env.model, int'(sig.band), int'(slot), sig.kind, cn0);
+    tb_log::check(sat >= 0, $sformatf("model refused a %s satellite on slot %0d", name, slot));
+    tb_log::check(bbp_model_sat_set(env.model, sat, "doppler_hz", doppler_hz) >= 0,
+                  "model refused a satellite setting");
+    tb_log::check(bbp_model_sat_set(env.model, sat, "code_phase_chips", code_phase) >= 0,
+                  "model refused a satellite setting");
+    tb_log::check(bbp_model_sat_set(env.model, sat, "ovl_index", real'(ovl_at_gen0)) >= 0,
+                  "model refused a satellite setting");
+    tb_log::check(bbp_model_sat_set(
+                  env.model, sat, "carrier_phase_cycles", real'($urandom_range(999)) / 1000.0) >= 0,
+                  "model refused a satellite setting");
+
+    // What the testbench keeps of the channel
+    ch.configured = 1'b1;
+    ch.band = sig.band;
+    ch.slot = slot;
+    ch.kind = sig.kind;
+    ch.code_len = sig.code_len;
+    ch.code_div = sig.code_div;
+    ch.rep_profile = sig.rep_profile;
+    ch.loop_profile = sig.loop_profile;
+    ch.int_periods = 1;
+    ch.tap_prompt = fw.tap_prompt_of[sig.rep_profile];
+    ch.sat = sat;
+    ch.doppler_hz = doppler_hz;
+    ch.code_phase = code_phase;
+    ch.chips_per_sample = (10.23e6 * real'(k) / real'(sig.code_div)) *
+        (1.0 + doppler_hz / (real'(k) * 10.23e6)) / 40.92e6;
+    fw.channels[channel] = ch;
+    signals[channel] = sig;
+    sat_ovl[channel] = ovl_at_gen0;
+
+    if (load_codes) fw.load_codes(slot);
+    configure_signal(channel);
+    fw.set_corr_records(channel, 1'b1);
+  endtask
+
+  // Write a channel's configuration to the scheduler and the model
+  task configure_signal(int unsigned channel);
+    signal_t sig = signals[channel];
+    firmware::channel_t ch = fw.channels[channel];
+    logic [19:0] base = fw.page(channel);
+
+    env.wr(base + 20'h000, {
+           6'd0,
+           1'b1,
+           sig.data_en,
+           1'b0,
+           3'(sig.loop_profile),
+           1'b0,
+           3'(sig.rep_profile),
+           2'd0,
+           6'(ch.slot),
+           6'd0,
+           2'(sig.band)
+           });
+    env.wr(base + 20'h004, {4'd0, 12'(sig.code_div), 2'd0, 14'(sig.code_len)});
+    env.wr(base + 20'h008, {4'd0, 12'(sig.ovl_data_len), 4'd0, 12'(sig.ovl_pilot_len)});
+    env.wr(base + 20'h00C, {8'd0, 8'(ch.int_periods), 5'd0, 11'(sig.ovl_data_base)});
+
+    fw.model_channel_set(int'(channel), "band", sig.band);
+    fw.model_channel_set(int'(channel), "slot", ch.slot);
+    fw.model_channel_set(int'(channel), "code_len", sig.code_len);
+    fw.model_channel_set(int'(channel), "data_en", sig.data_en);
+    fw.model_channel_set(int'(channel), "ovl_pilot_len", sig.ovl_pilot_len);
+    fw.model_channel_set(int'(channel), "ovl_data_len", sig.ovl_data_len);
+    fw.model_channel_set(int'(channel), "ovl_data_base", sig.ovl_data_base);
+    fw.model_channel_set(int'(channel), "code_div", sig.code_div);
+    fw.model_channel_set(int'(channel), "rep_profile", sig.rep_profile);
+    fw.model_channel_set(int'(channel), "loop_profile", sig.loop_profile);
+    fw.model_channel_set(int'(channel), "int_periods", ch.int_periods);
+    fw.model_channel_set(int'(channel), "corr_rec_en", 1);
+  endtask
+
+  // Start a channel near its satellite's truth, with the overlay index the generator has there
+  task automatic start_signal(input int unsigned channel, input longint start_block,
+                              input real code_error = 0.05, input real doppler_error = 15.0);
+    firmware::channel_t ch = fw.channels[channel];
+    signal_t sig = signals[channel];
+    real phase = true_code_phase(channel, 4092 * start_block) + code_error;
+    real periods = $floor(phase / real'(ch.code_len));
+    real in_code = phase - periods * real'(ch.code_len);
+    int unsigned chip = int'($floor(in_code));
+    longint frac = longint'((in_code - $floor(in_code)) * 281474976710656.0);
+    int unsigned ovl = 0;
+    logic [1:0] resp;
+
+    if (sig.ovl_pilot_len != 0) begin
+      ovl = (int'(periods) + sat_ovl[channel]) % sig.ovl_pilot_len;
+    end
+    fw.start(channel, start_block, chip, frac, ovl, firmware::fcw_of(
+             fw.band_if_hz[ch.band] + ch.doppler_hz + doppler_error), resp);
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf(
+                  "start of channel %0d (%s) answered %0d", channel, sig.name, resp));
+    expect_result(channel, 1, $sformatf("start of %s at block %0d", sig.name, start_block));
+  endtask
+
+  // Start a channel so that its first boundary falls exactly on a given sample. The code phase
+  // follows from the start rate of the code-carrier aiding, with the remainder at 0.
+  task automatic start_exact(input int unsigned channel, input longint start_block,
+                             input longint boundary, input int unsigned ovl_index,
+                             input real doppler_error = 0.0);
+    firmware::channel_t ch = fw.channels[channel];
+    signal_t sig = signals[channel];
+    longint fcw = firmware::fcw_of(fw.band_if_hz[ch.band] + ch.doppler_hz + doppler_error);
+    logic [53:0] rate_word;
+    logic [127:0] rate;
+    logic [127:0] period;
+    logic [127:0] phase;
+    longint span = boundary - 4092 * start_block;
+    int unsigned chip;
+    longint frac;
+    logic [1:0] resp;
+
+    // Place the epoch half a step before the boundary sample
+    rate_word = (54'(band_k(ch.band)) << 46) + 54'(fcw) - 54'(fw.fcw_if[ch.band]);
+    rate = 128'(rate_word);
+    period = (128'(sig.code_len) * 128'(sig.code_div)) << 48;
+    tb_log::check(span > 0 && 128'(span) * rate < period, $sformatf(
+                  "channel %0d: boundary %0d is not within one code period of block %0d",
+                  channel,
+                  boundary,
+                  start_block
+                  ));
+    phase = (period - 128'(span) * rate + (rate >> 1)) / 128'(sig.code_div);
+    chip = int'(phase >> 48);
+    frac = longint'(phase[47:0]);
+
+    fw.start(channel, start_block, chip, frac, ovl_index, fcw, resp);
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf(
+                  "start of channel %0d (%s) answered %0d", channel, sig.name, resp));
+    expect_result(channel, 1, $sformatf("start of %s at block %0d", sig.name, start_block));
+  endtask
+
+  // Sums of one correlator in a correlation record
+  static function void record_sum(record_board::record_t record, int unsigned corr,
+                                  output real sum_i, output real sum_q);
+    logic [127:0] beat = record.beats[1+corr/2];
+    int unsigned low = 64 * (corr % 2);
+    sum_i = real'($signed(beat[low+:32]));
+    sum_q = real'($signed(beat[low+32+:32]));
+  endfunction
+
+  static function real record_power(record_board::record_t record, int unsigned corr);
+    real sum_i;
+    real sum_q;
+    record_sum(record, corr, sum_i, sum_q);
+    return sum_i * sum_i + sum_q * sum_q;
+  endfunction
+
+  // Mean power of a correlator over the clean records of a channel's latest start, relative
+  // to the noise correlator of the same records
+  function real power_over_noise(int unsigned channel, int unsigned corr, real replica_power,
+                                 output int unsigned used);
+    record_board::record_t list[$];
+    longint start_sample = 4092 * fw.channels[channel].start_block;
+    real power = 0.0;
+    real noise = 0.0;
+    used = 0;
+    check.corr_records(channel, list);
+    foreach (list[k]) begin
+      if (longint'(list[k].time_stamp) <= start_sample || list[k].flags[3:1] != 3'b000) continue;
+      power += record_power(list[k], corr) / replica_power;
+      noise += record_power(list[k], CORR_N);
+      used++;
+    end
+    return noise > 0.0 ? power / noise : 0.0;
+  endfunction
+
+  // Every channel of a list tracks its signal, so its prompt stands well above the noise
+  task check_tracking(int unsigned list[$]);
+    foreach (list[k]) begin
+      int unsigned channel = list[k];
+      int unsigned used;
+      real ratio;
+      ratio = power_over_noise(channel, CORR_P, prompt_power[fw.channels[channel].rep_profile],
+                               used);
+      tb_log::note($sformatf(
+                   "channel %0d (%s): prompt %0.1f times the noise correlator over %0d records",
+                   channel,
+                   signals[channel].name,
+                   ratio,
+                   used
+                   ));
+      tb_log::check(used > 0, $sformatf("channel %0d: no clean correlation record", channel));
+      tb_log::check(ratio > 4.0, $sformatf(
+                    "channel %0d (%s): prompt power only %0.2f times the noise correlator",
+                    channel,
+                    signals[channel].name,
+                    ratio
+                    ));
+    end
+  endtask
+
+  // The three invariants over the channels of a list
+  task check_list_invariants(int unsigned list[$], int unsigned active_min);
+    int unsigned sets;
+    int unsigned ranges = 0;
+    int unsigned skipped_total = 0;
+    invariants_run = 1'b1;
+    foreach (list[k]) begin
+      int unsigned skipped;
+      void'(check.check_tiling(list[k], integration_samples(list[k]), 1'b1));
+      ranges += check.check_delta_range(list[k], skipped);
+      skipped_total += skipped;
+    end
+    sets = check.check_common_latch(meas_period_ms, meas_offset_blocks, meas_offset_sample,
+                                    active_min);
+    tb_log::note($sformatf(
+                 "invariants: %0d sets, %0d delta-range steps checked, %0d skipped",
+                 sets,
+                 ranges,
+                 skipped_total
+                 ));
+    tb_log::check(sets > 0, "no measurement set to check");
+    tb_log::check(ranges > 0, "no delta-range step to check");
+  endtask
+
+  // Spread channels over slices and rounds
+  static function int unsigned spread_channel(int unsigned index);
+    return 9 * index;
+  endfunction
+
+  // Add one satellite per channel of a list of signals and start them all on one block
+  task run_signal_list(string names[$], int unsigned band_mask, int unsigned min_ms,
+                       output int unsigned list[$]);
+    longint start_block;
+    int unsigned ms = env.duration_ms < min_ms ? min_ms : env.duration_ms;
+
+    signal_bring_up(band_mask);
+    list.delete();
+    foreach (names[k]) begin
+      int unsigned channel = spread_channel(k);
+      signal_t sig = signal_named(names[k]);
+      add_signal(channel, names[k], k, 45.0, random_doppler(),
+                 real'($urandom_range(sig.code_len - 1)) + 0.37,
+                 sig.ovl_pilot_len == 0 ? 0 : $urandom_range(sig.ovl_pilot_len - 1));
+      list.push_back(channel);
+    end
+    meas_period_ms = 1;
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+
+    start_block = env.time_now() / 4092 + 4;
+    tb_log::note($sformatf("starting %0d channels at block %0d", list.size(), start_block));
+    foreach (list[k]) start_signal(list[k], start_block);
+
+    report_front_end();
+    run_for_ms(ms);
+    report_front_end();
+    finish_records(1'b0);
+    check_list_invariants(list, list.size());
+    check_tracking(list);
+  endtask
+
+  task sig_l1ca();
+    int unsigned list[$];
+    string names[$];
+    names = '{"l1ca", "l1ca", "l1ca", "l1ca", "l1ca", "l1ca"};
+    run_signal_list(names, 1, 8, list);
+  endtask
+
+  // E1 pilot tracked with TM6(0.5), and the data component on its CBOC data prompt
+  task sig_e1_cboc();
+    int unsigned list[$];
+    string names[$];
+    names = '{"e1", "e1", "e1", "e1"};
+    run_signal_list(names, 1, 20, list);
+    foreach (list[k]) begin
+      int unsigned used;
+      real data_ratio;
+      data_ratio = power_over_noise(list[k], CORR_DP, 109.0, used);
+      tb_log::note($sformatf("channel %0d: data prompt %0.1f times the noise correlator", list[k],
+                             data_ratio));
+      tb_log::check(data_ratio > 4.0, $sformatf(
+                    "channel %0d: CBOC data prompt only %0.2f times the noise correlator",
+                    list[k],
+                    data_ratio
+                    ));
+    end
+  endtask
+
+  task sig_l1c_tmboc();
+    int unsigned list[$];
+    string names[$];
+    names = '{"l1c", "l1c", "l1c", "l1c"};
+    run_signal_list(names, 1, 30, list);
+  endtask
+
+  task sig_l5();
+    int unsigned list[$];
+    string names[$];
+    names = '{"l5", "l5", "l5", "l5", "l5", "l5"};
+    run_signal_list(names, 2, 8, list);
+  endtask
+
+  // L2C CM with the CL chips in the signal, and the 1.023 Mcps and BPSK(10) dividers on L2
+  task sig_l2();
+    int unsigned list[$];
+    string names[$];
+    if (env.num_bands < 3) begin
+      tb_log::fail("this case needs the three-band build");
+      return;
+    end
+    names = '{"l2cm", "l2cm", "l2ca", "l2ca", "l2bpsk10", "l2bpsk10"};
+    run_signal_list(names, 4, 45, list);
+  endtask
+
+  // One channel of each signal, with the BOC(6,1)-only prompt and the noise correlator checked
+  task sig_mixed();
+    int unsigned list[$];
+    string names[$];
+    int unsigned used;
+    real ratio;
+    real noise_total = 0.0;
+    int unsigned records = 0;
+    real second_moment;
+
+    names = '{"l1ca", "e1", "l1c", "l5", "l2cm", "l2ca"};
+    run_signal_list(names, (1 << env.num_bands) - 1, 25,
+                    list);
+
+    // The E1 pilot carries -W BOC(6,1), which the C/A code does not
+    ratio = power_over_noise(list[1], CORR_B61, 1.0, used);
+    tb_log::note($sformatf("E1 channel: BOC(6,1) prompt %0.2f times the noise correlator", ratio));
+    tb_log::check(ratio > 2.5, $sformatf(
+                  "E1 channel: BOC(6,1)-only prompt %0.2f times the noise correlator", ratio));
+    ratio = power_over_noise(list[0], CORR_B61, 1.0, used);
+    tb_log::note($sformatf("C/A channel: BOC(6,1) prompt %0.2f times the noise correlator", ratio
+                 ));
+    tb_log::check(ratio < 2.5, $sformatf(
+                  "C/A channel: BOC(6,1)-only prompt %0.2f times the noise correlator", ratio));
+
+    // The noise correlator integrates the wiped samples with a random sign, so its mean power is
+    // the sample power times the mean squared table amplitude (964) per sample
+    for (int unsigned band = 0; band < env.num_bands; band++) begin
+      output_second_moment(band, second_moment);
+      foreach (list[k]) begin
+        record_board::record_t history[$];
+        if (fw.channels[list[k]].band != band) continue;
+        check.corr_records(list[k], history);
+        for (int j = 1; j < history.size(); j++) begin
+          longint length = longint'(history[j].time_stamp) - longint'(history[j-1].time_stamp);
+          if (history[j].flags[3:1] != 3'b000) continue;
+          noise_total += record_power(history[j], CORR_N) /
+              (real'(length) * 964.0 * second_moment);
+          records++;
+        end
+      end
+    end
+    ratio = records > 0 ? noise_total / real'(records) : 0.0;
+    tb_log::note($sformatf(
+                 "noise correlator: %0d records, power %0.3f of the prediction from the AGC bins",
+                 records,
+                 ratio
+                 ));
+    tb_log::check(records >= 20 && ratio > 0.6 && ratio < 1.4, $sformatf(
+                  "noise correlator power %0.3f of the prediction over %0d records", ratio, records
+                  ));
+  endtask
+
+  // Mean of I squared plus Q squared at a band's requantizer output over its last AGC window,
+  // taken from the model
+  task automatic output_second_moment(input int unsigned band, output real moment);
+    logic [31:0] windows;
+    real weighted = 0.0;
+    real count = 0.0;
+    env.rd(20'(R_BAND_AGC_WINDOWS + 'h100 * band), windows);
+    for (int j = 0; j < 4; j++) begin
+      longint value = bbp_model_fe_stat(env.model, int'(band), longint'(windows) - 1, $sformatf(
+                                        "hist%0d", j));
+      tb_log::check(value >= 0, $sformatf("band %0d: model has no AGC window %0d", band,
+                                          windows - 1));
+      weighted += real'(j * j) * real'(value);
+      count += real'(value);
+    end
+    moment = count > 0.0 ? 2.0 * weighted / count : 0.0;
+  endtask
+
+  // Code phase and generator overlay index that put a satellite's epoch on a time index with
+  // its secondary code wrapping there
+  task automatic place_epoch(input int unsigned channel_band, input string name,
+                             input real doppler_hz, input longint epoch_time, output real phase,
+                             output int unsigned ovl_at_gen0);
+    signal_t sig = signal_named(name);
+    int unsigned k = band_k(channel_band);
+    real rate = (10.23e6 * real'(k) / real'(sig.code_div)) * (1.0 + doppler_hz / (real'(k) * 10.23e6)) /
+        40.92e6;
+    longint epochs;
+    phase = phase_for_epoch(channel_band, sig.code_len, sig.code_div, doppler_hz, epoch_time);
+    epochs = longint'($floor((phase + rate * real'(epoch_time - env.time_of_gen0)) /
+                             real'(sig.code_len) + 0.5));
+    ovl_at_gen0 = 0;
+    if (sig.ovl_pilot_len != 0) begin
+      ovl_at_gen0 = int'((longint'(sig.ovl_pilot_len) - epochs % longint'(sig.ovl_pilot_len)) %
+                         longint'(sig.ovl_pilot_len));
+    end
+  endtask
+
+  // Measurement record of a channel at a latch time
+  function bit find_latch(int unsigned channel, longint latch, output record_board::record_t found);
+    foreach (env.board.history[k]) begin
+      if (env.board.history[k].beats[0][7:0] == REC_MEAS_CHANNEL &&
+          env.board.history[k].channel == channel && longint'(env.board.history[k].time_stamp) == latch) begin
+        found = env.board.history[k];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Code rollovers that meet a secondary-code wrap, a dump, a block boundary and the latch
+  task corner_rollover();
+    string names[$] = '{"e1", "l5", "l5", "l5", "e1", "l5", "l1ca"};
+    longint offsets[$];
+    longint boundaries[$];
+    int unsigned list[$];
+    longint start_block;
+    longint target_block;
+    longint latch;
+    int unsigned ms = env.duration_ms < 12 ? 12 : env.duration_ms;
+
+    signal_bring_up(3);
+
+    // Boundary offsets from the first sample of the target block
+    offsets = '{0, 0, -1, 2, 11, 1500, 0};
+    target_block = env.time_now() / 4092 + 16;
+    start_block = target_block - 6;
+    latch = 4092 * target_block;
+    foreach (names[k]) begin
+      int unsigned channel = spread_channel(k);
+      signal_t sig = signal_named(names[k]);
+      real doppler = random_doppler();
+      real phase;
+      int unsigned ovl_at_gen0;
+      longint boundary = latch + offsets[k];
+      place_epoch(sig.band, names[k], doppler, boundary, phase, ovl_at_gen0);
+      add_signal(channel, names[k], k, 45.0, doppler, phase, ovl_at_gen0);
+      list.push_back(channel);
+      boundaries.push_back(boundary);
+    end
+
+    // Put the latch on the first sample of the target block
+    meas_period_ms = 1;
+    meas_offset_blocks = 32'(target_block % 10);
+    meas_offset_sample = 0;
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    tb_log::check(env.time_now() < 4092 * (start_block - 2), $sformatf(
+                  "set-up ran past block %0d", start_block - 2));
+    tb_log::note($sformatf(
+                 "starting %0d channels at block %0d, first boundaries around block %0d",
+                 list.size(),
+                 start_block,
+                 target_block
+                 ));
+    foreach (list[k]) begin
+      signal_t sig = signals[list[k]];
+      start_exact(list[k], start_block, boundaries[k], sig.ovl_pilot_len == 0 ? 0 :
+                  sig.ovl_pilot_len - 1);
+    end
+
+    run_for_ms(ms);
+    finish_records(1'b0);
+    check_list_invariants(list, list.size());
+    check_tracking(list);
+
+    // The first dump of each channel falls on its sample with epoch 1
+    foreach (list[k]) begin
+      record_board::record_t history[$];
+      check.corr_records(list[k], history);
+      if (history.size() == 0) begin
+        tb_log::fail($sformatf("channel %0d: no correlation record", list[k]));
+        continue;
+      end
+      tb_log::check(
+          longint'(history[0].time_stamp) == boundaries[k] && history[0].word1 == 32'd1 &&
+                    history[0].flags[0], $sformatf(
+          "channel %0d (%s): first dump at %0d with epoch %0d and flags 0x%02h, expected %0d, 1, start",
+          list[k],
+          signals[list[k]].name,
+          history[0].time_stamp,
+          history[0].word1,
+          history[0].flags,
+          boundaries[k]
+          ));
+    end
+
+    // The snapshot at the latch shows the counters of step latch - tap_prompt
+    foreach (list[k]) begin
+      record_board::record_t snapshot;
+      signal_t sig = signals[list[k]];
+      int unsigned tap = fw.channels[list[k]].tap_prompt;
+      bit epoch_seen = boundaries[k] - longint'(tap) <= latch - longint'(tap);
+      int unsigned ovl_expected = sig.ovl_pilot_len == 0 ? 0 : epoch_seen ? 0 :
+          sig.ovl_pilot_len - 1;
+      if (!find_latch(list[k], latch, snapshot)) begin
+        tb_log::fail($sformatf("channel %0d: no measurement record at %0d", list[k], latch));
+        continue;
+      end
+      tb_log::check(
+          snapshot.beats[2][127:96] == 32'(epoch_seen) && snapshot.beats[2][74:64] == 11'(ovl_expected),
+          $sformatf(
+          "channel %0d: latch at %0d shows epoch %0d and overlay index %0d, expected %0d and %0d",
+          list[k],
+          latch,
+          snapshot.beats[2][127:96],
+          snapshot.beats[2][74:64],
+          epoch_seen,
+          ovl_expected
+          ));
+    end
+  endtask
+
+  // Doppler through zero at zero IF, so the carrier word and the code aiding change sign
+  task corner_doppler_zero();
+    string names[$] = '{"l1ca", "l1ca", "l1ca", "e1", "l1ca"};
+    real at_start[$] = '{-10.0, 10.0, -4.0, 6.0, 0.0};
+    real rates[$] = '{1000.0, -1000.0, 0.0, -600.0, 0.0};
+    real errors[$] = '{0.0, 0.0, 20.0, 0.0, -10.0};
+    int unsigned list[$];
+    longint start_block;
+    real start_seconds;
+    int unsigned ms = env.duration_ms < 20 ? 20 : env.duration_ms;
+
+    signal_bring_up(1);
+    tb_log::note("band 0 at zero IF");
+    fw.band_if_hz[0] = 0.0;
+    fw.set_fcw_if(0, 0);
+    fw.model_band_set(0, "if_hz", 0.0);
+
+    // Satellites whose Doppler passes zero during the run, or sits near it
+    start_block = env.time_now() / 4092 + 12;
+    start_seconds = real'(4092 * start_block - env.time_of_gen0) / 40.92e6;
+    foreach (names[k]) begin
+      int unsigned channel = spread_channel(k);
+      signal_t sig = signal_named(names[k]);
+      real at_gen0 = at_start[k] - rates[k] * start_seconds;
+      add_signal(channel, names[k], k, 45.0, at_gen0, real'($urandom_range(sig.code_len - 1)) +
+                 0.21, 0);
+      tb_log::check(bbp_model_sat_set(env.model, fw.channels[channel].sat, "doppler_rate_hz_s",
+                                      rates[k]) >= 0, "model refused a Doppler rate");
+      fw.channels[channel].doppler_hz = at_start[k];
+      list.push_back(channel);
+    end
+    meas_period_ms = 1;
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    tb_log::check(env.time_now() < 4092 * (start_block - 2), $sformatf(
+                  "set-up ran past block %0d", start_block - 2));
+    foreach (list[k]) start_signal(list[k], start_block, 0.02, errors[k]);
+
+    run_for_ms(ms);
+    finish_records(1'b0);
+    check_list_invariants(list, list.size());
+    check_tracking(list);
+
+    // The carrier word of each channel took both signs
+    foreach (list[k]) begin
+      int unsigned negative = 0;
+      int unsigned positive = 0;
+      foreach (env.board.history[j]) begin
+        record_board::record_t r = env.board.history[j];
+        if (r.beats[0][7:0] == REC_MEAS_CHANNEL && r.channel == list[k] && r.beats[0][51:48] != 0) begin
+          logic signed [47:0] fcw = r.beats[1][127:80];
+          if (fcw < 0) negative++;
+          else positive++;
+        end
+      end
+      tb_log::note($sformatf("channel %0d: carrier word negative at %0d latches, positive at %0d",
+                             list[k], negative, positive));
+      tb_log::check(negative > 0 && positive > 0, $sformatf(
+                    "channel %0d: carrier word never crossed zero (%0d negative, %0d positive)",
+                    list[k],
+                    negative,
+                    positive
+                    ));
+    end
+  endtask
+
+  // Compare BAND_BLANKED with the model's count at the last complete AGC window
+  task check_blanked(int unsigned band, longint at_least);
+    logic [31:0] windows_before;
+    logic [31:0] windows_after;
+    logic [31:0] blanked;
+    longint window_end;
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      env.rd(20'(R_BAND_AGC_WINDOWS + 'h100 * band), windows_before);
+      env.rd(20'(R_BAND_BLANKED + 'h100 * band), blanked);
+      env.rd(20'(R_BAND_AGC_WINDOWS + 'h100 * band), windows_after);
+      if (windows_before == windows_after) break;
+    end
+    window_end = bbp_model_fe_stat(env.model, int'(band), longint'(windows_after) - 1, "blanked");
+    tb_log::note($sformatf("band %0d: %0d samples blanked, %0d at the end of window %0d", band,
+                           blanked, window_end, windows_after - 1));
+    tb_log::check(windows_before == windows_after && window_end >= 0 && longint'(blanked) >= window_end &&
+                  longint'(blanked) <= window_end + 4096, $sformatf(
+                  "band %0d: BAND_BLANKED %0d, model %0d at the end of window %0d",
+                  band,
+                  blanked,
+                  window_end,
+                  windows_after - 1
+                  ));
+    tb_log::check(longint'(blanked) >= at_least, $sformatf(
+                  "band %0d: only %0d samples blanked, the pulses give at least %0d",
+                  band,
+                  blanked,
+                  at_least
+                  ));
+  endtask
+
+  // Pulse bursts that straddle block boundaries, blanked on two bands
+  task corner_blank_block();
+    string names[$] = '{"l1ca", "l1ca", "e1", "l1ca", "l5", "l5", "l5"};
+    longint pulse_first[2];
+    longint pulse_period[2] = '{4092 * 7, 4092 * 11};
+    longint pulse_width[2] = '{250, 90};
+    longint pulse_lead[2] = '{120, 30};
+    int unsigned list[$];
+    longint start_block;
+    int unsigned ms = env.duration_ms < 12 ? 12 : env.duration_ms;
+
+    // Blank from a full-scale sample with a hold of 24, from the first sample on
+    early_writes = 1'b1;
+    for (int unsigned band = 0; band < MAX_BANDS; band++) begin
+      early_blank[band] = band < 2 ? 32'h0000_1808 : 32'd0;
+      early_notch_ctrl[band][0] = 32'h000A_0500;
+      early_notch_ctrl[band][1] = 32'h000A_0500;
+    end
+    signal_bring_up(3);
+
+    foreach (names[k]) begin
+      signal_t sig = signal_named(names[k]);
+      add_signal(spread_channel(k), names[k], k, 45.0, random_doppler(), real'($urandom_range(
+                 sig.code_len - 1)) + 0.43, 0);
+      list.push_back(spread_channel(k));
+    end
+
+    // Bursts start a little before a block boundary and end after it
+    start_block = env.time_now() / 4092 + 4;
+    for (int unsigned band = 0; band < 2; band++) begin
+      pulse_first[band] = 4092 * (start_block + 3 + band) - pulse_lead[band];
+      fw.model_band_set(int'(band), "pulse_first", real'(pulse_first[band] - env.time_of_gen0));
+      fw.model_band_set(int'(band), "pulse_period", real'(pulse_period[band]));
+      fw.model_band_set(int'(band), "pulse_width", real'(pulse_width[band]));
+      fw.model_band_set(int'(band), "pulse_amp", 14.0);
+      tb_log::note($sformatf("band %0d: bursts of %0d samples from time index %0d every %0d",
+                             band, pulse_width[band], pulse_first[band], pulse_period[band]));
+    end
+
+    meas_period_ms = 1;
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    foreach (list[k]) start_signal(list[k], start_block);
+
+    report_front_end();
+    run_for_ms(ms);
+    report_front_end();
+    for (int unsigned band = 0; band < 2; band++) begin
+      longint bursts = (env.time_now() - 4092 - pulse_first[band]) / pulse_period[band];
+      check_blanked(band, bursts * pulse_width[band] / 2);
+    end
+    finish_records(1'b0);
+    check_list_invariants(list, list.size());
+    check_tracking(list);
+  endtask
+
+  // Two CW tones inside band 0, one for each notch filter, adapting from a zero of 0
+  task corner_jammer();
+    string names[$] = '{"l1ca", "l1ca", "l1ca", "e1", "l1ca"};
+    real tone_hz[2] = '{3.3e6, -1.9e6};
+    int unsigned list[$];
+    longint start_block;
+    bit [1:0] tone_found;
+    int unsigned ms = env.duration_ms < 10 ? 10 : env.duration_ms;
+
+    early_writes = 1'b1;
+    for (int unsigned band = 0; band < MAX_BANDS; band++) begin
+      early_blank[band] = 32'd0;
+      early_notch_ctrl[band][0] = band == 0 ? 32'h000A_0501 : 32'h000A_0500;
+      early_notch_ctrl[band][1] = band == 0 ? 32'h000A_0501 : 32'h000A_0500;
+    end
+    signal_bring_up(1);
+    fw.model_band_set(0, "jammer_hz", tone_hz[0]);
+    fw.model_band_set(0, "jammer_amp", 3.5);
+    fw.model_band_set(0, "jammer2_hz", tone_hz[1]);
+    fw.model_band_set(0, "jammer2_amp", 2.5);
+    tb_log::note("tones of 3.5 and 2.5 LSB at 3.3 MHz and -1.9 MHz on band 0");
+
+    foreach (names[k]) begin
+      signal_t sig = signal_named(names[k]);
+      add_signal(spread_channel(k), names[k], k, 45.0, random_doppler(), real'($urandom_range(
+                 sig.code_len - 1)) + 0.71, 0);
+      list.push_back(spread_channel(k));
+    end
+    meas_period_ms = 1;
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    start_block = env.time_now() / 4092 + 4;
+    foreach (list[k]) start_signal(list[k], start_block);
+
+    report_front_end();
+    run_for_ms(ms);
+    report_front_end();
+
+    // Each tone has a notch whose zero points at it
+    tone_found = '0;
+    for (int unsigned n = 0; n < 2; n++) begin
+      logic [31:0] zero;
+      logic [31:0] ctrl;
+      real angle;
+      real hz;
+      env.rd(20'(R_BAND_NOTCH_ZERO + 8 * n), zero);
+      env.rd(20'(R_BAND_NOTCH_CTRL + 8 * n), ctrl);
+      angle = $atan2(real'($signed(zero[31:16])), real'($signed(zero[15:0])));
+      hz = 40.92e6 * angle / (2.0 * 3.141592653589793);
+      tb_log::note($sformatf("notch %0d: zero 0x%08h, %0.0f Hz, LOCK %0b", n, zero, hz, ctrl[24]));
+      for (int t = 0; t < 2; t++) begin
+        if (hz > tone_hz[t] - 100.0e3 && hz < tone_hz[t] + 100.0e3) tone_found[t] = 1'b1;
+      end
+    end
+    tb_log::check(tone_found == 2'b11, $sformatf(
+                  "the notch zeros cover tones %b of the two", tone_found));
+
+    finish_records(1'b0);
+    check_list_invariants(list, list.size());
+    check_tracking(list);
+  endtask
+
+  // Each break is flagged on the integrations that contain it, for the channels of a list
+  task check_list_breaks(int unsigned list[$]);
+    foreach (list[c]) begin
+      record_board::record_t history[$];
+      int unsigned flagged = 0;
+      check.corr_records(list[c], history);
+      for (int k = 1; k < history.size(); k++) begin
+        bit holds_break = 1'b0;
+        foreach (env.breaks[b]) begin
+          if (env.breaks[b] >= longint'(history[k-1].time_stamp) &&
+              env.breaks[b] < longint'(history[k].time_stamp)) begin
+            holds_break = 1'b1;
+          end
+        end
+        tb_log::check(history[k].flags[2] == holds_break, $sformatf(
+                      "channel %0d: integration %0d to %0d has flag %0b, holds a break %0b",
+                      list[c],
+                      history[k-1].time_stamp,
+                      history[k].time_stamp,
+                      history[k].flags[2],
+                      holds_break
+                      ));
+        if (history[k].flags[2]) flagged++;
+      end
+      tb_log::check(flagged > 0, $sformatf("channel %0d: no integration flagged", list[c]));
+    end
+  endtask
+
+  // Three breaks in one block, with channel boundaries before, between and after them
+  task corner_three_breaks();
+    string names[$] = '{"l1ca", "l1ca", "l1ca", "l1ca", "l5"};
+    longint epoch_offsets[$] = '{300, 1300, 2500, 3700, 2300};
+    longint break_offsets[3] = '{800, 1800, 3100};
+    int unsigned list[$];
+    longint start_block;
+    longint target_block;
+    logic [31:0] data;
+    int unsigned ms = env.duration_ms < 10 ? 10 : env.duration_ms;
+
+    signal_bring_up(3);
+    start_block = env.time_now() / 4092 + 8;
+    target_block = start_block + 30;
+    foreach (names[k]) begin
+      signal_t sig = signal_named(names[k]);
+      real doppler = real'(int'($urandom_range(400)) - 200);
+      real phase;
+      int unsigned ovl_at_gen0;
+      place_epoch(sig.band, names[k], doppler, 4092 * target_block + epoch_offsets[k], phase,
+                  ovl_at_gen0);
+      add_signal(spread_channel(k), names[k], k, 45.0, doppler, phase, ovl_at_gen0);
+      list.push_back(spread_channel(k));
+    end
+    meas_period_ms = 1;
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    tb_log::check(env.time_now() < 4092 * (start_block - 2), $sformatf(
+                  "set-up ran past block %0d", start_block - 2));
+    foreach (list[k]) start_signal(list[k], start_block);
+
+    // Break the stream three times inside the target block
+    foreach (break_offsets[b]) begin
+      env.wait_time(4092 * target_block + break_offsets[b]);
+      tb_log::note($sformatf("sample-domain break %0d near time index %0d", b,
+                             4092 * target_block + break_offsets[b]));
+      env.sample_break($urandom_range(8), 2);
+      env.resync_after_break();
+    end
+    foreach (env.breaks[b]) begin
+      tb_log::check(env.breaks[b] / 4092 == target_block, $sformatf(
+                    "break %0d at time index %0d is outside block %0d", b, env.breaks[b],
+                    target_block));
+    end
+    env.rd(R_MEAS_STATUS, data);
+    tb_log::check(data[MEAS_DISC], "STATUS.DISC not set after the breaks");
+    env.wr(R_MEAS_STATUS, 32'(1 << MEAS_DISC));
+
+    run_for_ms(ms);
+    finish_records(1'b0);
+    expect_value(R_SP_DISCONTINUITIES, 32'd3, "SP_DISCONTINUITIES");
+
+    // The channel boundaries really fell between the breaks
+    for (int k = 0; k < 4; k++) begin
+      record_board::record_t history[$];
+      longint low = k == 0 ? 4092 * target_block : env.breaks[k-1];
+      longint high = k == 3 ? 4092 * (target_block + 1) : env.breaks[k];
+      bit seen = 1'b0;
+      check.corr_records(list[k], history);
+      foreach (history[j]) begin
+        if (longint'(history[j].time_stamp) > low && longint'(history[j].time_stamp) <= high) begin
+          seen = 1'b1;
+        end
+      end
+      tb_log::check(seen, $sformatf(
+                    "channel %0d has no boundary between time indices %0d and %0d", list[k], low,
+                    high));
+    end
+    check_list_breaks(list);
+    check_list_invariants(list, list.size());
+  endtask
+
+  // The sample clock 100 ppm fast and then 100 ppm slow for 20 ms each, with no sample lost
+  task corner_drift();
+    string names[$] = '{"l1ca", "e1", "l1ca", "l5", "l5", "l2cm"};
+    real scales[2] = '{1.0 / (1.0 + 100.0e-6), 1.0 / (1.0 - 100.0e-6)};
+    int unsigned list[$];
+    longint start_block;
+    logic [31:0] data;
+
+    signal_bring_up((1 << env.num_bands) - 1);
+    foreach (names[k]) begin
+      signal_t sig = signal_named(names[k]);
+      if (sig.band >= env.num_bands) continue;
+      add_signal(spread_channel(k), names[k], k, 45.0, random_doppler(), real'($urandom_range(
+                 sig.code_len - 1)) + 0.59, 0);
+      list.push_back(spread_channel(k));
+    end
+    meas_period_ms = 1;
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    start_block = env.time_now() / 4092 + 4;
+    foreach (list[k]) start_signal(list[k], start_block);
+    run_for_ms(3);
+
+    foreach (scales[s]) begin
+      tb_log::note($sformatf("sample clock at %0.1f ppm for 20 ms", (1.0 / scales[s] - 1.0) * 1.0e6));
+      env.pins.sample_period_scale = scales[s];
+      run_for_ms(20);
+    end
+    env.pins.sample_period_scale = 1.0;
+    run_for_ms(3);
+
+    // Every sample arrived, so the delivered count matches the generator
+    env.rd(R_SP_SAMPLES, data);
+    tb_log::check(longint'(data) >= env.time_now() - 32 && longint'(data) <= env.time_now() + 32,
+                  $sformatf("SP_SAMPLES %0d, the generator gave about %0d", data, env.time_now()));
+    expect_value(R_SP_DISCONTINUITIES, 32'd0, "SP_DISCONTINUITIES");
+    finish_records(1'b0);
+    check_list_invariants(list, list.size());
+    check_tracking(list);
   endtask

@@ -17,6 +17,7 @@ interface bbp_tb_pins_if;
   logic                                      time_mark_in;
   longint unsigned                           cycle;
   longint unsigned                           sample_edge;
+  real                                       sample_period_scale = 1.0;
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */

@@ -61,6 +61,9 @@ localparam logic [19:0] R_CODE_WIN = 20'h80000;
 localparam int SIG_BPSK1 = 0;
 localparam int SIG_BPSK10 = 1;
 localparam int SIG_BOC11 = 2;
+localparam int SIG_CBOC = 3;
+localparam int SIG_TMBOC = 4;
+localparam int SIG_L2CM = 5;
 
 // Loop engine counters and channel command page
 localparam logic [19:0] R_LOOP_UPDATE_COUNT = 20'h04020;
@@ -75,6 +78,11 @@ localparam logic [19:0] R_CHAN_CTRL = 20'h00148;
 // Band, scheduler and code store registers
 localparam logic [19:0] R_BAND_CTRL = 20'h01000;
 localparam logic [19:0] R_BAND_THRESH = 20'h01004;
+localparam logic [19:0] R_BAND_BLANK = 20'h01010;
+localparam logic [19:0] R_BAND_BLANKED = 20'h01014;
+localparam logic [19:0] R_BAND_AGC_WINDOWS = 20'h01030;
+localparam logic [19:0] R_BAND_NOTCH_CTRL = 20'h01040;
+localparam logic [19:0] R_BAND_NOTCH_ZERO = 20'h01044;
 localparam logic [19:0] R_SP_OVERFLOWS = 20'h01F04;
 localparam logic [19:0] R_SP_DISCONTINUITIES = 20'h01F08;
 localparam logic [19:0] R_SP_SAMPLES = 20'h01F0C;

@@ -10,7 +10,8 @@ module bbp_tb_top
 );
   timeunit 1ps; timeprecision 1fs;
 
-  // Core clock 368.28 MHz, sample clock 40.92 MHz unless +sample_mhz says otherwise
+  // Core clock 368.28 MHz, sample clock 40.92 MHz unless +sample_mhz says otherwise. A case can
+  // stretch or shrink the sample period at run time through pins.sample_period_scale.
   localparam realtime CORE_HALF_PERIOD = 1357.6626;
   realtime sample_half_period;
   realtime sample_phase;
@@ -32,7 +33,7 @@ module bbp_tb_top
       forever #(CORE_HALF_PERIOD) pins.clk = ~pins.clk;
       begin
         #(sample_phase);
-        forever #(sample_half_period) pins.clk_sample = ~pins.clk_sample;
+        forever #(sample_half_period * pins.sample_period_scale) pins.clk_sample = ~pins.clk_sample;
       end
     join_none
   end
