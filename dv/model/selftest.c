@@ -1465,6 +1465,67 @@ static void test_stop_before_update(void) {
   bbp_model_destroy(model);
 }
 
+/* Second jammer tone, both notch filters and overlay bit edits */
+
+static void test_two_tones(void) {
+  enum { N = 80000 };
+  static int ri[N], rq[N], oi[N], oq[N];
+  const double tone[2] = {3.3e6, -1.9e6};
+  printf("two tones: notch 0 and notch 1 adapting from a zero of 0\n");
+  void *model = bbp_model_create((long long)SEED_PEAK + 21, 1);
+  bbp_model_band_set(model, 0, "noise_rms", 2.0);
+  bbp_model_band_set(model, 0, "jammer_hz", tone[0]);
+  bbp_model_band_set(model, 0, "jammer_amp", 3.5);
+  bbp_model_band_set(model, 0, "jammer2_hz", tone[1]);
+  bbp_model_band_set(model, 0, "jammer2_amp", 2.5);
+  capture(model, ri, rq, N);
+  bbp_model_destroy(model);
+
+  /* Show both tones in the raw input */
+  for (int t = 0; t < 2; t++) {
+    double level = tone_level(ri, rq, N / 2, N / 2, tone[t]);
+    printf("  input tone %d at %.1f MHz: %.2f LSB\n", t, tone[t] / 1e6, level);
+    check(level > (t == 0 ? 3.0 : 2.0), "generator gives both tones");
+  }
+
+  /* Run both filters and find a zero on each tone */
+  void *fe = bbp_fe_create(1);
+  bbp_fe_set(fe, 0, "notch0_ctrl", 0x000A0501);
+  bbp_fe_set(fe, 0, "notch1_ctrl", 0x000A0501);
+  for (int k = 0; k < N; k++) bbp_fe_step(fe, 0, ri[k], rq[k], &oi[k], &oq[k]);
+  int found[2] = {0, 0};
+  for (int n = 0; n < 2; n++) {
+    char zre_name[16], zim_name[16], lock_name[16];
+    snprintf(zre_name, sizeof zre_name, "notch%d_zre", n);
+    snprintf(zim_name, sizeof zim_name, "notch%d_zim", n);
+    snprintf(lock_name, sizeof lock_name, "notch%d_lock", n);
+    double zre = (double)bbp_fe_get(fe, 0, zre_name);
+    double zim = (double)bbp_fe_get(fe, 0, zim_name);
+    double f_zero = atan2(zim, zre) / (2.0 * M_PI) * BBP_SAMPLE_RATE;
+    printf("  notch %d: zero at %.3f MHz, |z| %.3f, lock %lld\n", n, f_zero / 1e6,
+           hypot(zre, zim) / 16384.0, bbp_fe_get(fe, 0, lock_name));
+    for (int t = 0; t < 2; t++) {
+      if (fabs(f_zero - tone[t]) < 100e3) found[t] = 1;
+    }
+  }
+  check(found[0] && found[1], "each tone has a notch zero within 100 kHz");
+  bbp_fe_free(fe);
+
+  /* Store a 10-bit data overlay twice in 20 bits */
+  model = bbp_model_create((long long)SEED_PEAK + 22, 1);
+  check(bbp_model_slot_codes(model, 3, 10230, 10230, 20, 20, 1024) == 0, "slot codes");
+  for (int k = 10; k < 20; k++) {
+    check(bbp_model_slot_ovl_set(model, 3, 1024 + k, bbp_model_slot_ovl_get(model, 3, 1014 + k)) ==
+              0,
+          "overlay bit set");
+  }
+  unsigned int word = bbp_model_code_word(model, 3, 640 + 1024 / 32);
+  check(((word >> 10) & 0x3ff) == (word & 0x3ff), "data overlay repeats after 10 bits");
+  check(bbp_model_slot_ovl_set(model, 3, 2048, 1) < 0, "overlay bit outside the area refused");
+  check(bbp_model_slot_ovl_get(model, 4, 0) < 0, "overlay of an empty slot refused");
+  bbp_model_destroy(model);
+}
+
 int main(void) {
   test_spectrum();
   test_peak();
@@ -1485,6 +1546,7 @@ int main(void) {
   test_commands();
   test_cancel_start();
   test_stop_before_update();
+  test_two_tones();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
