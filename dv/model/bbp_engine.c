@@ -132,8 +132,7 @@ bbp_engine *bbp_engine_create(bbp_model *model) {
   engine->meas_period_ms = 1;
   engine->meas_prev_latch = -1;
   engine->restore_block = -1;
-  engine->fe_first_disc = -1;
-  engine->fe_last_disc = -1;
+  engine->fe_word_breaks = 0;
   for (int c = 0; c < BBP_CHANNELS; c++) {
     engine->channels[c].stop_block = -1;
     engine->channels[c].start_sample = -1;
@@ -617,10 +616,10 @@ static void coast_block(bbp_engine *engine, int channel, long long s0) {
 /* Front-end samples, computed once for every band */
 
 /* Compute up to the sample asked for and no further, so a break can still be mapped at any later
- * sample. The ring replays only the first and the last flagged sample of a block, so a new flag
- * in a block clears the one before it unless that one is the first. A sample already consumed
- * with a flag that a later break of the same block clears is not revisited; the tests never place
- * three breaks in one block. */
+ * sample. The ring replays every break on its own sample, but a word of six samples that holds two
+ * or more breaks is replayed flagged as a whole. A second break in a word therefore flags the
+ * word's earlier samples too, which a channel may already have integrated; two breaks within six
+ * samples come only from a sample clock beyond its limit or resets close together. */
 static int fe_ensure(bbp_engine *engine, long long t) {
   bbp_model *model = engine->model;
   if (t < engine->fe_time - (long long)BBP_HIST_SIZE) return -1;
@@ -628,10 +627,7 @@ static int fe_ensure(bbp_engine *engine, long long t) {
   while (engine->fe_time <= t) {
     long long n = engine->fe_time;
     int disc = 0;
-    if (n % BBP_BLOCK_SAMPLES == 0) {
-      engine->fe_first_disc = -1;
-      engine->fe_last_disc = -1;
-    }
+    if (n % BBP_WORD_SAMPLES == 0) engine->fe_word_breaks = 0;
     for (int k = 1; k < model->map_count; k++) {
       if (model->map_time[k] == n) disc = 1;
     }
@@ -642,17 +638,15 @@ static int fe_ensure(bbp_engine *engine, long long t) {
       bbp_fe_step(engine->fe, b, ri, rq, &si, &sq);
       engine->fe_buf[b][n & (BBP_HIST_SIZE - 1)] = (uint8_t)((si & 7) | ((sq & 7) << 3));
     }
-    if (disc) {
-      if (engine->fe_first_disc < 0) {
-        engine->fe_first_disc = n;
-      } else {
-        for (int b = 0; engine->fe_last_disc >= 0 && b < model->num_bands; b++) {
-          engine->fe_buf[b][engine->fe_last_disc & (BBP_HIST_SIZE - 1)] &= (uint8_t)~0x40u;
+
+    /* Mark the break, or the whole word once it holds two */
+    engine->fe_word_breaks += disc;
+    long long first = engine->fe_word_breaks >= 2 ? n - n % BBP_WORD_SAMPLES : n;
+    if (disc || engine->fe_word_breaks >= 2) {
+      for (long long m = first; m <= n; m++) {
+        for (int b = 0; b < model->num_bands; b++) {
+          engine->fe_buf[b][m & (BBP_HIST_SIZE - 1)] |= 0x40;
         }
-        engine->fe_last_disc = n;
-      }
-      for (int b = 0; b < model->num_bands; b++) {
-        engine->fe_buf[b][n & (BBP_HIST_SIZE - 1)] |= 0x40;
       }
     }
     engine->fe_time = n + 1;

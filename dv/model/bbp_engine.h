@@ -11,6 +11,7 @@ extern "C" {
 
 #define BBP_MASK48 0xffffffffffffull
 #define BBP_TAP_LINE 128
+#define BBP_WORD_SAMPLES 6
 #define BBP_DUMP_KEEP 64
 #define BBP_RESULTS_KEEP 2
 #define BBP_COAST_KEEP 64
@@ -223,8 +224,7 @@ struct bbp_engine {
   void *fe;
   uint8_t *fe_buf[BBP_MAX_BANDS];
   long long fe_time;
-  long long fe_first_disc;
-  long long fe_last_disc;
+  int fe_word_breaks;
   long long restore_block;
 
   /* Measurement latch */
