@@ -16,6 +16,7 @@
       "corner_jammer": corner_jammer();
       "corner_three_breaks": corner_three_breaks();
       "corner_drift": corner_drift();
+      "corner_overrun": corner_overrun();
       default: handled = 1'b0;
     endcase
   endtask
@@ -395,7 +396,7 @@
   // Mean power of a correlator over the clean records of a channel's latest start, relative
   // to the noise correlator of the same records
   function real power_over_noise(int unsigned channel, int unsigned corr, real replica_power,
-                                 output int unsigned used);
+                                 output int unsigned used, input longint after = 0);
     record_board::record_t list[$];
     longint start_sample = 4092 * fw.channels[channel].start_block;
     real power = 0.0;
@@ -404,6 +405,7 @@
     check.corr_records(channel, list);
     foreach (list[k]) begin
       if (longint'(list[k].time_stamp) <= start_sample || list[k].flags[3:1] != 3'b000) continue;
+      if (longint'(list[k].time_stamp) <= after) continue;
       power += record_power(list[k], corr) / replica_power;
       noise += record_power(list[k], CORR_N);
       used++;
@@ -412,13 +414,13 @@
   endfunction
 
   // Every channel of a list tracks its signal, so its prompt stands well above the noise
-  task check_tracking(int unsigned list[$]);
+  task check_tracking(int unsigned list[$], longint after = 0);
     foreach (list[k]) begin
       int unsigned channel = list[k];
       int unsigned used;
       real ratio;
       ratio = power_over_noise(channel, CORR_P, prompt_power[fw.channels[channel].rep_profile],
-                               used);
+                               used, after);
       tb_log::note($sformatf(
                    "channel %0d (%s): prompt %0.1f times the noise correlator over %0d records",
                    channel,
@@ -1103,4 +1105,137 @@
     finish_records(1'b0);
     check_list_invariants(list, list.size());
     check_tracking(list);
+  endtask
+
+  // Pass the coasted rounds seen so far to the model, for the channels of a list
+  int unsigned coasts_fed;
+  int unsigned coasted_channel_blocks;
+
+  task feed_coasts(int unsigned list[$]);
+    int unsigned seen = env.pins.coasts;
+    tb_log::check(seen - coasts_fed <= 256, $sformatf(
+                  "%0d coasted rounds outran the monitor's 256 entries", seen - coasts_fed));
+    while (coasts_fed < seen) begin
+      int unsigned entry = coasts_fed % 256;
+      int unsigned round = env.pins.coast_round[entry];
+      longint block = longint'(env.pins.coast_block[entry]);
+      foreach (list[k]) begin
+        int unsigned channel = list[k];
+        if (channel % 8 != round || !env.pins.coast_slices[entry][channel/8]) continue;
+        if (block < fw.channels[channel].start_block) continue;
+        tb_log::check(bbp_model_command(env.model, int'(channel), env.time_now(), "coast", block, 0)
+                      >= 0, $sformatf("model refused the coast of channel %0d in block %0d",
+                                      channel, block));
+        coasted_channel_blocks++;
+      end
+      coasts_fed++;
+    end
+  endtask
+
+  // Let time pass with the records held back, feeding every coast to the model
+  task run_coasting_ms(int unsigned ms, int unsigned list[$]);
+    for (int unsigned k = 0; k < ms; k++) begin
+      for (int unsigned step = 0; step < 10; step++) begin
+        env.cycles(36_828);
+        feed_coasts(list);
+      end
+      tb_log::note($sformatf("%0d of %0d ms, time index %0d, %0d coasted rounds", k + 1, ms,
+                             env.time_now(), env.pins.coasts));
+    end
+  endtask
+
+  // Rounds overrun their ring while the sample clock runs 12.4% fast, then the clock returns
+  task corner_overrun();
+    string names[$] = '{"l1ca", "e1", "l5", "l1ca", "l5", "l1ca", "l5", "l1ca"};
+    int unsigned list[$];
+    longint start_block;
+    logic [31:0] overrun_rounds;
+    logic [31:0] coasted_blocks;
+    logic [31:0] data;
+    int unsigned flagged_dumps = 0;
+    int unsigned flagged_snapshots = 0;
+    int unsigned fast_ms = env.duration_ms < 30 ? 20 : env.duration_ms - 10;
+    longint resumed;
+
+    signal_bring_up(3, 256 * 1024);
+    foreach (names[k]) begin
+      signal_t sig = signal_named(names[k]);
+      add_signal(spread_channel(k), names[k], k, 45.0, random_doppler(), real'($urandom_range(
+                 sig.code_len - 1)) + 0.83, 0);
+      list.push_back(spread_channel(k));
+    end
+    meas_period_ms = 1;
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    start_block = env.time_now() / 4092 + 4;
+    foreach (list[k]) start_signal(list[k], start_block);
+    run_for_ms(3);
+    tb_log::check(env.pins.coasts == 0, $sformatf("%0d rounds coasted at the nominal rate",
+                                                  env.pins.coasts));
+
+    // Hold the record checks while rounds may coast, because the model must know every coast of
+    // a block before it computes that block
+    env.dma_service();
+    env.dma_polling = 1'b0;
+    coasts_fed = env.pins.coasts;
+    tb_log::note($sformatf("sample clock 12.4%% fast for %0d ms", fast_ms));
+    env.pins.sample_period_scale = 1.0 / 1.124;
+    run_coasting_ms(fast_ms, list);
+    env.pins.sample_period_scale = 1.0;
+    tb_log::note("sample clock back at 40.92 MHz");
+    run_coasting_ms(2, list);
+    feed_coasts(list);
+    tb_log::note($sformatf("%0d coasted rounds, %0d coasts of the channels under test",
+                           env.pins.coasts, coasted_channel_blocks));
+    tb_log::check(env.pins.coasts > 0, "no round coasted with the sample clock 12.4% fast");
+    tb_log::check(coasted_channel_blocks > 0, "no channel under test coasted");
+    env.dma_polling = 1'b1;
+
+    // Tracking resumes at the nominal rate
+    resumed = env.time_now() + 4092 * 10;
+    run_for_ms(env.duration_ms < 30 ? 5 : 8);
+    tb_log::check(env.pins.coasts == coasts_fed, "rounds coasted after the clock returned");
+    env.cycles(40_000);
+    env.dma_polling = 1'b0;
+    env.cycles(8000);
+    env.dma_service();
+    tb_log::note(env.board.summary());
+
+    // Counters and flags of the overrun
+    env.rd(R_SCHED_OVERRUN_ROUNDS, overrun_rounds);
+    env.rd(20'(R_SCHED_OVERRUN_ROUNDS + 4), coasted_blocks);
+    tb_log::note($sformatf("OVERRUN_ROUNDS %0d, COASTED_BLOCKS %0d", overrun_rounds,
+                           coasted_blocks));
+    tb_log::check(overrun_rounds == env.pins.coasts, $sformatf(
+                  "OVERRUN_ROUNDS %0d, the round interface showed %0d coasted rounds",
+                  overrun_rounds,
+                  env.pins.coasts
+                  ));
+    tb_log::check(coasted_blocks > 0 && coasted_blocks <= overrun_rounds, $sformatf(
+                  "COASTED_BLOCKS %0d for %0d coasted rounds", coasted_blocks, overrun_rounds));
+    expect_value(R_SP_OVERFLOWS, 32'd0, "SP_OVERFLOWS");
+    expect_value(R_SP_DISCONTINUITIES, 32'd0, "SP_DISCONTINUITIES");
+    for (int unsigned t = 1; t <= 3; t++) begin
+      expect_value(20'(R_DROP_FIFO + 4 * (t - 1)), 32'd0, $sformatf("DROP_FIFO[%0d]", t));
+      expect_value(20'(R_DROP_BUFFER + 4 * (t - 1)), 32'd0, $sformatf("DROP_BUFFER[%0d]", t));
+    end
+    foreach (env.board.history[k]) begin
+      record_board::record_t r = env.board.history[k];
+      if (r.beats[0][7:0] == REC_CORR && r.flags[1]) flagged_dumps++;
+      if (r.beats[0][7:0] == REC_MEAS_CHANNEL && r.beats[0][24]) flagged_snapshots++;
+    end
+    tb_log::note($sformatf("%0d dumps and %0d snapshots flagged overrun", flagged_dumps,
+                           flagged_snapshots));
+    tb_log::check(flagged_dumps > 0, "no correlation record carries the overrun flag");
+
+    // Samples stay whole through the overrun, but coasted blocks are not integrated, so the
+    // tiling is checked for order only
+    invariants_run = 1'b1;
+    foreach (list[k]) begin
+      int unsigned skipped;
+      void'(check.check_tiling(list[k], integration_samples(list[k]), 1'b0));
+      void'(check.check_delta_range(list[k], skipped));
+    end
+    void'(check.check_common_latch(meas_period_ms, meas_offset_blocks, meas_offset_sample,
+                                   list.size()));
+    check_tracking(list, resumed);
   endtask

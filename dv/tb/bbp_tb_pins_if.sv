@@ -18,6 +18,12 @@ interface bbp_tb_pins_if;
   longint unsigned                           cycle;
   longint unsigned                           sample_edge;
   real                                       sample_period_scale = 1.0;
+
+  // Coasted rounds taken from the scheduler's round interface
+  int unsigned                               coasts;
+  int unsigned                               coast_round   [256];
+  longint unsigned                           coast_block   [256];
+  logic            [MAX_SLICES-1:0]          coast_slices  [256];
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */

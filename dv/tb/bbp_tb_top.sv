@@ -98,6 +98,19 @@ module bbp_tb_top
       .time_mark_in  (pins.time_mark_in)
   );
 
+  // Record every coasted round for the model. The scheduler decides a coast from the ring
+  // writer's position in the run cycle, which the model cannot predict, so the testbench reads
+  // the decision from the round interface and passes it on.
+  initial pins.coasts = 0;
+  always @(posedge pins.clk) begin
+    if (pins.rst_n === 1'b1 && dut.round_link.run === 1'b1 && |dut.round_link.coast === 1'b1) begin
+      pins.coast_round[pins.coasts%256] <= 32'(dut.round_link.round);
+      pins.coast_block[pins.coasts%256] <= 64'(dut.round_link.block);
+      pins.coast_slices[pins.coasts%256] <= MAX_SLICES'(dut.round_link.coast);
+      pins.coasts <= pins.coasts + 1;
+    end
+  end
+
   // Run the scenario named on the command line
   initial begin
     tb_env   env;
