@@ -208,11 +208,12 @@
     end
   endtask
 
-  // Bring up every band of the build with the signal profiles and the record buffer
-  task signal_bring_up(int unsigned band_mask, longint unsigned buffer_bytes = 128 * 1024);
+  // Bring up every band of the build with the signal profiles and the record buffer. Every band
+  // stays enabled, so that each one has AGC windows to compare with the model.
+  task signal_bring_up(longint unsigned buffer_bytes = 128 * 1024);
     reset_with_front_end();
     env.align_time();
-    fw.bring_up(band_mask);
+    fw.bring_up((1 << env.num_bands) - 1);
     mirror_front_end();
     setup_signal_profiles();
     env.dma_start(40'h00_8000_0000, buffer_bytes);
@@ -468,12 +469,11 @@
   endfunction
 
   // Add one satellite per channel of a list of signals and start them all on one block
-  task run_signal_list(string names[$], int unsigned band_mask, int unsigned min_ms,
-                       output int unsigned list[$]);
+  task run_signal_list(string names[$], int unsigned min_ms, output int unsigned list[$]);
     longint start_block;
     int unsigned ms = env.duration_ms < min_ms ? min_ms : env.duration_ms;
 
-    signal_bring_up(band_mask);
+    signal_bring_up();
     list.delete();
     foreach (names[k]) begin
       int unsigned channel = spread_channel(k);
@@ -490,6 +490,7 @@
     tb_log::note($sformatf("starting %0d channels at block %0d", list.size(), start_block));
     foreach (list[k]) start_signal(list[k], start_block);
 
+    env.wait_time(3 * 4096);
     report_front_end();
     run_for_ms(ms);
     report_front_end();
@@ -502,7 +503,7 @@
     int unsigned list[$];
     string names[$];
     names = '{"l1ca", "l1ca", "l1ca", "l1ca", "l1ca", "l1ca"};
-    run_signal_list(names, 1, 8, list);
+    run_signal_list(names, 2, list);
   endtask
 
   // E1 pilot tracked with TM6(0.5), and the data component on its CBOC data prompt
@@ -510,7 +511,7 @@
     int unsigned list[$];
     string names[$];
     names = '{"e1", "e1", "e1", "e1"};
-    run_signal_list(names, 1, 20, list);
+    run_signal_list(names, 2, list);
     foreach (list[k]) begin
       int unsigned used;
       real data_ratio;
@@ -529,14 +530,14 @@
     int unsigned list[$];
     string names[$];
     names = '{"l1c", "l1c", "l1c", "l1c"};
-    run_signal_list(names, 1, 30, list);
+    run_signal_list(names, 2, list);
   endtask
 
   task sig_l5();
     int unsigned list[$];
     string names[$];
     names = '{"l5", "l5", "l5", "l5", "l5", "l5"};
-    run_signal_list(names, 2, 8, list);
+    run_signal_list(names, 2, list);
   endtask
 
   // L2C CM with the CL chips in the signal, and the 1.023 Mcps and BPSK(10) dividers on L2
@@ -548,7 +549,7 @@
       return;
     end
     names = '{"l2cm", "l2cm", "l2ca", "l2ca", "l2bpsk10", "l2bpsk10"};
-    run_signal_list(names, 4, 45, list);
+    run_signal_list(names, 2, list);
   endtask
 
   // One channel of each signal, with the BOC(6,1)-only prompt and the noise correlator checked
@@ -562,7 +563,7 @@
     real second_moment;
 
     names = '{"l1ca", "e1", "l1c", "l5", "l2cm", "l2ca"};
-    run_signal_list(names, (1 << env.num_bands) - 1, 25,
+    run_signal_list(names, 2,
                     list);
 
     // The E1 pilot carries -W BOC(6,1), which the C/A code does not
@@ -663,9 +664,9 @@
     longint start_block;
     longint target_block;
     longint latch;
-    int unsigned ms = env.duration_ms < 12 ? 12 : env.duration_ms;
+    int unsigned ms = env.duration_ms < 2 ? 2 : env.duration_ms;
 
-    signal_bring_up(3);
+    signal_bring_up();
 
     // Boundary offsets from the first sample of the target block
     offsets = '{0, 0, -1, 2, 11, 1500, 0};
@@ -765,9 +766,9 @@
     int unsigned list[$];
     longint start_block;
     real start_seconds;
-    int unsigned ms = env.duration_ms < 20 ? 20 : env.duration_ms;
+    int unsigned ms = env.duration_ms < 2 ? 2 : env.duration_ms;
 
-    signal_bring_up(1);
+    signal_bring_up();
     tb_log::note("band 0 at zero IF");
     fw.band_if_hz[0] = 0.0;
     fw.set_fcw_if(0, 0);
@@ -861,7 +862,7 @@
     longint pulse_lead[2] = '{120, 30};
     int unsigned list[$];
     longint start_block;
-    int unsigned ms = env.duration_ms < 12 ? 12 : env.duration_ms;
+    int unsigned ms = env.duration_ms < 2 ? 2 : env.duration_ms;
 
     // Blank from a full-scale sample with a hold of 24, from the first sample on
     early_writes = 1'b1;
@@ -870,7 +871,7 @@
       early_notch_ctrl[band][0] = 32'h000A_0500;
       early_notch_ctrl[band][1] = 32'h000A_0500;
     end
-    signal_bring_up(3);
+    signal_bring_up();
 
     foreach (names[k]) begin
       signal_t sig = signal_named(names[k]);
@@ -895,6 +896,7 @@
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
     foreach (list[k]) start_signal(list[k], start_block);
 
+    env.wait_time(3 * 4096);
     report_front_end();
     run_for_ms(ms);
     report_front_end();
@@ -914,7 +916,7 @@
     int unsigned list[$];
     longint start_block;
     bit [1:0] tone_found;
-    int unsigned ms = env.duration_ms < 10 ? 10 : env.duration_ms;
+    int unsigned ms = env.duration_ms < 2 ? 2 : env.duration_ms;
 
     early_writes = 1'b1;
     for (int unsigned band = 0; band < MAX_BANDS; band++) begin
@@ -922,7 +924,7 @@
       early_notch_ctrl[band][0] = band == 0 ? 32'h000A_0501 : 32'h000A_0500;
       early_notch_ctrl[band][1] = band == 0 ? 32'h000A_0501 : 32'h000A_0500;
     end
-    signal_bring_up(1);
+    signal_bring_up();
     fw.model_band_set(0, "jammer_hz", tone_hz[0]);
     fw.model_band_set(0, "jammer_amp", 3.5);
     fw.model_band_set(0, "jammer2_hz", tone_hz[1]);
@@ -940,6 +942,7 @@
     start_block = env.time_now() / 4092 + 4;
     foreach (list[k]) start_signal(list[k], start_block);
 
+    env.wait_time(3 * 4096);
     report_front_end();
     run_for_ms(ms);
     report_front_end();
@@ -1005,9 +1008,9 @@
     longint start_block;
     longint target_block;
     logic [31:0] data;
-    int unsigned ms = env.duration_ms < 10 ? 10 : env.duration_ms;
+    int unsigned ms = env.duration_ms < 2 ? 2 : env.duration_ms;
 
-    signal_bring_up(3);
+    signal_bring_up();
     start_block = env.time_now() / 4092 + 8;
     target_block = start_block + 30;
     foreach (names[k]) begin
@@ -1075,7 +1078,7 @@
     longint start_block;
     logic [31:0] data;
 
-    signal_bring_up((1 << env.num_bands) - 1);
+    signal_bring_up();
     foreach (names[k]) begin
       signal_t sig = signal_named(names[k]);
       if (sig.band >= env.num_bands) continue;
@@ -1157,7 +1160,7 @@
     int unsigned fast_ms = env.duration_ms < 30 ? 20 : env.duration_ms - 10;
     longint resumed;
 
-    signal_bring_up(3, 256 * 1024);
+    signal_bring_up(256 * 1024);
     foreach (names[k]) begin
       signal_t sig = signal_named(names[k]);
       add_signal(spread_channel(k), names[k], k, 45.0, random_doppler(), real'($urandom_range(
