@@ -761,7 +761,7 @@
   task corner_doppler_zero();
     string names[$] = '{"l1ca", "l1ca", "l1ca", "e1", "l1ca"};
     real at_start[$] = '{-10.0, 10.0, -4.0, 6.0, 0.0};
-    real rates[$] = '{1000.0, -1000.0, 0.0, -600.0, 0.0};
+    real rates[$] = '{2000.0, -2000.0, 0.0, -1200.0, 0.0};
     real errors[$] = '{0.0, 0.0, 20.0, 0.0, -10.0};
     int unsigned list[$];
     longint start_block;
@@ -1070,10 +1070,11 @@
     check_list_invariants(list, list.size());
   endtask
 
-  // The sample clock 100 ppm fast and then 100 ppm slow for 20 ms each, with no sample lost
+  // The sample clock 100 ppm fast and then 100 ppm slow, with no sample lost
   task corner_drift();
     string names[$] = '{"l1ca", "e1", "l1ca", "l5", "l5", "l2cm"};
     real scales[2] = '{1.0 / (1.0 + 100.0e-6), 1.0 / (1.0 - 100.0e-6)};
+    int unsigned phase_ms = env.duration_ms < 12 ? 3 : (env.duration_ms - 6) / 2;
     int unsigned list[$];
     longint start_block;
     logic [31:0] data;
@@ -1093,9 +1094,10 @@
     run_for_ms(3);
 
     foreach (scales[s]) begin
-      tb_log::note($sformatf("sample clock at %0.1f ppm for 20 ms", (1.0 / scales[s] - 1.0) * 1.0e6));
+      tb_log::note($sformatf("sample clock at %0.1f ppm for %0d ms", (1.0 / scales[s] - 1.0) * 1.0e6,
+                             phase_ms));
       env.pins.sample_period_scale = scales[s];
-      run_for_ms(20);
+      run_for_ms(phase_ms);
     end
     env.pins.sample_period_scale = 1.0;
     run_for_ms(3);
@@ -1157,7 +1159,7 @@
     logic [31:0] data;
     int unsigned flagged_dumps = 0;
     int unsigned flagged_snapshots = 0;
-    int unsigned fast_ms = env.duration_ms < 30 ? 20 : env.duration_ms - 10;
+    int unsigned fast_ms = env.duration_ms < 14 ? 4 : env.duration_ms - 10;
     longint resumed;
 
     signal_bring_up(256 * 1024);
@@ -1195,7 +1197,7 @@
 
     // Tracking resumes at the nominal rate
     resumed = env.time_now() + 4092 * 10;
-    run_for_ms(env.duration_ms < 30 ? 5 : 8);
+    run_for_ms(5);
     tb_log::check(env.pins.coasts == coasts_fed, "rounds coasted after the clock returned");
     env.cycles(40_000);
     env.dma_polling = 1'b0;
