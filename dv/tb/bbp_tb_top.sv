@@ -10,7 +10,8 @@ module bbp_tb_top
 );
   timeunit 1ps; timeprecision 1fs;
 
-  // Core clock 368.28 MHz, sample clock 40.92 MHz unless +sample_mhz says otherwise
+  // Core clock 368.28 MHz, sample clock 40.92 MHz unless +sample_mhz says otherwise. A case can
+  // stretch or shrink the sample period at run time through pins.sample_period_scale.
   localparam realtime CORE_HALF_PERIOD = 1357.6626;
   realtime sample_half_period;
   realtime sample_phase;
@@ -32,7 +33,7 @@ module bbp_tb_top
       forever #(CORE_HALF_PERIOD) pins.clk = ~pins.clk;
       begin
         #(sample_phase);
-        forever #(sample_half_period) pins.clk_sample = ~pins.clk_sample;
+        forever #(sample_half_period * pins.sample_period_scale) pins.clk_sample = ~pins.clk_sample;
       end
     join_none
   end
@@ -96,6 +97,19 @@ module bbp_tb_top
       .pps_out       (pins.pps_out),
       .time_mark_in  (pins.time_mark_in)
   );
+
+  // Record every coasted round for the model. The scheduler decides a coast from the ring
+  // writer's position in the run cycle, which the model cannot predict, so the testbench reads
+  // the decision from the round interface and passes it on.
+  initial pins.coasts = 0;
+  always @(posedge pins.clk) begin
+    if (pins.rst_n === 1'b1 && dut.round_link.run === 1'b1 && |dut.round_link.coast === 1'b1) begin
+      pins.coast_round[pins.coasts%256] <= 32'(dut.round_link.round);
+      pins.coast_block[pins.coasts%256] <= 64'(dut.round_link.block);
+      pins.coast_slices[pins.coasts%256] <= MAX_SLICES'(dut.round_link.coast);
+      pins.coasts <= pins.coasts + 1;
+    end
+  end
 
   // Run the scenario named on the command line
   initial begin
