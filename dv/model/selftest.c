@@ -1544,6 +1544,8 @@ static void test_acq_truth(void) {
   acq_truth_case(1234.3, 0.0, 0);
   acq_truth_case(3000.77, 1830.0, 311);
   acq_truth_case(17.1, -2260.0, 511);
+}
+
 /* Secondary index, CBOC-matched prompt and synchronization through the loop model */
 
 static void *loop_model(int ch, int ovl_len) {
@@ -1739,6 +1741,9 @@ static void test_sym_sync(void) {
   printf("  SYNC_STATUS %05llx, SYM_EPOCH %lld, SYM_INDEX %lld\n", status, epoch_read, index);
   check(((status >> 1) & 1) == 1 && ((status >> 16) & 31) == shift, "lock at the right offset");
   check(index == (((11 + epoch_read) % n + 1) % n + shift) % n, "SYM_INDEX names the signal index");
+  bbp_model_destroy(model);
+}
+
 /* Second jammer tone, both notch filters and overlay bit edits */
 
 static void test_two_tones(void) {
