@@ -34,3 +34,6 @@ dv/model/bbp_engine.c
 dv/model/bbp_loop.c
 dv/model/bbp_fe.c
 dv/model/bbp_analytic.c
+dv/model/bbp_sync.c
+dv/model/bbp_signal.c
+dv/model/bbp_acq_truth.c
