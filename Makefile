@@ -17,7 +17,7 @@ UNIT_LISTS  = $(sort $(wildcard dv/units/*/tb_*.f))
 UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
 LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
 
-.PHONY: all lint elab test test-model test-units test-top test-long mutants coverage formal synth pnr clean
+.PHONY: all lint elab test test-model test-units test-top test-top-long test-long mutants coverage formal synth pnr clean
 
 all: lint elab test
 
@@ -71,8 +71,15 @@ test-top:
 	  [ "$$(cat $(BUILD)/top/$$b.exit)" = 0 ] || status=1; \
 	done; exit $$status
 
-test-long:
+test-long: test-top-long
 	@UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
+
+# Run the top-level cases marked "suite long", which take too long for CI
+test-top-long:
+	@mkdir -p $(BUILD)/top-long; status=0; \
+	for b in one small large; do \
+	  SUITE=long bash dv/run_top.sh $(BUILD)/top-long rtl/bbp_$$b.f || status=1; \
+	done; exit $$status
 
 mutants:
 	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants

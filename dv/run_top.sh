@@ -17,14 +17,21 @@ mkdir -p "$dir/logs"
 rm -f "$dir"/logs/*.log "$dir"/logs/*.exit
 jobs=${JOBS:-$(( ($(nproc) + 1) / 2 ))}
 
-# Take every case of this build when none is named
+# Take every case of this build and suite when none is named; the default suite is "ci"
+suite=${SUITE:-ci}
 cases=("$@")
 if [ ${#cases[@]} -eq 0 ]; then
   for file in "$root"/dv/tests/cases/*.case; do
-    if grep -qE "^build +$build *$" "$file"; then cases+=("$file"); fi
+    grep -qE "^build +$build *$" "$file" || continue
+    case_suite=$(awk '$1 == "suite" {print $2}' "$file")
+    if [ "${case_suite:-ci}" = "$suite" ]; then cases+=("$file"); fi
   done
 fi
-echo "top: build $build, ${#cases[@]} cases, $jobs jobs"
+echo "top: build $build, suite $suite, ${#cases[@]} cases, $jobs jobs"
+if [ ${#cases[@]} -eq 0 ]; then
+  echo "0 passed, 0 failed"
+  exit 0
+fi
 
 # Build the harness with the model and, where they exist, the bound checkers
 sva=()
@@ -59,7 +66,7 @@ run_case() {
   local args=()
   while read -r key value; do
     case "$key" in
-      ""|\#*|timeout_s) ;;
+      ""|\#*|timeout_s|suite) ;;
       *) args+=("+$key=$value") ;;
     esac
   done <"$file"

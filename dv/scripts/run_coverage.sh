@@ -80,7 +80,7 @@ run_case() {
   local key value
   while read -r key value; do
     case "$key" in
-      "" | \#* | timeout_s) ;;
+      "" | \#* | timeout_s | suite) ;;
       *) args+=("+$key=$value") ;;
     esac
   done <"$file"
@@ -112,6 +112,7 @@ wait
 if [ "$top" = yes ] && [ -x "$out/top/obj/bbp_tb" ]; then
   for file in dv/tests/cases/*.case; do
     grep -qE '^build +one *$' "$file" || continue
+    grep -qE '^suite +long *$' "$file" && continue
     name=$(basename "$file" .case)
     if [ -n "${TOP_CASES:-}" ] && ! [[ " $TOP_CASES " == *" $name "* ]]; then continue; fi
     throttle
