@@ -1834,8 +1834,8 @@ The slice relies on these rules. A configuration outside them gives undefined su
      - the code word window is refilled in time
    * - ``code_len`` is a multiple of 32 or its last word holds at least 16 chips
      - the word after the code end is fetched in time
-   * - ``code_chip < code_len``, ``r < D``, ``ovl_index < ovl_pilot_len`` (if not 0),
-       ``1 <= tm_period <= 33``
+   * - ``code_chip < code_len``, ``r < D``, ``ovl_index < ovl_pilot_len`` (if not 0) in the
+       start entry and in every entry with ``ovl_set``, ``1 <= tm_period <= 33``
      - the counters start in range
 
 Every signal the block supports (codes of at least 1 ms, up to 10.23 Mcps) meets them.
@@ -1866,7 +1866,10 @@ Each signal below with a slice index is read or driven at the bit of the slice's
 
 A start together with ``coast`` builds the context from the start entry and then coasts it. The
 time from ``restore`` to ``ready`` is about 25 cycles plus the waits for eight code words plus
-``tap_very_late`` priming steps. No slice waits for a dump or snapshot to be taken before it
+``tap_very_late`` priming steps. When a boundary of the round can set the overlay index (an
+unapplied ``SH_UPDATE`` entry with ``ovl_set`` is presented, or the set is repeated in priming),
+the slice also fetches the overlay bits of the new index and the one after it for the pilot and
+the data overlay before it raises ``ready``, which adds up to four code words. No slice waits for a dump or snapshot to be taken before it
 pulses ``saved``.
 
 Dumps and snapshots

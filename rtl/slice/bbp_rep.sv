@@ -10,19 +10,23 @@ module bbp_rep
     input  logic                                                   rst_n,
     input  chan_cfg_t                                              cfg,
     input  rep_profile_t                                           profile,
-    // Only the rate, block and sequence fields apply at a boundary
+    // Only the rate, block, sequence and overlay fields apply at a boundary
     /* verilator lint_off UNUSEDSIGNAL */
     input  shadow_t                                                shadow,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 [       GEN_W-1:0]                gen,
     input  logic                                                   load,
     input  code_state_t                                            load_state,
+    input  logic                                                   load_set,
+    input  logic                 [       OVL_W-1:0]                load_set_ovl,
     input  logic                                                   fetch_en,
     input  logic                                                   replay_mode,
     input  logic                                                   replay_apply,
     input  logic                 [       SEQ_W-1:0]                replay_seq,
     input  logic                 [ CODE_FRAC_W-1:0]                replay_rate_int,
     input  logic                 [  CODE_DIV_W-1:0]                replay_rate_rem,
+    input  logic                                                   replay_ovl_set,
+    input  logic                 [       OVL_W-1:0]                replay_ovl_index,
     output code_state_t                                            state,
     output logic                                                   window_ready,
     input  logic                                                   step,
@@ -85,6 +89,7 @@ module bbp_rep
   logic                                     chip_step;
   logic                                     chip_at_last;
   logic                                     epoch_step;
+  logic                                     index_set;
   code_state_t                              state_next;
   logic                                     word_shift;
 
@@ -216,6 +221,7 @@ module bbp_rep
     state_next.frac = frac_sum[CODE_FRAC_W-1:0];
     state_next.boundary = 1'b0;
     state_next.apply = 1'b0;
+    index_set = 1'b0;
     if (chip_step) begin
       state_next.chip = chip_at_last ? '0 : state.chip + 1'b1;
     end
@@ -230,6 +236,10 @@ module bbp_rep
         state_next.seq = replay_seq;
         state_next.rate_int = replay_rate_int;
         state_next.rate_rem = replay_rate_rem;
+        if (replay_ovl_set) begin
+          index_set = 1'b1;
+          state_next.ovl_index = replay_ovl_index;
+        end
       end
     end else if (state_next.boundary && shadow.seq != state.seq && shadow.gen == gen) begin
       state_next.apply = 1'b1;
@@ -238,6 +248,10 @@ module bbp_rep
       state_next.rate_rem = shadow.code_rate_rem;
       state_next.block_int = shadow.code_block_int;
       state_next.block_rem = shadow.code_block_rem;
+      if (shadow.kind == SH_UPDATE && shadow.ovl_set) begin
+        index_set = 1'b1;
+        state_next.ovl_index = shadow.ovl_index;
+      end
     end
 
     word_shift = step & chip_step & (chip_at_last | (state.chip[4:0] == 5'd31));
@@ -341,22 +355,25 @@ module bbp_rep
   bbp_rep_fetch #(
       .SLICE_INDEX(SLICE_INDEX)
   ) u_fetch (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .load      (load),
-      .load_word (load_state.chip[CHIP_W-1:5]),
-      .load_ovl  (load_state.ovl_index),
-      .fetch_en  (fetch_en),
-      .word_shift(word_shift),
-      .ovl_shift (step & epoch_step),
-      .pilot_word(pilot_word),
-      .data_word (data_word),
-      .pilot_ovl (pilot_ovl),
-      .data_ovl  (data_ovl),
-      .cur_ok    (cur_ok),
-      .all_ok    (all_ok),
-      .code      (code)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .load        (load),
+      .load_word   (load_state.chip[CHIP_W-1:5]),
+      .load_ovl    (load_state.ovl_index),
+      .load_set    (load_set),
+      .load_set_ovl(load_set_ovl),
+      .fetch_en    (fetch_en),
+      .word_shift  (word_shift),
+      .ovl_shift   (step & epoch_step),
+      .ovl_switch  (index_set),
+      .pilot_word  (pilot_word),
+      .data_word   (data_word),
+      .pilot_ovl   (pilot_ovl),
+      .data_ovl    (data_ovl),
+      .cur_ok      (cur_ok),
+      .all_ok      (all_ok),
+      .code        (code)
   );
 
   // Form the replica bits of the current step

@@ -15,9 +15,12 @@ module bbp_rep_fetch
     input  logic                                   load,
     input  logic                 [ WORD_IDX_W-1:0] load_word,
     input  logic                 [      OVL_W-1:0] load_ovl,
+    input  logic                                   load_set,
+    input  logic                 [      OVL_W-1:0] load_set_ovl,
     input  logic                                   fetch_en,
     input  logic                                   word_shift,
     input  logic                                   ovl_shift,
+    input  logic                                   ovl_switch,
     output logic                 [CODE_WORD_W-1:0] pilot_word,
     output logic                 [CODE_WORD_W-1:0] data_word,
     output logic                                   pilot_ovl,
@@ -52,6 +55,10 @@ module bbp_rep_fetch
   logic         [      CODES-1:0][1:0][      OVL_W-1:0] ovl_idx;
   logic         [      CODES-1:0][1:0]                  ovl_valid;
   logic         [      CODES-1:0][1:0]                  ovl_bit;
+  logic                                                 set_pending;
+  logic         [      CODES-1:0][1:0][      OVL_W-1:0] set_idx;
+  logic         [      CODES-1:0][1:0]                  set_valid;
+  logic         [      CODES-1:0][1:0]                  set_bit;
 
   logic         [ WORD_IDX_W-1:0]                       last_word;
   logic         [      OVL_W-1:0]                       ovl_last;
@@ -107,6 +114,9 @@ module bbp_rep_fetch
         cur_ok &= ovl_valid[c][CUR];
         all_ok &= ovl_valid[c][CUR] & ovl_valid[c][NEXT];
       end
+      if (need_ovl[c] && set_pending) begin
+        all_ok &= set_valid[c][CUR] & set_valid[c][NEXT];
+      end
     end
   end
 
@@ -115,6 +125,18 @@ module bbp_rep_fetch
     pick_valid = 1'b0;
     pick_kind  = KIND_PILOT;
     pick_idx   = '0;
+
+    // The pair for a new index is needed only at a boundary, so it goes last
+    for (int e = 1; e >= 0; e--) begin
+      for (int c = CODES - 1; c >= 0; c--) begin
+        if (set_pending && need_ovl[c] && !set_valid[c][e]) begin
+          pick_valid = 1'b1;
+          pick_kind  = (c == PILOT) ? KIND_OVL_P : KIND_OVL_D;
+          pick_idx   = set_idx[c][e];
+        end
+      end
+    end
+
     for (int e = 1; e >= 0; e--) begin
       for (int c = CODES - 1; c >= 0; c--) begin
         if (need_ovl[c] && !ovl_valid[c][e]) begin
@@ -184,8 +206,10 @@ module bbp_rep_fetch
   // Shift, load and fill the window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      word_valid <= '0;
-      ovl_valid  <= '0;
+      word_valid  <= '0;
+      ovl_valid   <= '0;
+      set_pending <= 1'b0;
+      set_valid   <= '0;
     end else if (load) begin
       for (int c = 0; c < CODES; c++) begin
         word_idx[c][CUR]  <= load_word;
@@ -197,6 +221,16 @@ module bbp_rep_fetch
       ovl_idx[DATA][NEXT] <= ovl_after(load_ovl, ovl_last, !need_ovl[PILOT]) + cfg.ovl_data_base;
       word_valid <= '0;
       ovl_valid <= '0;
+
+      // Prepare the pair of an index that an entry may set in this round
+      set_pending <= load_set;
+      set_idx[PILOT][CUR] <= load_set_ovl;
+      set_idx[PILOT][NEXT] <= ovl_after(load_set_ovl, ovl_last, !need_ovl[PILOT]);
+      set_idx[DATA][CUR] <= load_set_ovl + cfg.ovl_data_base;
+      set_idx[DATA][NEXT] <= ovl_after(
+          load_set_ovl, ovl_last, !need_ovl[PILOT]
+      ) + cfg.ovl_data_base;
+      set_valid <= '0;
     end else begin
       logic [CODES-1:0][1:0][ WORD_IDX_W-1:0] next_word_idx;
       logic [CODES-1:0][1:0]                  next_word_valid;
@@ -204,6 +238,8 @@ module bbp_rep_fetch
       logic [CODES-1:0][1:0][      OVL_W-1:0] next_ovl_idx;
       logic [CODES-1:0][1:0]                  next_ovl_valid;
       logic [CODES-1:0][1:0]                  next_ovl_bit;
+      logic [CODES-1:0][1:0]                  next_set_valid;
+      logic [CODES-1:0][1:0]                  next_set_bit;
       logic [OVL_W-1:0]                       pilot_after;
 
       next_word_idx = word_idx;
@@ -212,6 +248,8 @@ module bbp_rep_fetch
       next_ovl_idx = ovl_idx;
       next_ovl_valid = ovl_valid;
       next_ovl_bit = ovl_bit;
+      next_set_valid = set_valid;
+      next_set_bit = set_bit;
 
       if (word_shift) begin
         for (int c = 0; c < CODES; c++) begin
@@ -235,6 +273,13 @@ module bbp_rep_fetch
         next_ovl_idx[DATA][NEXT]  = pilot_after + cfg.ovl_data_base;
       end
 
+      // Switch to the prepared pair at the step that sets the index
+      if (ovl_shift && ovl_switch) begin
+        next_ovl_idx   = set_idx;
+        next_ovl_valid = set_valid;
+        next_ovl_bit   = set_bit;
+      end
+
       // The returned word lands in whichever entry still waits for it, because a shift may
       // have moved the entry since the request left.
       if (fetch_state == FETCH_WAIT && code.rvalid[SLICE_INDEX] && !flight_stale) begin
@@ -255,6 +300,10 @@ module bbp_rep_fetch
                 next_ovl_valid[c][e] = 1'b1;
                 next_ovl_bit[c][e]   = code.rdata[flight_idx[4:0]];
               end
+              if (set_pending && !next_set_valid[c][e] && set_idx[c][e] == flight_idx) begin
+                next_set_valid[c][e] = 1'b1;
+                next_set_bit[c][e]   = code.rdata[flight_idx[4:0]];
+              end
             end
           endcase
         end
@@ -266,6 +315,11 @@ module bbp_rep_fetch
       ovl_idx <= next_ovl_idx;
       ovl_valid <= next_ovl_valid;
       ovl_bit <= next_ovl_bit;
+      set_valid <= next_set_valid;
+      set_bit <= next_set_bit;
+      if (ovl_shift && ovl_switch) begin
+        set_pending <= 1'b0;
+      end
     end
   end
 

@@ -105,6 +105,12 @@ module bbp_slice
   logic         [        CODE_DIV_W-1:0]                window_rate_rem;
   logic         [      CODE_BLOCK_W-1:0]                window_block_int;
   logic         [        CODE_DIV_W-1:0]                window_block_rem;
+  logic                                                 window_ovl_set;
+  logic         [             OVL_W-1:0]                window_ovl_index;
+  logic                                                 saved_ovl_set     [CH_PER_SLICE];
+  logic         [             OVL_W-1:0]                saved_ovl_index   [CH_PER_SLICE];
+  logic                                                 load_set;
+  logic         [             OVL_W-1:0]                load_set_ovl;
   logic                                                 replay_mode;
 
   // Replica generator
@@ -162,7 +168,7 @@ module bbp_slice
   logic                                                 dump_accept;
   logic                                                 dump_pop;
   dump_t                                                dump_entry;
-  dump_t                                                dump_buffer       [DUMP_DEPTH];
+  dump_t                                                dump_buffer       [  DUMP_DEPTH];
   logic         [$clog2(DUMP_DEPTH)-1:0]                dump_wr_ptr;
   logic         [$clog2(DUMP_DEPTH)-1:0]                dump_rd_ptr;
   logic         [  $clog2(DUMP_DEPTH):0]                dump_count;
@@ -224,6 +230,7 @@ module bbp_slice
             calc_step <= '0;
             checkpoint_taken <= 1'b0;
             window_apply <= 1'b0;
+            window_ovl_set <= 1'b0;
             code_taken <= 1'b0;
             coast_boundary <= 1'b0;
             slice_state <= ST_CALC;
@@ -356,9 +363,10 @@ module bbp_slice
         prime_len_q <= profile.tap_very_late;
       end
       if (slice_state == ST_CLOSE && runs_q) begin
-        checkpoint   <= rep_state;
-        prime_len_q  <= '0;
+        checkpoint <= rep_state;
+        prime_len_q <= '0;
         window_apply <= 1'b0;
+        window_ovl_set <= 1'b0;
       end
 
       // Keep an apply that falls between the checkpoint and the block end
@@ -371,6 +379,8 @@ module bbp_slice
         window_rate_rem <= rep_state.rate_rem;
         window_block_int <= rep_state.block_int;
         window_block_rem <= rep_state.block_rem;
+        window_ovl_set <= shadow.kind == SH_UPDATE && shadow.ovl_set;
+        window_ovl_index <= shadow.ovl_index;
       end
 
       // Take the prompt code phase for the latch
@@ -415,6 +425,19 @@ module bbp_slice
   assign rep_load  = slice_state == ST_LOAD;
   assign corr_load = slice_state == ST_LOAD;
 
+  // Name the overlay index that a boundary of this round may set
+  always_comb begin
+    load_set = 1'b0;
+    load_set_ovl = shadow.ovl_index;
+    if (!start_q && ctx_in.window_apply) begin
+      load_set = saved_ovl_set[round_q];
+      load_set_ovl = saved_ovl_index[round_q];
+    end else if (!start_q) begin
+      load_set = shadow.kind == SH_UPDATE && shadow.ovl_set && shadow.seq != ctx_in.code.seq &&
+          shadow.gen == ctx_in.gen;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (slice_state == ST_LOAD) begin
       gen_q <= start_q ? shadow.gen : ctx_in.gen;
@@ -449,41 +472,45 @@ module bbp_slice
   bbp_rep #(
       .SLICE_INDEX(SLICE_INDEX)
   ) u_rep (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .profile        (profile),
-      .shadow         (shadow),
-      .gen            (gen_q),
-      .load           (rep_load),
-      .load_state     (rep_load_state),
-      .fetch_en       (fetch_en),
-      .replay_mode    (replay_mode),
-      .replay_apply   (ctx_in.window_apply && !start_q),
-      .replay_seq     (ctx_in.window_seq),
-      .replay_rate_int(ctx_in.window_rate_int),
-      .replay_rate_rem(ctx_in.window_rate_rem),
-      .state          (rep_state),
-      .window_ready   (window_ready),
-      .step           (rep_step),
-      .step_sample    (rep_step_sample),
-      .step_bundle    (rep_step_bundle),
-      .step_iq        (band_sample),
-      .step_disc      (replay.discontinuity),
-      .step_pos       (replay.pos),
-      .jump           (rep_jump),
-      .jump_done      (rep_jump_done),
-      .jump_boundary  (rep_jump_boundary),
-      .busy           (rep_busy),
-      .out_valid      (rep_valid),
-      .out_iq         (rep_iq),
-      .out_disc       (rep_disc),
-      .out_late       (rep_late),
-      .out_apply      (rep_apply),
-      .out_boundary   (rep_boundary),
-      .out_pos        (rep_pos),
-      .out_replica    (rep_replica),
-      .code           (code)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .profile         (profile),
+      .shadow          (shadow),
+      .gen             (gen_q),
+      .load            (rep_load),
+      .load_state      (rep_load_state),
+      .load_set        (load_set),
+      .load_set_ovl    (load_set_ovl),
+      .fetch_en        (fetch_en),
+      .replay_mode     (replay_mode),
+      .replay_apply    (ctx_in.window_apply && !start_q),
+      .replay_seq      (ctx_in.window_seq),
+      .replay_rate_int (ctx_in.window_rate_int),
+      .replay_rate_rem (ctx_in.window_rate_rem),
+      .replay_ovl_set  (saved_ovl_set[round_q]),
+      .replay_ovl_index(saved_ovl_index[round_q]),
+      .state           (rep_state),
+      .window_ready    (window_ready),
+      .step            (rep_step),
+      .step_sample     (rep_step_sample),
+      .step_bundle     (rep_step_bundle),
+      .step_iq         (band_sample),
+      .step_disc       (replay.discontinuity),
+      .step_pos        (replay.pos),
+      .jump            (rep_jump),
+      .jump_done       (rep_jump_done),
+      .jump_boundary   (rep_jump_boundary),
+      .busy            (rep_busy),
+      .out_valid       (rep_valid),
+      .out_iq          (rep_iq),
+      .out_disc        (rep_disc),
+      .out_late        (rep_late),
+      .out_apply       (rep_apply),
+      .out_boundary    (rep_boundary),
+      .out_pos         (rep_pos),
+      .out_replica     (rep_replica),
+      .code            (code)
   );
 
   bbp_corr u_corr (
@@ -567,6 +594,14 @@ module bbp_slice
   always_ff @(posedge clk) begin
     if (read_pending) begin
       ctx_in[read_word*CTX_WORD_W+:CTX_WORD_W] <= ram_rdata;
+    end
+  end
+
+  // Keep the overlay index of a window apply beside the RAM, whose words are full
+  always_ff @(posedge clk) begin
+    if (slice_state == ST_SAVE && word_count == '0) begin
+      saved_ovl_set[round_q]   <= window_apply && window_ovl_set;
+      saved_ovl_index[round_q] <= window_ovl_index;
     end
   end
 

@@ -28,7 +28,19 @@ module bbp_slice_sva
     input snapshot_t                   snap_data,
     input logic                        code_req,
     input logic                        code_gnt,
-    input logic      [CODE_ADDR_W-1:0] code_addr
+    input logic      [CODE_ADDR_W-1:0] code_addr,
+    input logic                        window_live,
+    input logic                        priming,
+    input logic                        index_step,
+    input logic                        index_set,
+    input logic      [      OVL_W-1:0] index_now,
+    input logic      [      OVL_W-1:0] data_base,
+    input logic      [            1:0] overlay_used,
+    input logic      [      OVL_W-1:0] window_pilot_ovl,
+    input logic      [      OVL_W-1:0] window_data_ovl,
+    input logic                        set_pending,
+    input logic      [            1:0] set_pilot_valid,
+    input logic      [            1:0] set_data_valid
 );
 
   logic [BLOCK_POS_W:0] next_pos;
@@ -131,36 +143,65 @@ module bbp_slice_sva
   a_saved_after_run :
   assert property (@(posedge clk) disable iff (!rst_n) saved |-> in_round);
 
+  // The overlay window follows the index counter, and a set finds its pair fetched
+  a_overlay_window_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_live |-> window_pilot_ovl == index_now &&
+      window_data_ovl == OVL_W'(index_now + data_base));
+
+  a_index_set_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    index_step && index_set |-> set_pending &&
+      (!overlay_used[0] || &set_pilot_valid) && (!overlay_used[1] || &set_data_valid));
+
+  c_index_set_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) index_step && index_set && !priming);
+
+  c_index_set_priming :
+  cover property (@(posedge clk) disable iff (!rst_n) index_step && index_set && priming);
+
   c_coast_latch :
   cover property (@(posedge clk) disable iff (!rst_n) saved && coast && runs && latch_hit);
 
 endmodule
 
 bind bbp_slice bbp_slice_sva u_slice_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .restore    (round.restore),
-    .run        (round.run),
-    .ready      (ready_q),
-    .saved      (saved_q),
-    .take_sample(take_sample),
-    .pos        (replay.pos),
-    .last       (replay.last),
-    .runs       (runs_q),
-    .coast      (coast_q),
-    .latch_hit  (latch_hit),
-    .integrated (u_corr.c3_valid),
-    .late       (u_rep.s1_late),
-    .dump_push  (dump_push),
-    .dump_accept(dump_accept),
-    .dump_valid (dump.valid[SLICE_INDEX]),
-    .dump_ready (dump.ready[SLICE_INDEX]),
-    .dump_data  (dump.dump[SLICE_INDEX]),
-    .snap_push  (snap_push),
-    .snap_valid (snap_valid_q),
-    .snap_ready (latch.ready[SLICE_INDEX]),
-    .snap_data  (snap_q),
-    .code_req   (code.req[SLICE_INDEX]),
-    .code_gnt   (code.gnt[SLICE_INDEX]),
-    .code_addr  (code.addr[SLICE_INDEX])
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .restore         (round.restore),
+    .run             (round.run),
+    .ready           (ready_q),
+    .saved           (saved_q),
+    .take_sample     (take_sample),
+    .pos             (replay.pos),
+    .last            (replay.last),
+    .runs            (runs_q),
+    .coast           (coast_q),
+    .latch_hit       (latch_hit),
+    .integrated      (u_corr.c3_valid),
+    .late            (u_rep.s1_late),
+    .dump_push       (dump_push),
+    .dump_accept     (dump_accept),
+    .dump_valid      (dump.valid[SLICE_INDEX]),
+    .dump_ready      (dump.ready[SLICE_INDEX]),
+    .dump_data       (dump.dump[SLICE_INDEX]),
+    .snap_push       (snap_push),
+    .snap_valid      (snap_valid_q),
+    .snap_ready      (latch.ready[SLICE_INDEX]),
+    .snap_data       (snap_q),
+    .code_req        (code.req[SLICE_INDEX]),
+    .code_gnt        (code.gnt[SLICE_INDEX]),
+    .code_addr       (code.addr[SLICE_INDEX]),
+    .window_live     (fetch_en),
+    .priming         (replay_mode),
+    .index_step      (u_rep.step && u_rep.epoch_step),
+    .index_set       (u_rep.index_set),
+    .index_now       (u_rep.state.ovl_index),
+    .data_base       (u_rep.cfg.ovl_data_base),
+    .overlay_used    (u_rep.u_fetch.need_ovl),
+    .window_pilot_ovl(u_rep.u_fetch.ovl_idx[0][0]),
+    .window_data_ovl (u_rep.u_fetch.ovl_idx[1][0]),
+    .set_pending     (u_rep.u_fetch.set_pending),
+    .set_pilot_valid (u_rep.u_fetch.set_valid[0]),
+    .set_data_valid  (u_rep.u_fetch.set_valid[1])
 );

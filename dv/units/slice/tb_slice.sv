@@ -19,8 +19,11 @@ module tb_slice;
   localparam int unsigned CODE_SEED = 32'hC0DE_5EED;
   localparam int unsigned HANDSHAKE_SEED = 32'h0BAD_CAFE;
   localparam int unsigned PLAN_SEED = 32'h7A2D_0F11;
+  localparam int unsigned INDEX_SEED = 32'h0517_5E7D;
   localparam int RANDOM_FIRST = 40;
   localparam int RANDOM_BLOCKS = 30;
+  localparam int SET_FIRST = 80;
+  localparam int SET_BLOCKS = 14;
   localparam int DISC_SAMPLE = 4 * 4092 + 777;
   localparam int TRIPLE_BLOCK = 14;
   localparam int TRIPLE_POS[3] = '{500, 1800, 3000};
@@ -58,6 +61,9 @@ module tb_slice;
     int coast_last;
     longint fcw_step;
     int extra_block;
+    int set_entry;
+    bit [10:0] set_ovl;
+    int set_every;
     chan_cfg_t cfg;
     rep_profile_t profile;
     shadow_t start_entry;
@@ -120,6 +126,19 @@ module tb_slice;
     e.code_rate_rem = 12'(r);
     e.code_block_int = 60'(4092 * q + (4092 * r) / d);
     e.code_block_rem = 12'((4092 * r) % d);
+
+    // Mark the entries that set the overlay index
+    e.ovl_set = 1'b0;
+    e.ovl_index = '0;
+    if (index == plan[channel].set_entry) begin
+      e.ovl_set   = 1'b1;
+      e.ovl_index = plan[channel].set_ovl;
+    end else if (plan[channel].set_every > 0 && plan[channel].cfg.ovl_pilot_len != 0 &&
+                 index % plan[channel].set_every == 1 % plan[channel].set_every) begin
+      e.ovl_set = 1'b1;
+      e.ovl_index = 11'(mix32(INDEX_SEED ^ (32'(channel) << 16) ^ 32'(index)) %
+                        32'(plan[channel].cfg.ovl_pilot_len));
+    end
     return e;
   endfunction
 
@@ -129,6 +148,7 @@ module tb_slice;
     plan_t p;
     posted_t posted[$];
     int dumps_made;
+    int sets_applied;
     dump_t dumps[$];
     snapshot_t snaps[$];
     step_rec_t hist[longint];
@@ -159,6 +179,7 @@ module tb_slice;
       p = channel_plan;
       running = 0;
       dumps_made = 0;
+      sets_applied = 0;
     endfunction
 
     function shadow_t presented(longint step);
@@ -259,6 +280,10 @@ module tb_slice;
           r = e.code_rate_rem;
           block_int = e.code_block_int;
           block_rem = e.code_block_rem;
+          if (e.kind == SH_UPDATE && e.ovl_set) begin
+            ovl = e.ovl_index;
+            sets_applied++;
+          end
         end
       end
       hist[m] = make_record(boundary, apply, apply_fcw);
@@ -799,6 +824,9 @@ module tb_slice;
       end
       plan[c].fcw_step = longint'(draw(2_000_000)) - 1_000_000;
       plan[c].extra_block = -1;
+      plan[c].set_entry = -1;
+      plan[c].set_every = (mix32(INDEX_SEED + 32'(c)) % 3 == 0) ? 1 + int'(mix32(
+          INDEX_SEED - 32'(c)) % 3) : 0;
 
       code_len = 2000 + int'(draw(2500));
       if (code_len % 32 != 0 && code_len % 32 < 16) code_len += 16;
@@ -888,6 +916,9 @@ module tb_slice;
       plan[c].coast_last = -1;
       plan[c].fcw_step = 777_777;
       plan[c].extra_block = -1;
+      plan[c].set_entry = -1;
+      plan[c].set_ovl = '0;
+      plan[c].set_every = 0;
       plan[c].cfg = '0;
       plan[c].profile = '0;
       plan[c].start_entry = '0;
@@ -1041,6 +1072,114 @@ module tb_slice;
     foreach (TRIPLE_POS[i]) break_at[longint'(TRIPLE_BLOCK)*4092+longint'(TRIPLE_POS[i])] = 1;
   endfunction
 
+  // Plans whose entries set the overlay index at chosen steps
+  function automatic void make_set_plans();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      plan[c].used = 0;
+      plan[c].start_block = 1 << 20;
+      plan[c].stop_block = 1 << 20;
+      plan[c].coast_first = 1 << 20;
+      plan[c].coast_last = -1;
+      plan[c].fcw_step = 777_777;
+      plan[c].extra_block = -1;
+      plan[c].set_entry = -1;
+      plan[c].set_ovl = '0;
+      plan[c].set_every = 0;
+      plan[c].cfg = '0;
+      plan[c].profile = '0;
+      plan[c].start_entry = '0;
+    end
+
+    // Channel 0: the set step is the first step of a block, so priming repeats it
+    plan_channel(0, SET_FIRST, 0, 20, 2996, 1540, 48'h1999_9999_9999, 2 * 4092 + 4);
+    plan[0].cfg.data_en = 1'b1;
+    plan[0].cfg.ovl_pilot_len = 12'd25;
+    plan[0].cfg.ovl_data_len = 12'd25;
+    plan[0].cfg.ovl_data_base = 11'd100;
+    plan[0].profile.early_late = '{mode: SC_BOC11, boc61_neg: 1'b0};
+    plan[0].profile.data = '{mode: SC_BOC11, boc61_neg: 1'b0};
+    set_taps(0, 2, 4, 6, 9);
+    plan[0].set_entry = 1;
+    plan[0].set_ovl = 11'd24;
+
+    // Channel 1: the dump of the set boundary is the first sample of a block
+    plan_channel(1, SET_FIRST, 1, 21, 2100, 115, 48'h1999_9999_9999, 2 * 4092);
+    plan[1].cfg.data_en = 1'b1;
+    plan[1].cfg.ovl_pilot_len = 12'd20;
+    plan[1].cfg.ovl_data_len = 12'd20;
+    plan[1].cfg.ovl_data_base = 11'd30;
+    set_taps(1, 2, 4, 6, 9);
+    plan[1].set_entry = 1;
+    plan[1].set_ovl = 11'd19;
+
+    // Channel 2: the set step lies inside the priming span, pilot overlay only
+    plan_channel(2, SET_FIRST, 0, 22, 4092, 1200, 48'h2000_0000_0000, 2 * 4092 - 2);
+    plan[2].cfg.ovl_pilot_len = 12'd25;
+    plan[2].profile.early_late = '{mode: SC_TMUX, boc61_neg: 1'b0};
+    plan[2].profile.tm_mask = 33'h0_0000_0003;
+    plan[2].profile.tm_period = 6'd4;
+    set_taps(2, 1, 3, 7, 12);
+    plan[2].set_entry = 1;
+    plan[2].set_ovl = 11'd3;
+
+    // Channel 3: a data overlay shorter than the pilot's, whose area wraps past bit 2047
+    plan_channel(3, SET_FIRST, 1, 23, 2100, 115, 48'h1999_9999_9999, 4092 + 2000);
+    plan[3].cfg.data_en = 1'b1;
+    plan[3].cfg.ovl_pilot_len = 12'd20;
+    plan[3].cfg.ovl_data_len = 12'd10;
+    plan[3].cfg.ovl_data_base = 11'd2040;
+    set_taps(3, 1, 2, 3, 5);
+    plan[3].set_entry = 1;
+    plan[3].set_ovl = 11'd19;
+
+    // Channel 4: the set step is the checkpoint step itself, and the new index is 0
+    plan_channel(4, SET_FIRST, 0, 24, 2996, 1540, 48'h1999_9999_9999, 2 * 4092);
+    plan[4].cfg.data_en = 1'b1;
+    plan[4].cfg.ovl_pilot_len = 12'd25;
+    plan[4].cfg.ovl_data_len = 12'd25;
+    plan[4].cfg.ovl_data_base = 11'd5;
+    set_taps(4, 1, 1, 1, 1);
+    plan[4].set_entry = 1;
+    plan[4].set_ovl = 11'd0;
+
+    // Channel 5: the landing boundary is coasted, so the next entry's index is set instead
+    plan_channel(5, SET_FIRST, 1, 25, 2100, 115, 48'h1999_9999_9999, 2 * 4092 + 1500);
+    plan[5].coast_first = SET_FIRST + 2;
+    plan[5].coast_last = SET_FIRST + 2;
+    plan[5].cfg.data_en = 1'b1;
+    plan[5].cfg.ovl_pilot_len = 12'd20;
+    plan[5].cfg.ovl_data_len = 12'd20;
+    set_taps(5, 2, 5, 8, 11);
+    plan[5].set_every = 1;
+
+    // Channel 6: the set step is repeated in the priming of a coasted round
+    plan_channel(6, SET_FIRST, 0, 26, 2996, 1540, 48'h1999_9999_9999, 2 * 4092 + 2);
+    plan[6].coast_first = SET_FIRST + 2;
+    plan[6].coast_last = SET_FIRST + 2;
+    plan[6].cfg.data_en = 1'b1;
+    plan[6].cfg.ovl_pilot_len = 12'd25;
+    plan[6].cfg.ovl_data_len = 12'd25;
+    plan[6].cfg.ovl_data_base = 11'd60;
+    set_taps(6, 2, 4, 6, 8);
+    plan[6].set_entry = 1;
+    plan[6].set_ovl = 11'd11;
+
+    // Channel 7: every other entry sets an index, with a shorter data overlay and a coast
+    plan_channel(7, SET_FIRST, 1, 27, 2100, 120, 48'h4000_0000_0000, 1000);
+    plan[7].coast_first = SET_FIRST + 7;
+    plan[7].coast_last = SET_FIRST + 7;
+    plan[7].cfg.data_en = 1'b1;
+    plan[7].cfg.ovl_pilot_len = 12'd20;
+    plan[7].cfg.ovl_data_len = 12'd10;
+    plan[7].cfg.ovl_data_base = 11'd7;
+    plan[7].profile.prompt = '{mode: SC_BOC11, boc61_neg: 1'b0};
+    set_taps(7, 3, 6, 9, 12);
+    plan[7].set_every = 2;
+
+    latch_times.push_back(longint'(SET_FIRST + 2) * 4092 + 7);
+    latch_times.push_back(longint'(SET_FIRST + 5) * 4092 + 100);
+  endfunction
+
   // Compare the design against the reference
   int passed;
   int failed;
@@ -1056,6 +1195,64 @@ module tb_slice;
 
   channel_model models[NUM_CHANNELS];
   channel_model restarted;
+
+  function automatic int sets_total();
+    int total;
+    total = 0;
+    foreach (models[c]) total += models[c].sets_applied;
+    return total;
+  endfunction
+
+  // Compare every channel's dumps and snapshots with its reference
+  task automatic compare_channels(string label);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check(got_dumps[c].size() == models[c].dumps.size(), $sformatf(
+            "%s channel %0d: %0d dumps, expected %0d",
+            label,
+            c,
+            got_dumps[c].size(),
+            models[c].dumps.size()
+            ));
+      for (int i = 0; i < got_dumps[c].size() && i < models[c].dumps.size(); i++) begin
+        check(got_dumps[c][i] == models[c].dumps[i], $sformatf(
+              "%s channel %0d dump %0d:\n  got  %p\n  want %p",
+              label,
+              c,
+              i,
+              got_dumps[c][i],
+              models[c].dumps[i]
+              ));
+      end
+      check(got_snaps[c].size() == models[c].snaps.size(), $sformatf(
+            "%s channel %0d: %0d snapshots, expected %0d",
+            label,
+            c,
+            got_snaps[c].size(),
+            models[c].snaps.size()
+            ));
+      for (int i = 0; i < got_snaps[c].size() && i < models[c].snaps.size(); i++) begin
+        check(got_snaps[c][i] == models[c].snaps[i], $sformatf(
+              "%s channel %0d snapshot %0d:\n  got  %p\n  want %p",
+              label,
+              c,
+              i,
+              got_snaps[c][i],
+              models[c].snaps[i]
+              ));
+      end
+    end
+  endtask
+
+  // The first dump carries the new index at the placed boundary
+  task automatic check_first_set(int c, longint boundary, int index, bit overrun);
+    check(
+        models[c].dumps.size() > 1 && models[c].dumps[0].boundary_time == 64'(boundary) &&
+          models[c].dumps[0].ovl_index == 11'(index) &&
+          models[c].dumps[0].seq == plan[c].start_entry.seq + 8'd1 &&
+          models[c].dumps[0].flags.overrun == overrun,
+        $sformatf("set channel %0d sets index %0d at the boundary of sample %0d", c, index, boundary
+        ));
+  endtask
 
   initial begin
     passed = 0;
@@ -1259,6 +1456,8 @@ module tb_slice;
       $display("tb_slice: random channel %0d expects %0d dumps and %0d snapshots", c,
                models[c].dumps.size(), models[c].snaps.size());
     end
+    $display("tb_slice: random plans set the overlay index %0d times", sets_total());
+    check(sets_total() > 0, "random plans set the overlay index");
     for (int k = RANDOM_FIRST; k < RANDOM_FIRST + RANDOM_BLOCKS; k++) begin
       $display("tb_slice: block %0d at cycle %0d", k, cycle);
       for (int c = 0; c < NUM_CHANNELS; c++) run_round(k, c);
@@ -1296,6 +1495,43 @@ module tb_slice;
               ));
       end
     end
+
+    // Overlay index sets at chosen steps, with the same reference
+    $display("tb_slice: overlay index sets over blocks %0d to %0d", SET_FIRST,
+             SET_FIRST + SET_BLOCKS - 1);
+    make_set_plans();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      got_dumps[c].delete();
+      got_snaps[c].delete();
+      models[c] = new(c, plan[c]);
+      models[c].run_plan(SET_FIRST, SET_FIRST + SET_BLOCKS);
+      $display("tb_slice: set channel %0d expects %0d dumps, %0d snapshots and %0d index sets",
+               c, models[c].dumps.size(), models[c].snaps.size(), models[c].sets_applied);
+    end
+    for (int k = SET_FIRST; k < SET_FIRST + SET_BLOCKS; k++) begin
+      $display("tb_slice: block %0d at cycle %0d", k, cycle);
+      for (int c = 0; c < NUM_CHANNELS; c++) run_round(k, c);
+    end
+    repeat (50) @(negedge clk);
+    compare_channels("set");
+
+    // Check from the reference that each set landed where it was placed
+    check_first_set(0, (SET_FIRST + 2) * 4092 + 4, 24, 0);
+    check_first_set(1, (SET_FIRST + 2) * 4092, 19, 0);
+    check_first_set(2, (SET_FIRST + 2) * 4092 - 2, 3, 0);
+    check_first_set(3, (SET_FIRST + 1) * 4092 + 2000, 19, 0);
+    check_first_set(4, (SET_FIRST + 2) * 4092, 0, 0);
+    check_first_set(6, (SET_FIRST + 2) * 4092, 11, 1);
+    check(
+        models[5].dumps.size() > 1 && models[5].dumps[0].flags.overrun &&
+          models[5].dumps[0].seq == plan[5].start_entry.seq && models[5].dumps[0].ovl_index == 11'd1
+          && models[5].dumps[1].seq == plan[5].start_entry.seq + 8'd2 &&
+          models[5].dumps[1].ovl_index == entry_for(5, 2, plan[5].start_entry).ovl_index &&
+          models[5].sets_applied > 0,
+        "set channel 5 skips the coasted boundary and sets the next entry's index");
+    check(models[7].sets_applied >= 2 && models[7].dumps.size() >= 5,
+          "set channel 7 sets the index several times");
+    $display("tb_slice: %0d index sets over all set channels", sets_total());
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_slice failed");
