@@ -1869,8 +1869,8 @@ time from ``restore`` to ``ready`` is about 25 cycles plus the waits for eight c
 ``tap_very_late`` priming steps. When a boundary of the round can set the overlay index (an
 unapplied ``SH_UPDATE`` entry with ``ovl_set`` is presented, or the set is repeated in priming),
 the slice also fetches the overlay bits of the new index and the one after it for the pilot and
-the data overlay before it raises ``ready``, which adds up to four code words. No slice waits for a dump or snapshot to be taken before it
-pulses ``saved``.
+the data overlay before it raises ``ready``, which adds up to four code words. No slice waits
+for a dump or snapshot to be taken before it pulses ``saved``.
 
 Dumps and snapshots
 -------------------

@@ -825,8 +825,8 @@ module tb_slice;
       plan[c].fcw_step = longint'(draw(2_000_000)) - 1_000_000;
       plan[c].extra_block = -1;
       plan[c].set_entry = -1;
-      plan[c].set_every = (mix32(INDEX_SEED + 32'(c)) % 3 == 0) ? 1 + int'(mix32(
-          INDEX_SEED - 32'(c)) % 3) : 0;
+      plan[c].set_every = (mix32(INDEX_SEED + 32'(c)) % 3 == 0) ?
+          1 + int'(mix32(INDEX_SEED - 32'(c)) % 3) : 0;
 
       code_len = 2000 + int'(draw(2500));
       if (code_len % 32 != 0 && code_len % 32 < 16) code_len += 16;
@@ -1100,7 +1100,7 @@ module tb_slice;
     plan[0].profile.data = '{mode: SC_BOC11, boc61_neg: 1'b0};
     set_taps(0, 2, 4, 6, 9);
     plan[0].set_entry = 1;
-    plan[0].set_ovl = 11'd24;
+    plan[0].set_ovl   = 11'd24;
 
     // Channel 1: the dump of the set boundary is the first sample of a block
     plan_channel(1, SET_FIRST, 1, 21, 2100, 115, 48'h1999_9999_9999, 2 * 4092);
@@ -1110,7 +1110,7 @@ module tb_slice;
     plan[1].cfg.ovl_data_base = 11'd30;
     set_taps(1, 2, 4, 6, 9);
     plan[1].set_entry = 1;
-    plan[1].set_ovl = 11'd19;
+    plan[1].set_ovl   = 11'd19;
 
     // Channel 2: the set step lies inside the priming span, pilot overlay only
     plan_channel(2, SET_FIRST, 0, 22, 4092, 1200, 48'h2000_0000_0000, 2 * 4092 - 2);
@@ -1120,7 +1120,7 @@ module tb_slice;
     plan[2].profile.tm_period = 6'd4;
     set_taps(2, 1, 3, 7, 12);
     plan[2].set_entry = 1;
-    plan[2].set_ovl = 11'd3;
+    plan[2].set_ovl   = 11'd3;
 
     // Channel 3: a data overlay shorter than the pilot's, whose area wraps past bit 2047
     plan_channel(3, SET_FIRST, 1, 23, 2100, 115, 48'h1999_9999_9999, 4092 + 2000);
@@ -1130,7 +1130,7 @@ module tb_slice;
     plan[3].cfg.ovl_data_base = 11'd2040;
     set_taps(3, 1, 2, 3, 5);
     plan[3].set_entry = 1;
-    plan[3].set_ovl = 11'd19;
+    plan[3].set_ovl   = 11'd19;
 
     // Channel 4: the set step is the checkpoint step itself, and the new index is 0
     plan_channel(4, SET_FIRST, 0, 24, 2996, 1540, 48'h1999_9999_9999, 2 * 4092);
@@ -1140,7 +1140,7 @@ module tb_slice;
     plan[4].cfg.ovl_data_base = 11'd5;
     set_taps(4, 1, 1, 1, 1);
     plan[4].set_entry = 1;
-    plan[4].set_ovl = 11'd0;
+    plan[4].set_ovl   = 11'd0;
 
     // Channel 5: the landing boundary is coasted, so the next entry's index is set instead
     plan_channel(5, SET_FIRST, 1, 25, 2100, 115, 48'h1999_9999_9999, 2 * 4092 + 1500);
@@ -1162,7 +1162,7 @@ module tb_slice;
     plan[6].cfg.ovl_data_base = 11'd60;
     set_taps(6, 2, 4, 6, 8);
     plan[6].set_entry = 1;
-    plan[6].set_ovl = 11'd11;
+    plan[6].set_ovl   = 11'd11;
 
     // Channel 7: every other entry sets an index, with a shorter data overlay and a coast
     plan_channel(7, SET_FIRST, 1, 27, 2100, 120, 48'h4000_0000_0000, 1000);
@@ -1500,13 +1500,14 @@ module tb_slice;
     $display("tb_slice: overlay index sets over blocks %0d to %0d", SET_FIRST,
              SET_FIRST + SET_BLOCKS - 1);
     make_set_plans();
+    max_ready_wait = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       got_dumps[c].delete();
       got_snaps[c].delete();
       models[c] = new(c, plan[c]);
       models[c].run_plan(SET_FIRST, SET_FIRST + SET_BLOCKS);
-      $display("tb_slice: set channel %0d expects %0d dumps, %0d snapshots and %0d index sets",
-               c, models[c].dumps.size(), models[c].snaps.size(), models[c].sets_applied);
+      $display("tb_slice: set channel %0d expects %0d dumps, %0d snapshots and %0d index sets", c,
+               models[c].dumps.size(), models[c].snaps.size(), models[c].sets_applied);
     end
     for (int k = SET_FIRST; k < SET_FIRST + SET_BLOCKS; k++) begin
       $display("tb_slice: block %0d at cycle %0d", k, cycle);
@@ -1526,12 +1527,14 @@ module tb_slice;
         models[5].dumps.size() > 1 && models[5].dumps[0].flags.overrun &&
           models[5].dumps[0].seq == plan[5].start_entry.seq && models[5].dumps[0].ovl_index == 11'd1
           && models[5].dumps[1].seq == plan[5].start_entry.seq + 8'd2 &&
-          models[5].dumps[1].ovl_index == entry_for(5, 2, plan[5].start_entry).ovl_index &&
-          models[5].sets_applied > 0,
+          models[5].dumps[1].ovl_index == entry_for(
+        5, 2, plan[5].start_entry).ovl_index && models[5].sets_applied > 0,
         "set channel 5 skips the coasted boundary and sets the next entry's index");
     check(models[7].sets_applied >= 2 && models[7].dumps.size() >= 5,
           "set channel 7 sets the index several times");
-    $display("tb_slice: %0d index sets over all set channels", sets_total());
+    $display(
+        "tb_slice: %0d index sets over all set channels, longest wait from restore to ready %0d cycles",
+        sets_total(), max_ready_wait);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_slice failed");
