@@ -1,5 +1,25 @@
 # Canonicalization hook of the layout flow
 
+# Elaborate the design again as one flat module
+# The flow reads the sources with --keep-hierarchy. The slices, the acquisition unit, the loop's
+# record writer and the measurement unit each drive their own element of a shared interface array
+# through a port that spans the whole array, and Yosys then sees several drivers on every element.
+# Flattening resolves them to x and drops the real drivers, and kept hierarchy fails the final
+# check. Elaborated flat by slang, every element keeps its one driver.
+design -reset
+source $::env(SCRIPTS_DIR)/synth_stdcells.tcl
+set slang_args [list -D SYNTHESIS --compat=vcs --ignore-assertions --top $::env(DESIGN_NAME)]
+lappend slang_args {*}$::env(VERILOG_FILES)
+dict for {key value} $::env(VERILOG_TOP_PARAMS) {
+  lappend slang_args -G "$key=$value"
+}
+foreach cell [get_liberty_cell_names] {
+  lappend slang_args --blackboxed-module $cell
+}
+read_slang {*}$slang_args
+setattr -unset init
+hierarchy -check -top $::env(DESIGN_NAME)
+
 # Map constant tables to mux trees
 # The acquisition ROMs elaborate to selector cells with up to 2,049 entries of 32 bits. Yosys's
 # check pass spends minutes on each such cell, and the unit has one per FFT stage, so the whole

@@ -13,10 +13,7 @@ export SDC_FILE = $(BBP_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Keep the units apart through mapping so that ABC maps one module at a time and the identical
-# slices are mapped once. Flattening the whole top first left ABC a single netlist of several
-# hundred thousand gates.
-export SYNTH_HIERARCHICAL = 1
+# Elaborate flat and map the ROM tables in the canonicalization hook
 export SYNTH_CANONICALIZE_TCL = $(BBP_ROOT)/syn/canonicalize.tcl
 export ADDER_MAP_FILE :=
 

@@ -14,8 +14,13 @@ set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 read_liberty -overwrite -setattr liberty_cell -lib {*}$libs {*}$macro_libs
 
 # Elaborate the whole top so every unit keeps its large-build parameters
-set slang_args [list -D SYNTHESIS --keep-hierarchy --ignore-assertions --top bbp_top \
-  -f $::env(SYNTH_FILE_LIST)]
+# A unit is cut out of the kept hierarchy. The whole top is elaborated flat instead, because
+# several units drive their own element of a shared interface array, and flattening kept
+# hierarchy turns those elements into x.
+set slang_args [list -D SYNTHESIS --ignore-assertions --top bbp_top -f $::env(SYNTH_FILE_LIST)]
+if { $unit ne "bbp_top" } {
+  lappend slang_args --keep-hierarchy
+}
 foreach lib $macro_libs {
   lappend slang_args --blackboxed-module [file rootname [file tail $lib]]
 }
