@@ -54,109 +54,109 @@ module bbp_sched
     ST_WAIT
   } state_e;
 
-  state_e                                 state;
-  logic         [  SNAP_STEP_W-1:0]       snap_step;
-  logic         [      ROUND_W-1:0]       round_index;
-  logic         [  BLOCK_NUM_W-1:0]       block;
-  logic                                   coast_round;
-  logic                                   block_coasted;
-  logic         [   NUM_SLICES-1:0]       ready_seen;
-  logic         [   NUM_SLICES-1:0]       saved_seen;
-  logic                                   last_seen;
-  logic                                   round_done;
-  logic                                   round_done_q;
-  logic                                   alive;
+  state_e                           state;
+  logic         [  SNAP_STEP_W-1:0] snap_step;
+  logic         [      ROUND_W-1:0] round_index;
+  logic         [  BLOCK_NUM_W-1:0] block;
+  logic                             coast_round;
+  logic                             block_coasted;
+  logic         [   NUM_SLICES-1:0] ready_seen;
+  logic         [   NUM_SLICES-1:0] saved_seen;
+  logic                             last_seen;
+  logic                             round_done;
+  logic                             round_done_q;
+  logic                             alive;
 
-  logic                                   enable;
-  logic                                   clear_counters;
-  logic                                   overrun_sticky;
-  logic                                   start_late_sticky;
+  logic                             enable;
+  logic                             clear_counters;
+  logic                             overrun_sticky;
+  logic                             start_late_sticky;
 
-  logic         [  BLOCK_NUM_W-1:0]       complete_diff;
-  logic         [  BLOCK_NUM_W-1:0]       writer_diff;
-  logic                                   block_ready;
-  logic                                   slot_overwritten;
-  logic                                   restore_done;
-  logic                                   late_coast;
-  logic                                   decide;
-  logic                                   overrun_event;
+  logic         [  BLOCK_NUM_W-1:0] complete_diff;
+  logic         [  BLOCK_NUM_W-1:0] writer_diff;
+  logic                             block_ready;
+  logic                             slot_overwritten;
+  logic                             restore_done;
+  logic                             late_coast;
+  logic                             decide;
+  logic                             overrun_event;
 
   // Per-channel state
-  logic         [ NUM_CHANNELS-1:0]       running;
-  logic         [ NUM_CHANNELS-1:0]       start_wait;
-  logic         [ NUM_CHANNELS-1:0]       stop_wait;
-  logic         [ NUM_CHANNELS-1:0]       start_late;
-  logic         [ MAX_CHANNELS-1:0]       running_all;
-  logic         [ MAX_CHANNELS-1:0]       start_wait_all;
-  logic         [ MAX_CHANNELS-1:0]       stop_wait_all;
-  logic         [ MAX_CHANNELS-1:0]       start_late_all;
+  logic         [ NUM_CHANNELS-1:0] running;
+  logic         [ NUM_CHANNELS-1:0] start_wait;
+  logic         [ NUM_CHANNELS-1:0] stop_wait;
+  logic         [ NUM_CHANNELS-1:0] start_late;
+  logic         [ MAX_CHANNELS-1:0] running_all;
+  logic         [ MAX_CHANNELS-1:0] start_wait_all;
+  logic         [ MAX_CHANNELS-1:0] stop_wait_all;
+  logic         [ MAX_CHANNELS-1:0] start_late_all;
 
   // Per-slice round state
-  logic         [   NUM_SLICES-1:0]       active_hold;
-  logic         [   NUM_SLICES-1:0]       start_hold;
-  logic         [   NUM_SLICES-1:0]       stop_hold;
-  logic         [   NUM_SLICES-1:0]       coast_hold;
-  logic         [   NUM_SLICES-1:0]       start_due;
-  logic         [   NUM_SLICES-1:0]       start_ahead;
-  logic         [   NUM_SLICES-1:0]       decide_start;
-  logic         [   NUM_SLICES-1:0]       decide_late;
-  logic         [   NUM_SLICES-1:0]       decide_wait;
-  logic         [   NUM_SLICES-1:0]       decide_stop;
-  logic         [   NUM_SLICES-1:0]       decide_active;
-  chan_cfg_t    [   NUM_SLICES-1:0]       cfg_hold;
-  rep_profile_t [   NUM_SLICES-1:0]       profile_hold;
-  shadow_t      [   NUM_SLICES-1:0]       shadow_hold;
+  logic         [   NUM_SLICES-1:0] active_hold;
+  logic         [   NUM_SLICES-1:0] start_hold;
+  logic         [   NUM_SLICES-1:0] stop_hold;
+  logic         [   NUM_SLICES-1:0] coast_hold;
+  logic         [   NUM_SLICES-1:0] start_due;
+  logic         [   NUM_SLICES-1:0] start_ahead;
+  logic         [   NUM_SLICES-1:0] decide_start;
+  logic         [   NUM_SLICES-1:0] decide_late;
+  logic         [   NUM_SLICES-1:0] decide_wait;
+  logic         [   NUM_SLICES-1:0] decide_stop;
+  logic         [   NUM_SLICES-1:0] decide_active;
+  chan_cfg_t    [   NUM_SLICES-1:0] cfg_hold;
+  rep_profile_t [   NUM_SLICES-1:0] profile_hold;
+  shadow_t      [   NUM_SLICES-1:0] shadow_hold;
 
-  rep_profile_t [ REP_PROFILES-1:0]       profile_table;
+  rep_profile_t [ REP_PROFILES-1:0] profile_table;
 
   // Shadow and configuration RAM ports
-  logic                                   shadow_accept;
-  logic                                   shadow_write;
-  logic                                   snap_read;
-  logic         [  CHAN_ADDR_W-1:0]       snap_addr;
-  shadow_t                                shadow_rdata;
-  logic         [  BLOCK_NUM_W-1:0]       start_diff;
-  chan_cfg_t                              cfg_rdata;
-  chan_cfg_t                              host_cfg_fields;
-  chan_cfg_t                              host_cfg_mask;
+  logic                             shadow_accept;
+  logic                             shadow_write;
+  logic                             snap_read;
+  logic         [  CHAN_ADDR_W-1:0] snap_addr;
+  shadow_t                          shadow_rdata;
+  logic         [  BLOCK_NUM_W-1:0] start_diff;
+  chan_cfg_t                        cfg_rdata;
+  chan_cfg_t                        host_cfg_fields;
+  chan_cfg_t                        host_cfg_mask;
 
   // Register bus
-  logic                                   sched_hit;
-  logic                                   page_hit;
-  logic         [       CHAN_W-1:0]       page_channel;
-  logic         [              7:0]       page_offset;
-  logic         [             11:0]       region_offset;
-  logic                                   full_strobe;
-  logic                                   cfg_hit;
-  logic                                   state_hit;
-  logic                                   profile_hit;
-  logic         [REP_PROFILE_W-1:0]       profile_index;
-  logic                                   host_cfg_pending;
-  logic                                   host_cfg_we;
-  logic         [  CHAN_ADDR_W-1:0]       host_cfg_channel;
-  logic         [              1:0]       host_cfg_word;
-  logic         [             31:0]       host_cfg_wdata;
-  logic                                   host_cfg_issue;
-  logic                                   host_cfg_read_q;
-  logic         [              1:0]       host_cfg_read_word;
-  logic                                   ack_q;
-  logic                                   err_q;
-  logic         [   REG_DATA_W-1:0]       rdata_q;
-  logic         [             31:0]       count_high_snapshot;
+  logic                             sched_hit;
+  logic                             page_hit;
+  logic         [       CHAN_W-1:0] page_channel;
+  logic         [              7:0] page_offset;
+  logic         [             11:0] region_offset;
+  logic                             full_strobe;
+  logic                             cfg_hit;
+  logic                             state_hit;
+  logic                             profile_hit;
+  logic         [REP_PROFILE_W-1:0] profile_index;
+  logic                             host_cfg_pending;
+  logic                             host_cfg_we;
+  logic         [  CHAN_ADDR_W-1:0] host_cfg_channel;
+  logic         [              1:0] host_cfg_word;
+  logic         [             31:0] host_cfg_wdata;
+  logic                             host_cfg_issue;
+  logic                             host_cfg_read_q;
+  logic         [              1:0] host_cfg_read_word;
+  logic                             ack_q;
+  logic                             err_q;
+  logic         [   REG_DATA_W-1:0] rdata_q;
+  logic         [             31:0] count_high_snapshot;
 
   // Counters
-  logic         [      COUNT_W-1:0]       overhead_count;
-  logic         [      COUNT_W-1:0]       idle_count;
-  logic         [             31:0]       round_count;
-  logic         [             31:0]       overrun_count;
-  logic         [             31:0]       coasted_count;
-  logic         [   OVERHEAD_W-1:0]       round_overhead;
-  logic         [   OVERHEAD_W-1:0]       max_overhead;
+  logic         [      COUNT_W-1:0] overhead_count;
+  logic         [      COUNT_W-1:0] idle_count;
+  logic         [             31:0] round_count;
+  logic         [             31:0] overrun_count;
+  logic         [             31:0] coasted_count;
+  logic         [   OVERHEAD_W-1:0] round_overhead;
+  logic         [   OVERHEAD_W-1:0] max_overhead;
 
   // Compare blocks with serial arithmetic
   assign complete_diff = replay.blocks_complete - block;
-  assign writer_diff = replay.writer_block - block;
-  assign block_ready = (complete_diff != '0) && !complete_diff[BLOCK_NUM_W-1];
+  assign writer_diff   = replay.writer_block - block;
+  assign block_ready   = (complete_diff != '0) && !complete_diff[BLOCK_NUM_W-1];
 
   // Register the slot check
   // The coast decision uses writer_block as it was up to two cycles before the replay starts, so
@@ -167,8 +167,7 @@ module bbp_sched
     if (!rst_n) begin
       slot_overwritten <= 1'b0;
     end else begin
-      slot_overwritten <= !writer_diff[BLOCK_NUM_W-1] &&
-          (writer_diff >= BLOCK_NUM_W'(RING_BLOCKS));
+      slot_overwritten <= !writer_diff[BLOCK_NUM_W-1] && (writer_diff >= BLOCK_NUM_W'(RING_BLOCKS));
     end
   end
 

@@ -540,8 +540,8 @@ module tb_sched;
       // Run: final coast decision and replay start
       // The scheduler sees the writer's block as it was two cycles before the run cycle.
       if (round.run) begin
-        mon_coast = (writer_history[1] - mon_block) >= 3 && !writer_behind(writer_history[1],
-                                                                            mon_block);
+        mon_coast = (writer_history[1] - mon_block) >= 3 &&
+            !writer_behind(writer_history[1], mon_block);
         check(replay.start == !mon_coast, $sformatf(
               "replay of block %0d started iff its slot is intact", mon_block));
         check(round.coast == (mon_coast ? mon_active : '0), "coast bits at run");
