@@ -395,6 +395,7 @@ module tb_sched;
   int collisions = 0;
   int coast_rounds = 0;
   int late_coasts = 0;
+  int entered_replays = 0;
   int replays_seen = 0;
 
   task automatic model_reset();
@@ -554,6 +555,7 @@ module tb_sched;
         end else begin
           replays_seen++;
           check((writer_block - mon_block) != 0, "replayed block is complete");
+          if ((writer_block - mon_block) >= 3) entered_replays++;
         end
         mon_wait = 1'b1;
         mon_saved_seen = '0;
@@ -898,6 +900,21 @@ module tb_sched;
       end
     end
     check(late_coasts >= 1, "coast raised at run when the slot is entered during the restore");
+
+    $display("[%0d] overrun: writer enters the slot after the last slot check", cycle);
+    ready_max = 0;
+    begin
+      int tries;
+      tries = 0;
+      while (entered_replays == 0 && tries < 16) begin
+        @(posedge round.restore);
+        repeat (1 + tries % 2) @(negedge clk);
+        if (round.coast == '0 && round.restore) jump_request = 3 - int'(writer_block - round.block);
+        tries++;
+        wait_rounds(1);
+      end
+    end
+    check(entered_replays >= 1, "replay started when the writer enters the slot after the check");
     ready_max = 12;
     update_traffic = 1'b0;
     drain_shadow();
@@ -971,7 +988,8 @@ module tb_sched;
     $display(
         "[%0d] summary: %0d starts, %0d refused, %0d stops, %0d held, %0d coasted (%0d at run)",
         cycle, starts_seen, late_refusals, stops_seen, collisions, coast_rounds, late_coasts);
-    $display("[%0d] summary: %0d replays", cycle, replays_seen);
+    $display("[%0d] summary: %0d replays, %0d with the writer already in the slot", cycle,
+             replays_seen, entered_replays);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_sched failed");
     $finish;
