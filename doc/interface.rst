@@ -961,7 +961,8 @@ and every counter. It covers these cases:
 * shadow updates held off by the snapshot and delivered one block later, with configuration and
   profile writes at random times
 * stops at the next round
-* the writer jumping ahead during a replay, and entering the slot during a restore
+* the writer jumping ahead during a replay, entering the slot during a restore, and entering it
+  after the last slot check, when the replay still runs
 * counters and status registers, with blocks of 36,828 cycles and 4,092 samples
 * a reset in the middle of a round, and an access in the first cycle after it
 
