@@ -723,7 +723,8 @@ checks for the next block. ``replay.block`` carries the round's block from the s
 
 Every field is stable from the rise of ``restore`` until the round ends, except that ``coast``
 can rise in the ``run`` cycle. The fields change only during the snapshot of the next round,
-while ``restore`` is low. Every field, ``coast`` included, comes straight from a register. ``start[s]`` is always
+while ``restore`` is low. Every field, ``coast`` included, depends only on the scheduler's
+registers and never on its inputs in the same cycle. ``start[s]`` is always
 accompanied by ``active[s]``. A slice that has no channel in the round must still raise ``ready``
 and pulse ``saved``.
 
