@@ -717,7 +717,8 @@ checks for the next block. ``replay.block`` carries the round's block from the s
    * - ``stop[s]``
      - the channel stops now, and ``active[s]`` is low
    * - ``coast[s]``
-     - the channel coasts over the block, and it can rise as late as the ``run`` cycle
+     - the round coasts, and it can rise as late as the ``run`` cycle. It is raised for every
+       slice together, so that a slice without a channel also ends the round without samples
    * - ``cfg[s]``, ``profile[s]``, ``shadow[s]``
      - configuration, replica profile and shadow entry of channel ``8 s + round``
 
@@ -795,9 +796,9 @@ because the writer needs six more samples, about 50 cycles, before it writes the
 slot, and the replay reads that word within 5 cycles of its start.
 
 * When the slot had been entered by the cycle before the last snapshot cycle, ``coast`` is shown
-  at the restore for every active slice.
+  at the restore for every slice.
 * When the writer enters the slot during the restore, up to the third cycle before ``run``,
-  ``coast`` rises for every active slice in the ``run`` cycle and ``replay.start`` stays low.
+  ``coast`` rises for every slice in the ``run`` cycle and ``replay.start`` stays low.
 * When the writer enters the slot in the last two cycles before ``run``, the round replays the
   block. The replay stays ahead of the writer.
 

@@ -431,9 +431,9 @@ module bbp_sched
       active_hold <= decide_active;
       start_hold  <= decide_start;
       stop_hold   <= decide_stop;
-      coast_hold  <= slot_overwritten ? decide_active : '0;
+      coast_hold  <= slot_overwritten ? '1 : '0;
     end else if (late_coast) begin
-      coast_hold <= active_hold;
+      coast_hold <= '1;
     end
   end
 

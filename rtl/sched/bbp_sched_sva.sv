@@ -98,14 +98,14 @@ module bbp_sched_sva
   a_run_after_ready :
   assert property (@(posedge clk) disable iff (!rst_n) restore |=> restore || run);
 
-  // Start, stop and coast only with the right activity
+  // Start and stop only with the right activity, and coast on every slice or none
   a_start_active :
   assert property (@(posedge clk) disable iff (!rst_n) restore |-> (start & ~active) == '0);
   a_stop_inactive :
   assert property (@(posedge clk) disable iff (!rst_n) restore |-> (stop & active) == '0);
-  a_coast_active :
+  a_coast_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (restore || run) |-> (coast & ~active) == '0);
+    (restore || run) |-> (coast == '0) || (&coast));
 
   // Replay only a complete block whose slot the writer had not entered two cycles earlier
   a_replay_slot :
@@ -119,7 +119,7 @@ module bbp_sched_sva
   a_replay_with_run :
   assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> run && coast == '0);
   a_coast_without_replay :
-  assert property (@(posedge clk) disable iff (!rst_n) run && !replay_start |-> coast == active);
+  assert property (@(posedge clk) disable iff (!rst_n) run && !replay_start |-> &coast);
 
   // Every round ends
   a_round_ends :

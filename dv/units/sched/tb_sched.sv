@@ -248,7 +248,8 @@ module tb_sched;
         if (round.run) begin
           round.ready[s] <= 1'b0;
           check(ready_raised[s], $sformatf("run after slice %0d ready", s));
-          if (replay.start) begin
+          // Like the real slice, decide from this slice's own coast bit
+          if (!round.coast[s]) begin
             wait_last[s] = 1'b1;
           end else begin
             saved_armed[s] = 1'b1;
@@ -359,7 +360,6 @@ module tb_sched;
   bit mon_block_coasted = 1'b0;
   logic [NUM_SLICES-1:0] mon_saved_seen;
   bit mon_last_seen;
-  logic [NUM_SLICES-1:0] mon_active;
   logic [NUM_SLICES-1:0] mon_restore_coast;
   logic [2:0] mon_round;
   logic [31:0] mon_block;
@@ -487,7 +487,7 @@ module tb_sched;
         mon_block = round.block;
         if (round.round == 3'd0) mon_block_coasted = 1'b0;
         mon_restore_coast = round.coast;
-        check(round.coast == '0 || round.coast == round.active, "coast covers the active slices");
+        check(round.coast == '0 || (&round.coast), "coast covers every slice");
         if (round.coast != '0) begin
           check((writer_block - round.block) >= 3, "coast at restore only on an entered slot");
         end
@@ -533,9 +533,8 @@ module tb_sched;
           if (late) start_late_m[c] = 1'b1;
         end
         if (any_late) late_rounds_m++;
-        mon_active = round.active;
-        exp_round  = (int'(round.round) + 1) % ROUNDS;
-        exp_block  = (round.round == 3'd7) ? round.block + 1 : round.block;
+        exp_round = (int'(round.round) + 1) % ROUNDS;
+        exp_block = (round.round == 3'd7) ? round.block + 1 : round.block;
       end
 
       // Run: final coast decision and replay start
@@ -545,7 +544,7 @@ module tb_sched;
             !writer_behind(writer_history[1], mon_block);
         check(replay.start == !mon_coast, $sformatf(
               "replay of block %0d started iff its slot is intact", mon_block));
-        check(round.coast == (mon_coast ? mon_active : '0), "coast bits at run");
+        check(round.coast == (mon_coast ? '1 : '0), "coast bits at run");
         check(replay.block == mon_block, "replay block");
         if (mon_coast) begin
           overrun_m++;
