@@ -4,10 +4,8 @@ set -euo pipefail
 
 out=${1:-build/synth}
 scope=${SYNTH_SCOPE:-units}
-units="fe ring sched slice code loop lock meas host"
-acq_parts="acq_front acq_capture acq_fft_path acq_replica acq_reorder acq_spectra acq_accum acq_ctrl"
+units="acq slice fe ring sched code loop lock meas host"
 num_slices=$(sed -n 's/^-GNUM_SLICES=//p' rtl/bbp_large.f)
-fft_paths=$(sed -n 's/^-GFFT_PATHS=//p' rtl/bbp_large.f)
 mkdir -p "$out"
 
 # Synthesize the whole top when asked
@@ -20,10 +18,10 @@ fi
 # One slice maps to about 60,000 cells, so the large build comes to over a million, more than
 # one Yosys run can take in half an hour on three cores. Every unit is synthesized and timed
 # with its large-build parameters instead, and the total counts every slice. Acquisition is
-# split into its blocks, one FFT path standing for all, because the whole unit did not finish.
+# synthesized whole and started first, because it takes the longest.
 echo "synth: large build unit by unit, because the whole top is too large for one run"
 status=0
-printf '%s\n' $units $acq_parts | xargs -P "${SYNTH_JOBS:-3}" -I{} bash -c \
+printf '%s\n' $units | xargs -P "${SYNTH_JOBS:-3}" -I{} bash -c \
   'echo "synth: {} started"
    bash syn/run_unit_timing.sh {} "$0/{}" large >"$0/{}.out" 2>&1 || failed=1
    tail -n 1 "$0/{}.out"
@@ -33,7 +31,7 @@ printf '%s\n' $units $acq_parts | xargs -P "${SYNTH_JOBS:-3}" -I{} bash -c \
 echo "synth: summary at the slow corner, slack in ps after buffering and as synthesized"
 printf 'synth: %-12s %8s %9s %9s %12s\n' unit cells worst register unbuffered
 total=0
-for unit in $units $acq_parts; do
+for unit in $units; do
   cells=$(awk '$NF == "cells" {print $1; exit}' "$out/$unit/stat.txt" 2>/dev/null || true)
   slack=$(awk '/^worst slack/ {print $NF; exit}' "$out/$unit/sta.log" 2>/dev/null || true)
   reg_slack=$(awk '/^register slack/ {print $NF; exit}' "$out/$unit/sta.log" 2>/dev/null || true)
@@ -42,9 +40,8 @@ for unit in $units $acq_parts; do
     "${reg_slack:-none}" "${raw_slack:-none}"
   copies=1
   [ "$unit" = slice ] && copies=$num_slices
-  [ "$unit" = acq_fft_path ] && copies=$fft_paths
   total=$((total + copies * ${cells:-0}))
 done
-echo "synth: about $total cells in all, with $num_slices slices and $fft_paths FFT paths"
+echo "synth: about $total cells in all, with $num_slices slices"
 [ $status -eq 0 ] || echo "synth: some units did not finish"
 exit $status

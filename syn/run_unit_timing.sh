@@ -61,7 +61,7 @@ if [ -n "${STA_ONLY:-}" ] && [ -s "$out/netlist.v" ]; then
 else
   echo "timing: $unit synthesis, log in $out/synth.log"
   start=$(date +%s)
-  TMPDIR=/tmp timeout "${SYNTH_TIMEOUT:-3600}" yosys -q -l "$out/synth.log" -c syn/synth.tcl \
+  TMPDIR=/tmp timeout "${SYNTH_TIMEOUT:-7200}" yosys -q -l "$out/synth.log" -c syn/synth.tcl \
     >/dev/null || {
     echo "timing: $unit synthesis FAILED after $(($(date +%s) - start)) s"
     exit 1
