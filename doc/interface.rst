@@ -982,7 +982,7 @@ cycles after ``replay.start``.
      - 163 cycles
      - 506 cycles
    * - overhead share of slice cycles in rounds
-     - 3.2%
+     - 3.3%
      - 11%
 
 The scheduler itself adds ``NUM_SLICES`` + 3 cycles to every round (the snapshot and the ``run``
