@@ -797,13 +797,15 @@ checks for the next block. ``replay.block`` carries the round's block from the s
    * - ``stop[s]``
      - the channel stops now, and ``active[s]`` is low
    * - ``coast[s]``
-     - the channel coasts over the block, and it can rise as late as the ``run`` cycle
+     - the round coasts, and it can rise as late as the ``run`` cycle. It is raised for every
+       slice together, so that a slice without a channel also ends the round without samples
    * - ``cfg[s]``, ``profile[s]``, ``shadow[s]``
      - configuration, replica profile and shadow entry of channel ``8 s + round``
 
 Every field is stable from the rise of ``restore`` until the round ends, except that ``coast``
 can rise in the ``run`` cycle. The fields change only during the snapshot of the next round,
-while ``restore`` is low. Every field, ``coast`` included, comes straight from a register. ``start[s]`` is always
+while ``restore`` is low. Every field, ``coast`` included, depends only on the scheduler's
+registers and never on its inputs in the same cycle. ``start[s]`` is always
 accompanied by ``active[s]``. A slice that has no channel in the round must still raise ``ready``
 and pulse ``saved``.
 
@@ -874,9 +876,9 @@ because the writer needs six more samples, about 50 cycles, before it writes the
 slot, and the replay reads that word within 5 cycles of its start.
 
 * When the slot had been entered by the cycle before the last snapshot cycle, ``coast`` is shown
-  at the restore for every active slice.
+  at the restore for every slice.
 * When the writer enters the slot during the restore, up to the third cycle before ``run``,
-  ``coast`` rises for every active slice in the ``run`` cycle and ``replay.start`` stays low.
+  ``coast`` rises for every slice in the ``run`` cycle and ``replay.start`` stays low.
 * When the writer enters the slot in the last two cycles before ``run``, the round replays the
   block. The replay stays ahead of the writer.
 
@@ -1041,7 +1043,8 @@ and every counter. It covers these cases:
 * shadow updates held off by the snapshot and delivered one block later, with configuration and
   profile writes at random times
 * stops at the next round
-* the writer jumping ahead during a replay, and entering the slot during a restore
+* the writer jumping ahead during a replay, entering the slot during a restore, and entering it
+  after the last slot check, when the replay still runs
 * counters and status registers, with blocks of 36,828 cycles and 4,092 samples
 * a reset in the middle of a round, and an access in the first cycle after it
 
@@ -1059,7 +1062,7 @@ cycles after ``replay.start``.
      - 163 cycles
      - 506 cycles
    * - overhead share of slice cycles in rounds
-     - 3.2%
+     - 3.3%
      - 11%
 
 The scheduler itself adds ``NUM_SLICES`` + 3 cycles to every round (the snapshot and the ``run``

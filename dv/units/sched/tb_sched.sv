@@ -246,7 +246,8 @@ module tb_sched;
         if (round.run) begin
           round.ready[s] <= 1'b0;
           check(ready_raised[s], $sformatf("run after slice %0d ready", s));
-          if (replay.start) begin
+          // Like the real slice, decide from this slice's own coast bit
+          if (!round.coast[s]) begin
             wait_last[s] = 1'b1;
           end else begin
             saved_armed[s] = 1'b1;
@@ -357,7 +358,6 @@ module tb_sched;
   bit mon_block_coasted = 1'b0;
   logic [NUM_SLICES-1:0] mon_saved_seen;
   bit mon_last_seen;
-  logic [NUM_SLICES-1:0] mon_active;
   logic [NUM_SLICES-1:0] mon_restore_coast;
   logic [2:0] mon_round;
   logic [31:0] mon_block;
@@ -393,6 +393,7 @@ module tb_sched;
   int collisions = 0;
   int coast_rounds = 0;
   int late_coasts = 0;
+  int entered_replays = 0;
   int replays_seen = 0;
 
   task automatic model_reset();
@@ -484,7 +485,7 @@ module tb_sched;
         mon_block = round.block;
         if (round.round == 3'd0) mon_block_coasted = 1'b0;
         mon_restore_coast = round.coast;
-        check(round.coast == '0 || round.coast == round.active, "coast covers the active slices");
+        check(round.coast == '0 || (&round.coast), "coast covers every slice");
         if (round.coast != '0) begin
           check((writer_block - round.block) >= 3, "coast at restore only on an entered slot");
         end
@@ -530,19 +531,18 @@ module tb_sched;
           if (late) start_late_m[c] = 1'b1;
         end
         if (any_late) late_rounds_m++;
-        mon_active = round.active;
-        exp_round  = (int'(round.round) + 1) % ROUNDS;
-        exp_block  = (round.round == 3'd7) ? round.block + 1 : round.block;
+        exp_round = (int'(round.round) + 1) % ROUNDS;
+        exp_block = (round.round == 3'd7) ? round.block + 1 : round.block;
       end
 
       // Run: final coast decision and replay start
       // The scheduler sees the writer's block as it was two cycles before the run cycle.
       if (round.run) begin
-        mon_coast = (writer_history[1] - mon_block) >= 3 && !writer_behind(writer_history[1],
-                                                                            mon_block);
+        mon_coast = (writer_history[1] - mon_block) >= 3 &&
+            !writer_behind(writer_history[1], mon_block);
         check(replay.start == !mon_coast, $sformatf(
               "replay of block %0d started iff its slot is intact", mon_block));
-        check(round.coast == (mon_coast ? mon_active : '0), "coast bits at run");
+        check(round.coast == (mon_coast ? '1 : '0), "coast bits at run");
         check(replay.block == mon_block, "replay block");
         if (mon_coast) begin
           overrun_m++;
@@ -552,6 +552,7 @@ module tb_sched;
         end else begin
           replays_seen++;
           check((writer_block - mon_block) != 0, "replayed block is complete");
+          if ((writer_block - mon_block) >= 3) entered_replays++;
         end
         mon_wait = 1'b1;
         mon_saved_seen = '0;
@@ -896,6 +897,21 @@ module tb_sched;
       end
     end
     check(late_coasts >= 1, "coast raised at run when the slot is entered during the restore");
+
+    $display("[%0d] overrun: writer enters the slot after the last slot check", cycle);
+    ready_max = 0;
+    begin
+      int tries;
+      tries = 0;
+      while (entered_replays == 0 && tries < 16) begin
+        @(posedge round.restore);
+        repeat (1 + tries % 2) @(negedge clk);
+        if (round.coast == '0 && round.restore) jump_request = 3 - int'(writer_block - round.block);
+        tries++;
+        wait_rounds(1);
+      end
+    end
+    check(entered_replays >= 1, "replay started when the writer enters the slot after the check");
     ready_max = 12;
     update_traffic = 1'b0;
     drain_shadow();
@@ -969,7 +985,8 @@ module tb_sched;
     $display(
         "[%0d] summary: %0d starts, %0d refused, %0d stops, %0d held, %0d coasted (%0d at run)",
         cycle, starts_seen, late_refusals, stops_seen, collisions, coast_rounds, late_coasts);
-    $display("[%0d] summary: %0d replays", cycle, replays_seen);
+    $display("[%0d] summary: %0d replays, %0d with the writer already in the slot", cycle,
+             replays_seen, entered_replays);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_sched failed");
     $finish;
