@@ -3325,7 +3325,10 @@ neighbour lies above c (−1 below), the offset is
 where isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit
 two's complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the
 reported bin. The overlay metrics of the three bins are the sums of the five kept block powers
-described in the overlay rule.
+described in the overlay rule. Note that near the centre of a bin both neighbours hold mostly
+noise, so the estimate leans toward the stronger of them by about the square root of the
+metrics' noise-to-peak ratio (about 0.13 bin at 40 dB-Hz). Near a bin edge it is close to the
+true offset.
 
 Result record
 -------------
@@ -3679,7 +3682,8 @@ refinement) in floating point from the samples the testbench feeds. The design m
 same bin and a code phase within one sample. Its neighbour ratios to the peak must agree within
 0.05, its second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. When the surface
 peak lies at the same n*, the refined code phase must agree within 0.1 sample and the refined
-Doppler within 0.05 bin. The stimulus is an E1-like signal with a random 4,092-chip code,
+Doppler within 0.05 bin. When the two neighbour metrics of b* are within a tenth of each other,
+either neighbour may be used, and only the size of the Doppler offset is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
 front-end levels.
 

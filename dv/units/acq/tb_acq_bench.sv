@@ -37,6 +37,7 @@ module tb_acq_bench #(
   localparam real REFINED_PHASE_TOLERANCE = 0.1;
   localparam real REFINED_DOPPLER_TOLERANCE = 0.05;
   localparam real SURFACE_TOLERANCE = 0.03;
+  localparam real SIDE_TIE = 0.9;
 
   // Register offsets
   localparam logic [11:0] OFS_CONTROL = 12'h000;
@@ -356,6 +357,7 @@ module tb_acq_bench #(
     int numpy_reported_phase;
     real numpy_refined_phase;
     real numpy_refined_doppler;
+    real numpy_side_ratio;
     int ideal_bin;
     int ideal_phase;
     int ideal_flag;
@@ -416,9 +418,15 @@ module tb_acq_bench #(
                     ratio_runner);
     count = $fscanf(file, "%d %d %d %d", ideal_bin, ideal_phase, ideal_flag, ideal_unrefined_flag);
     if (count != 4) $fatal(1, "%s: no ideal search line in expect.txt", label);
-    count =
-        $fscanf(file, "%d %f %f", numpy_reported_phase, numpy_refined_phase, numpy_refined_doppler);
-    if (count != 3) $fatal(1, "%s: no refined line in expect.txt", label);
+    count = $fscanf(
+        file,
+        "%d %f %f %f",
+        numpy_reported_phase,
+        numpy_refined_phase,
+        numpy_refined_doppler,
+        numpy_side_ratio
+    );
+    if (count != 4) $fatal(1, "%s: no refined line in expect.txt", label);
     $fclose(file);
     ideal_hit = (ideal_flag != 0);
     ideal_hit_unrefined = (ideal_unrefined_flag != 0);
@@ -509,9 +517,24 @@ module tb_acq_bench #(
               ) <= REFINED_PHASE_TOLERANCE, $sformatf(
               "%s: refined code phase within %.2f sample of NumPy", label, REFINED_PHASE_TOLERANCE
               ));
-        check(abs_real(dut_refined_doppler - numpy_refined_doppler) <= REFINED_DOPPLER_TOLERANCE,
-              $sformatf(
-              "%s: refined Doppler within %.2f bin of NumPy", label, REFINED_DOPPLER_TOLERANCE));
+        // Two neighbour metrics within a tenth of each other may pick either side, so only the
+        // size of the offset is compared then.
+        if (numpy_side_ratio > SIDE_TIE && dut_bin == numpy_bin) begin
+          check(abs_real(
+                abs_real(
+                    dut_refined_doppler - real'(dut_bin)
+                ) - abs_real(
+                    numpy_refined_doppler - real'(numpy_bin))
+                ) <= REFINED_DOPPLER_TOLERANCE, $sformatf(
+                "%s: refined Doppler offset within %.2f bin of NumPy (neighbours tie)",
+                label,
+                REFINED_DOPPLER_TOLERANCE
+                ));
+        end else begin
+          check(abs_real(dut_refined_doppler - numpy_refined_doppler) <= REFINED_DOPPLER_TOLERANCE,
+                $sformatf(
+                "%s: refined Doppler within %.2f bin of NumPy", label, REFINED_DOPPLER_TOLERANCE));
+        end
       end
     end else begin
       $display("%s: NumPy peak only %.3f above the next bin, location not compared", label,
