@@ -3605,16 +3605,21 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - 4,920,972 cycles (13.36 ms)
      - none
    * - seeds right at 40 dB-Hz (seeds 1001 to 1050)
-     - 46 of 50
+     - 47 of 50 (ideal search 47 of 50)
      - 48 of 50, missed
 
+The surface figure was measured with a record host that takes a header in three cycles of four
+and never waits for memory.
+
 A search counts as right when it reports the bin nearest the true Doppler and a code phase
-within one sample of the true one. The reported bin and code phase agreed with the NumPy model of
-this specification for all 50 seeds. Three misses had a Doppler within 13 Hz of a bin edge, where
-the two bins are equally likely, and in two of them the overlay rule moved a correct bin across
-the edge. The fourth reported the right bin with a code phase 1.02 samples before the truth,
-which is the half-sample integrate-and-dump delay plus noise. The overlay rule moved the bin in
-8 of the 50 searches and 6 of those moves were right.
+within one sample of the true one. The reported bin agreed with the NumPy model of this
+specification for all 50 seeds, and the reported code phase within one sample. The three misses (seeds 1012, 1044 and 1049) have a Doppler
+within 13 Hz of a bin edge, where the overlay rule picked the other bin. The ideal search of the
+model also misses three seeds of this kind (1012, 1044 and 1047), so these misses are not a loss of
+the fixed-point steps. In the model, neither the requantization, the 8-bit spectra with their
+exponents nor the halving at every FFT stage changes the reported bin or the peak code phase n*
+of any of the 50 seeds. Before the code phase was refined, one more seed (1026) reported n* 1.02 samples before
+the truth, because of the half-sample delay of the integrate-and-dump window.
 
 Memories
 --------
