@@ -3325,10 +3325,9 @@ neighbour lies above c (−1 below), the offset is
 where isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit
 two's complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the
 reported bin. The overlay metrics of the three bins are the sums of the five kept block powers
-described in the overlay rule. Note that near the centre of a bin both neighbours hold mostly
-noise, so the estimate leans toward the stronger of them by about the square root of the
-metrics' noise-to-peak ratio (about 0.13 bin at 40 dB-Hz). Near a bin edge it is close to the
-true offset.
+described in the overlay rule. Note that each metric holds the noise of a single cell, so near
+the centre of a bin, where both neighbours hold mostly noise, the estimate leans toward the
+stronger one. Its measured accuracy is given under Timing.
 
 Result record
 -------------
@@ -3607,6 +3606,12 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
    * - seeds right at 40 dB-Hz (seeds 1001 to 1050)
      - 47 of 50 (ideal search 47 of 50)
      - 48 of 50, missed
+   * - refined code phase error, same seeds
+     - 0.133 sample RMS, 0.343 largest
+     - none
+   * - refined Doppler error, same seeds
+     - 47.6 Hz RMS, 122.3 Hz largest
+     - none
 
 The surface figure was measured with a record host that takes a header in three cycles of four
 and never waits for memory.

@@ -53,6 +53,37 @@ for log in "${build}"/job*.log; do
 done
 
 echo "hits ${hits} of ${runs} at 40 dB-Hz (target ${target} of ${seeds}), ideal search ${ideal} of ${runs}"
+
+# Summarize the refined code phase and Doppler against the truth
+python3 - "${build}"/job*.log <<'PY'
+import re
+import sys
+
+phase_errors, doppler_errors = [], []
+for path in sys.argv[1:]:
+    doppler, truth = {}, {}
+    for line in open(path, encoding="ascii", errors="replace"):
+        found = re.match(r"acq_model: seed (\d+) C/N0 \S+ dB-Hz Doppler (\S+) Hz", line)
+        if found:
+            doppler[int(found.group(1))] = float(found.group(2))
+        found = re.match(r"seed (\d+): design bin .* truth bin \S+ phase (\S+)", line)
+        if found:
+            truth[int(found.group(1))] = float(found.group(2))
+        found = re.match(r"seed (\d+): refined phase design (\S+) NumPy \S+, refined Doppler "
+                         r"design (\S+)", line)
+        if found:
+            seed = int(found.group(1))
+            phase_errors.append((float(found.group(2)) - truth[seed] + 8192) % 16384 - 8192)
+            doppler_errors.append(float(found.group(3)) * 250.0 - doppler[seed])
+if phase_errors:
+    for name, unit, values in (("code phase", "sample", phase_errors),
+                               ("Doppler", "Hz", doppler_errors)):
+        rms = (sum(v * v for v in values) / len(values)) ** 0.5
+        print(f"refined {name} error over {len(values)} seeds: RMS {rms:.3f} {unit}, "
+              f"largest {max(abs(v) for v in values):.3f} {unit}")
+else:
+    print("no refined values found in the logs")
+PY
 passed=${checks_passed}
 failed=${checks_failed}
 if (( runs == seeds && hits >= target )); then
