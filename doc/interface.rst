@@ -3692,8 +3692,9 @@ refinement) in floating point from the samples the testbench feeds. The design m
 same bin and a code phase within one sample. Its neighbour ratios to the peak must agree within
 0.05, its second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. When the surface
 peak lies at the same n*, the refined code phase must agree within 0.1 sample and the refined
-Doppler within 0.05 bin. When the two neighbour metrics of b* are within a tenth of each other,
-either neighbour may be used, and only the size of the Doppler offset is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
+Doppler within 0.05 bin. When the two neighbour metrics of b* differ by less than 0.05 of the
+largest of the three metrics, either neighbour may be used, and only the size of the Doppler
+offset is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
 front-end levels.
 

@@ -456,9 +456,8 @@ def check(args):
                      f"{total / peak:.6f} {peak / runner_up if runner_up else 1e9:.6f}\n")
         handle.write(f"{ideal_bin} {ideal.peak_phase} {int(ideal_hit)} "
                      f"{int(ideal_hit_unrefined)}\n")
-        sides = sorted((metric[0], metric[2]))
-        handle.write(f"{reported_phase} {refined_phase:.4f} {refined_doppler:.4f} "
-                     f"{sides[0] / sides[1] if sides[1] > 0 else 1.0:.4f}\n")
+        margin = abs(metric[2] - metric[0]) / max(metric)
+        handle.write(f"{reported_phase} {refined_phase:.4f} {refined_doppler:.4f} {margin:.4f}\n")
     print(f"acq_model: truth bin {truth_bin} phase {truth_phase:.2f}; NumPy peak bin "
           f"{int(bins[peak_index])} phase {peak_phase}, peak over next bin {peak / runner_up:.2f}, "
           f"overlay rule bin {rule_bin}, refined phase {refined_phase:.3f} Doppler "

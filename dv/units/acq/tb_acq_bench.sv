@@ -37,7 +37,7 @@ module tb_acq_bench #(
   localparam real REFINED_PHASE_TOLERANCE = 0.1;
   localparam real REFINED_DOPPLER_TOLERANCE = 0.05;
   localparam real SURFACE_TOLERANCE = 0.03;
-  localparam real SIDE_TIE = 0.9;
+  localparam real SIDE_MARGIN = 0.05;
 
   // Register offsets
   localparam logic [11:0] OFS_CONTROL = 12'h000;
@@ -357,7 +357,7 @@ module tb_acq_bench #(
     int numpy_reported_phase;
     real numpy_refined_phase;
     real numpy_refined_doppler;
-    real numpy_side_ratio;
+    real numpy_side_margin;
     int ideal_bin;
     int ideal_phase;
     int ideal_flag;
@@ -424,7 +424,7 @@ module tb_acq_bench #(
         numpy_reported_phase,
         numpy_refined_phase,
         numpy_refined_doppler,
-        numpy_side_ratio
+        numpy_side_margin
     );
     if (count != 4) $fatal(1, "%s: no refined line in expect.txt", label);
     $fclose(file);
@@ -517,9 +517,9 @@ module tb_acq_bench #(
               ) <= REFINED_PHASE_TOLERANCE, $sformatf(
               "%s: refined code phase within %.2f sample of NumPy", label, REFINED_PHASE_TOLERANCE
               ));
-        // Two neighbour metrics within a tenth of each other may pick either side, so only the
+        // Neighbour metrics closer than the fixed-point error may pick either side, so only the
         // size of the offset is compared then.
-        if (numpy_side_ratio > SIDE_TIE && dut_bin == numpy_bin) begin
+        if (numpy_side_margin < SIDE_MARGIN && dut_bin == numpy_bin) begin
           check(abs_real(
                 abs_real(
                     dut_refined_doppler - real'(dut_bin)
