@@ -53,10 +53,6 @@ module bbp_acq_ctrl
     output logic        [  POS_W-1:0] flip_below,
     // Accumulator
     output logic                      accum_clear,
-    // Surface records
-    output logic                      surface_start,
-    output logic signed [        7:0] surface_bin,
-    input  logic                      surface_done,
     output logic        [  POS_W-1:0] probe_phase,
     input  logic                      frame_done,
     input  logic        [VALUE_W-1:0] frame_probe,
@@ -69,6 +65,10 @@ module bbp_acq_ctrl
     input  logic        [VALUE_W-1:0] bin_second_value,
     input  logic        [  POS_W-1:0] bin_second_phase,
     input  logic        [  SUM_W-1:0] bin_surface_sum,
+    // Surface records
+    output logic                      surface_start,
+    output logic signed [        7:0] surface_bin,
+    input  logic                      surface_done,
     // Result
     output logic                      result_valid,
     input  logic                      result_taken,
