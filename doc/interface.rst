@@ -3700,8 +3700,11 @@ front-end levels.
 
 The surface records are checked for their count, order and header fields. The largest cell over
 all bins must equal the peak value of the result record at n*, and its neighbours must equal P−
-and P+. Every cell of the middle bin, divided by the peak value, must lie within 0.03 of the
-NumPy surface divided by its peak.
+and P+. For this stimulus (seed 1001 at 40 dB-Hz, bins −14 to −12), every cell of the middle
+bin, divided by the peak value, must lie within 0.03 of the NumPy surface divided by its peak.
+This is a tolerance of the testbench, not a bound for every signal. The 8-bit spectra and the
+halving at every FFT stage add noise of their own, so a weaker peak can show larger
+differences.
 
 The model also runs an ideal search for each seed, with a true exponential mixer, an
 integrate-and-dump window centred on each output instant, no requantization and floating-point
