@@ -3220,6 +3220,11 @@ Output slot t of a frame holds bin bitrev14(t) (one path). With two paths, path 
 holds bin 2·bitrev13(t) + p. Against NumPy's FFT divided by 16,384, the core stays within
 1 LSB RMS and 8 LSB peak per component.
 
+Note that rounding half up biases each halving upward, so a transform's error has a mean of about
+half an LSB per component, and part of it gathers at a few fixed output slots. In a correlation
+these are fixed code phases (near 0, for example), where the surface of a weak peak can read
+several percent of the noise floor high.
+
 .. list-table:: FFT input placement
    :header-rows: 1
 
