@@ -3707,6 +3707,11 @@ Output slot t of a frame holds bin bitrev14(t) (one path). With two paths, path 
 holds bin 2·bitrev13(t) + p. Against NumPy's FFT divided by 16,384, the core stays within
 1 LSB RMS and 8 LSB peak per component.
 
+Note that rounding half up biases each halving upward, so a transform's error has a mean of about
+half an LSB per component, and part of it gathers at a few fixed output slots. In a correlation
+these are fixed code phases (near 0, for example), where the surface of a weak peak can read
+several percent of the noise floor high.
+
 .. list-table:: FFT input placement
    :header-rows: 1
 
@@ -3812,7 +3817,9 @@ neighbour lies above c (−1 below), the offset is
 where isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit
 two's complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the
 reported bin. The overlay metrics of the three bins are the sums of the five kept block powers
-described in the overlay rule.
+described in the overlay rule. Note that each metric holds the noise of a single cell, so near
+the centre of a bin, where both neighbours hold mostly noise, the estimate leans toward the
+stronger one. Its measured accuracy is given under Timing.
 
 Result record
 -------------
@@ -4089,16 +4096,27 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - 4,920,972 cycles (13.36 ms)
      - none
    * - seeds right at 40 dB-Hz (seeds 1001 to 1050)
-     - 46 of 50
+     - 47 of 50 (ideal search 47 of 50)
      - 48 of 50, missed
+   * - refined code phase error, same seeds
+     - 0.133 sample RMS, 0.343 largest
+     - none
+   * - refined Doppler error, same seeds
+     - 47.6 Hz RMS, 122.3 Hz largest
+     - none
+
+The surface figure was measured with a record host that takes a header in three cycles of four
+and never waits for memory.
 
 A search counts as right when it reports the bin nearest the true Doppler and a code phase
-within one sample of the true one. The reported bin and code phase agreed with the NumPy model of
-this specification for all 50 seeds. Three misses had a Doppler within 13 Hz of a bin edge, where
-the two bins are equally likely, and in two of them the overlay rule moved a correct bin across
-the edge. The fourth reported the right bin with a code phase 1.02 samples before the truth,
-which is the half-sample integrate-and-dump delay plus noise. The overlay rule moved the bin in
-8 of the 50 searches and 6 of those moves were right.
+within one sample of the true one. The reported bin agreed with the NumPy model of this
+specification for all 50 seeds, and the reported code phase within one sample. The three misses (seeds 1012, 1044 and 1049) have a Doppler
+within 13 Hz of a bin edge, where the overlay rule picked the other bin. The ideal search of the
+model also misses three seeds of this kind (1012, 1044 and 1047), so these misses are not a loss of
+the fixed-point steps. In the model, neither the requantization, the 8-bit spectra with their
+exponents nor the halving at every FFT stage changes the reported bin or the peak code phase n*
+of any of the 50 seeds. Before the code phase was refined, one more seed (1026) reported n* 1.02 samples before
+the truth, because of the half-sample delay of the integrate-and-dump window.
 
 Memories
 --------
@@ -4166,14 +4184,19 @@ refinement) in floating point from the samples the testbench feeds. The design m
 same bin and a code phase within one sample. Its neighbour ratios to the peak must agree within
 0.05, its second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. When the surface
 peak lies at the same n*, the refined code phase must agree within 0.1 sample and the refined
-Doppler within 0.05 bin. The stimulus is an E1-like signal with a random 4,092-chip code,
+Doppler within 0.05 bin. When the two neighbour metrics of b* differ by less than 0.05 of the
+largest of the three metrics, either neighbour may be used, and only the size of the Doppler
+offset is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
 front-end levels.
 
 The surface records are checked for their count, order and header fields. The largest cell over
 all bins must equal the peak value of the result record at n*, and its neighbours must equal P−
-and P+. Every cell of the middle bin, divided by the peak value, must lie within 0.03 of the
-NumPy surface divided by its peak.
+and P+. For this stimulus (seed 1001 at 40 dB-Hz, bins −14 to −12), every cell of the middle
+bin, divided by the peak value, must lie within 0.03 of the NumPy surface divided by its peak.
+This is a tolerance of the testbench, not a bound for every signal. The 8-bit spectra and the
+halving at every FFT stage add noise of their own, so a weaker peak can show larger
+differences.
 
 The model also runs an ideal search for each seed, with a true exponential mixer, an
 integrate-and-dump window centred on each output instant, no requantization and floating-point
