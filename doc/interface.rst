@@ -2233,10 +2233,7 @@ Lock engine
 
 The loop engine passes every full update (late or not) to the lock engine with the channel, the
 boundary time, ``ph``, ``dph`` with its validity, ``mag_p``, ``mag_n`` and the lock settings of the
-channel's profile. For bit and symbol synchronization it also passes the dump's ``epoch`` and
-``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
-``sign_dp`` (1 for a negative sum). A start passes a clear, which zeroes every field below, the
-synchronization state and both results. It does not change the synchronization settings.
+channel's profile. A start passes a clear, which zeroes every field below and both results.
 
 C/N0
 ~~~~
@@ -2304,6 +2301,11 @@ answered count in the same way and does not change it.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
+
+For bit and symbol synchronization the loop engine also passes the dump's ``epoch`` and
+``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
+``sign_dp`` (1 for a negative sum). The clear of a start zeroes the synchronization state, but it
+does not change the synchronization settings.
 
 Bit synchronization finds the 20 ms data bit edges of a signal with 1 ms code periods (GPS L1
 C/A). It needs ``int_periods`` = 1 and a phase-locked Costas loop (mode 1) on the prompt that
@@ -2454,6 +2456,10 @@ end. If blocks end faster than that, the bound from the end of a block is twice 
 asserts the entry bound and the lock engine's checker asserts the delay of one update. Both are
 also proved with SymbiYosys (see `Lock engine verification`_).
 
+The lock engine takes an update every 24 cycles at most, from the cycle it accepts the update to
+the write of its result. Bit and symbol synchronization run beside the C/N0 estimator in 10 of
+those cycles, so they add none.
+
 Registers
 ---------
 
@@ -2601,26 +2607,6 @@ applies from the first update that the engine takes after the write is acknowled
      - ``SYNC_SYM_THRESH``
      - 10:0 ``SYM_MIN``, 26:16 ``SYM_MARGIN``
 
-Special cases
--------------
-
-Core reset clears every channel to stopped, every pending command, the queue, the lock results
-and every counter. While ``rst_n`` is low, no dump, lock update or register access is accepted.
-The loop and lock state RAMs are not cleared, because a start clears the channel's own state
-before use. A command written while the block is in reset is lost.
-
-The queue grants one slice per cycle, in round-robin order, while it has room. A slice whose
-dump is not granted keeps offering it, so no dump is lost. Sixteen slices can dump in one round
-while the previous round's dumps are still queued, and a full queue only delays the slices'
-buffers.
-
-The engine takes 145 cycles per full update in a full queue (measured in the unit testbench) and
-shows the figure of the last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
-
-The lock engine takes an update every 24 cycles at most, from the cycle it accepts the update to
-the write of its result. Bit and symbol synchronization run beside the C/N0 estimator in 10 of
-those cycles, so they add none.
-
 Lock engine verification
 ------------------------
 
@@ -2680,6 +2666,22 @@ Each proof has a cover task that reaches a block waiting for an update (``lock_d
 publication while a slice still holds a dump (``loop_done``). The bounded proof fails within its
 depth on a tracker that takes its mark before the slices are clear, and on one that waits for an
 empty queue instead of following the dump order.
+
+Special cases
+-------------
+
+Core reset clears every channel to stopped, every pending command, the queue, the lock results
+and every counter. While ``rst_n`` is low, no dump, lock update or register access is accepted.
+The loop and lock state RAMs are not cleared, because a start clears the channel's own state
+before use. A command written while the block is in reset is lost.
+
+The queue grants one slice per cycle, in round-robin order, while it has room. A slice whose
+dump is not granted keeps offering it, so no dump is lost. Sixteen slices can dump in one round
+while the previous round's dumps are still queued, and a full queue only delays the slices'
+buffers.
+
+The engine takes 145 cycles per full update in a full queue (measured in the unit testbench) and
+shows the figure of the last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
 
 Not built
 ---------

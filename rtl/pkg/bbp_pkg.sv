@@ -263,6 +263,15 @@ package bbp_pkg;
   localparam int unsigned LOOP_COEF_W = 16;
   localparam int unsigned LOOP_SHIFT_W = 5;
 
+  // Bit and symbol synchronization
+  localparam int unsigned BIT_BINS = 20;
+  localparam int unsigned BIT_BIN_W = 7;
+  localparam int unsigned SYM_MAX_LEN = 32;
+  localparam int unsigned SYNC_OFFSET_W = 5;
+  localparam int unsigned SYNC_WINDOW_W = 11;
+  localparam int unsigned SYM_SUM_W = 7;
+  localparam int unsigned SYM_SCORE_W = 11;
+
   typedef struct packed {
     logic signed [LOOP_COEF_W-1:0]  coef;
     logic [LOOP_SHIFT_W-1:0]        shift;
@@ -281,15 +290,6 @@ package bbp_pkg;
     logic [PLI_W-1:0]               pli_threshold;
     logic [LOOP_PHASE_W-1:0]        slip_threshold;
   } loop_profile_t;
-
-  // Bit and symbol synchronization
-  localparam int unsigned BIT_BINS = 20;
-  localparam int unsigned BIT_BIN_W = 7;
-  localparam int unsigned SYM_MAX_LEN = 32;
-  localparam int unsigned SYNC_OFFSET_W = 5;
-  localparam int unsigned SYNC_WINDOW_W = 11;
-  localparam int unsigned SYM_SUM_W = 7;
-  localparam int unsigned SYM_SCORE_W = 11;
 
   typedef struct packed {
     logic [CN0_W-1:0]               cn0;
