@@ -28,7 +28,6 @@ module bbp_loop
   localparam int unsigned TAG_W = 4;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned ARG_ADDR_W = $clog2(NUM_CH) + 3;
-  localparam int unsigned DONE_BOUND_W = 24;
 
   loop_profile_t [ LOOP_PROFILES-1:0]            profile;
   logic          [     MAX_BANDS-1:0][FCW_W-1:0] fcw_if;
@@ -112,6 +111,9 @@ module bbp_loop
       end
     end
   end
+
+  // Compare dump boundaries in 24 bits, enough for dumps within 2,048 blocks
+  localparam int unsigned DONE_BOUND_W = 24;
 
   logic                                    entry_open;
   logic                                    entry_finished;
