@@ -2327,8 +2327,8 @@ from 0. A window that fails the test clears ``bit_sync``, which is how sync is l
 ``BIT_EN`` at 0 clears the histogram, the window count, ``bit_sync`` and ``bit_offset``.
 
 With ``bit_sync`` set, every data bit begins with the integration whose dump carries an ``epoch``
-``e`` with ``e mod 20 = bit_offset``. With 2,000 comparisons (about 100 bits) a window of
-``BIT_MIN`` = 30 and ``BIT_MARGIN`` = 15 is a reasonable start for 30 dB-Hz and above.
+``e`` with ``e mod 20 = bit_offset``. The unit testbench finds the edge with a window of 1,000
+comparisons (50 bits), ``BIT_MIN`` = 15 and ``BIT_MARGIN`` = 8 on signs with 3% errors.
 
 Symbol synchronization
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2340,9 +2340,9 @@ example the L5 and E5a NH10 on the data component, NH20 on the pilot or the E1-C
 to the selected prompt over one index period (bit ``i`` for ``ovl_index`` = ``i``). For the data
 overlay these are the bits from ``ovl_data_base``. The replica's own index may start anywhere.
 ``SYM_SOURCE`` selects the sign as for bit synchronization. An ``ovl_index`` of ``N`` or more gives
-undefined symbol results. Overlays longer than 32 bits (the
-100-bit E5a pilot code and the 1,800-bit L1C overlay) are not searched. You align them with the
-secondary-index command from the time of week.
+undefined symbol results. Overlays longer than 32 bits (the 100-bit E5a pilot code and the
+1,800-bit L1C overlay) are not searched. You align them with the secondary-index command from
+the time of week.
 
 The integration of a dump with overlay index ``x_d`` was made with the replica index
 ``x = x_d - 1``, or ``N - 1`` when ``x_d`` is 0. The engine removes the replica's overlay bit
@@ -2372,8 +2372,9 @@ channel's epoch count reads ``SYM_EPOCH``. Both keep their values until the next
 the next start, also while ``SYM_EN`` is 0.
 
 A period contributes ``N`` to its offset when every sign is right, so a window of ``W`` updates
-gives at most ``W`` (less the first partial period) to the right offset. For the NH20 pilot, a
-window of 400 updates with ``SYM_MIN`` = 300 and ``SYM_MARGIN`` = 100 is a reasonable start.
+gives at most ``W`` (less the first partial period) to the right offset. The unit testbench finds
+the NH20 offset with a window of 200 updates, ``SYM_MIN`` = 120 and ``SYM_MARGIN`` = 40 on signs
+with 10% errors.
 
 To align the replica, read ``SYNC_STATUS``, ``SYM_EPOCH`` and ``SYM_INDEX`` while ``sym_lock`` is
 set, choose an epoch count ``E`` that the channel has not reached yet, and issue the
