@@ -2595,7 +2595,9 @@ last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
 Not built
 ---------
 
-Bit and symbol synchronization are not built.
+Bit and symbol synchronization are not built. The slice does not yet apply the overlay index of
+an entry with ``ovl_set`` high, so a secondary-index command is served, reported and counted as
+above but leaves the channel's overlay index unchanged.
 
 Measurements, time base and PPS
 ===============================
