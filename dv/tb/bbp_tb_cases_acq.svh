@@ -150,12 +150,15 @@
 
   // Judge a result against the generator's truth and its own consistency
   function void acq_check_result(record_board::acq_result_t result, acq_target_t target,
-                                 string label);
+                                 string label, bit edge_either = 1'b0);
     real true_phase = bbp_model_acq_code_phase(
         env.model, target.sat, longint'(acq_snap_index), int'(acq_snap_phase));
     real true_offset = bbp_model_acq_doppler(
         env.model, target.sat, longint'(acq_snap_index) + 409_200, acq_center);
     int true_bin = bbp_model_acq_bin(true_offset);
+    real from_edge = true_offset / ACQ_BIN_HZ - $floor(true_offset / ACQ_BIN_HZ) - 0.5;
+    bit at_edge = edge_either && from_edge * ACQ_BIN_HZ <= 15.0 && from_edge * ACQ_BIN_HZ >= -15.0;
+    int other_bin = from_edge < 0.0 ? true_bin + 1 : true_bin - 1;
     real error = acq_phase_difference(real'(result.code_phase), true_phase);
     real second_distance = acq_phase_difference(real'(result.second_phase),
                                                 real'(result.peak_phase));
@@ -206,9 +209,21 @@
     tb_log::check(result.exponent % 2 == 0, $sformatf(
                   "%s: odd surface exponent %0d", label, result.exponent));
 
-    // Right search
-    tb_log::check(result.bin == true_bin, $sformatf(
-                  "%s: bin %0d, true Doppler is nearest bin %0d", label, result.bin, true_bin));
+    // Right search, where a Doppler within 15 Hz of a bin edge may take either bin
+    if (at_edge) begin
+      tb_log::note($sformatf("%s: true Doppler %.1f Hz from the edge of bins %0d and %0d", label,
+                             from_edge * ACQ_BIN_HZ, true_bin, other_bin));
+      tb_log::check(result.bin == true_bin || result.bin == other_bin, $sformatf(
+                    "%s: bin %0d, true Doppler lies between bins %0d and %0d",
+                    label,
+                    result.bin,
+                    true_bin,
+                    other_bin
+                    ));
+    end else begin
+      tb_log::check(result.bin == true_bin, $sformatf(
+                    "%s: bin %0d, true Doppler is nearest bin %0d", label, result.bin, true_bin));
+    end
     tb_log::check(error >= -1.0 && error <= 1.0, $sformatf(
                   "%s: code phase %0d is %.3f samples from the true %.3f",
                   label,
@@ -593,7 +608,7 @@
       return;
     end
     result = env.board.acq_results[0];
-    acq_check_result(result, target, "search");
+    acq_check_result(result, target, "search", 1'b1);
 
     // Convert the result to a start a few blocks ahead. The code NCO runs the very-early tap,
     // so it is started tap_prompt samples ahead of the received code to align the prompt.
