@@ -292,7 +292,7 @@ class Search:
             return store_mantissas(spectrum)
         return spectrum, 0
 
-    def block_power(self, block, rotated, exponent_r):
+    def block_power(self, block, rotated):
         product = self.spectra[block] * np.conj(rotated)
         if 'store' in self.steps:
             shift = self.top - self.exponents[block]
@@ -307,12 +307,11 @@ class Search:
             power = np.abs(np.fft.ifft(product)) ** 2
         return power
 
-    def surface(self, b, reference=None):
-        reference = self.reference if reference is None else reference
-        rotated = np.roll(reference, b)
+    def surface(self, b):
+        rotated = np.roll(self.reference, b)
         total = np.zeros(POINTS)
         for block in range(BLOCKS):
-            total += self.block_power(block, rotated, 0)
+            total += self.block_power(block, rotated)
         return np.minimum(total, 2.0**32 - 1) if 'halve' in self.steps else total
 
     def run(self, first_bin, count):
@@ -335,8 +334,8 @@ class Search:
             b = int(self.bins[self.peak_index]) + offset
             total = 0.0
             for block in range(BLOCKS):
-                plain = self.block_power(block, np.roll(self.reference, b), 0)[phase]
-                flip = self.block_power(block, np.roll(flipped_reference, b), 0)[phase]
+                plain = self.block_power(block, np.roll(self.reference, b))[phase]
+                flip = self.block_power(block, np.roll(flipped_reference, b))[phase]
                 if 'store' in self.steps:
                     plain = np.floor(plain / 2.0**max(drop, 0))
                     flip = np.floor(flip / 2.0**max(-drop, 0))
@@ -457,7 +456,8 @@ def check(args):
                      f"{total / peak:.6f} {peak / runner_up if runner_up else 1e9:.6f}\n")
         handle.write(f"{ideal_bin} {ideal.peak_phase} {int(ideal_hit)} "
                      f"{int(ideal_hit_unrefined)}\n")
-        handle.write(f"{reported_phase} {refined_phase:.4f} {refined_doppler:.4f}\n")
+        margin = abs(metric[2] - metric[0]) / max(metric)
+        handle.write(f"{reported_phase} {refined_phase:.4f} {refined_doppler:.4f} {margin:.4f}\n")
     print(f"acq_model: truth bin {truth_bin} phase {truth_phase:.2f}; NumPy peak bin "
           f"{int(bins[peak_index])} phase {peak_phase}, peak over next bin {peak / runner_up:.2f}, "
           f"overlay rule bin {rule_bin}, refined phase {refined_phase:.3f} Doppler "
