@@ -610,11 +610,10 @@
     result = env.board.acq_results[0];
     acq_check_result(result, target, "search", 1'b1);
 
-    // Convert the result to a start a few blocks ahead. The code NCO runs the very-early tap,
-    // so it is started tap_prompt samples ahead of the received code to align the prompt.
+    // Convert the result to a start a few blocks ahead
     acq_estimate(result, epoch_index, carrier_hz);
     start_block = env.time_now() / 4092 + 4;
-    start_time = 4092 * start_block + longint'(ch.tap_prompt);
+    start_time = 4092 * start_block;
     chips = (real'(start_time) - epoch_index) * 1.023e6 / 40.92e6 *
         (1.0 + (carrier_hz - fw.band_if_hz[0]) / (band_k(0) * 10.23e6));
     chips = chips - 4092.0 * $floor(chips / 4092.0);
