@@ -3220,6 +3220,11 @@ Output slot t of a frame holds bin bitrev14(t) (one path). With two paths, path 
 holds bin 2·bitrev13(t) + p. Against NumPy's FFT divided by 16,384, the core stays within
 1 LSB RMS and 8 LSB peak per component.
 
+Note that rounding half up biases each halving upward, so a transform's error has a mean of about
+half an LSB per component, and part of it gathers at a few fixed output slots. In a correlation
+these are fixed code phases (near 0, for example), where the surface of a weak peak can read
+several percent of the noise floor high.
+
 .. list-table:: FFT input placement
    :header-rows: 1
 
@@ -3700,8 +3705,11 @@ front-end levels.
 
 The surface records are checked for their count, order and header fields. The largest cell over
 all bins must equal the peak value of the result record at n*, and its neighbours must equal P−
-and P+. Every cell of the middle bin, divided by the peak value, must lie within 0.03 of the
-NumPy surface divided by its peak.
+and P+. For this stimulus (seed 1001 at 40 dB-Hz, bins −14 to −12), every cell of the middle
+bin, divided by the peak value, must lie within 0.03 of the NumPy surface divided by its peak.
+This is a tolerance of the testbench, not a bound for every signal. The 8-bit spectra and the
+halving at every FFT stage add noise of their own, so a weaker peak can show larger
+differences.
 
 The model also runs an ideal search for each seed, with a true exponential mixer, an
 integrate-and-dump window centred on each output instant, no requantization and floating-point
