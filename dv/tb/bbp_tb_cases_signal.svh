@@ -414,20 +414,32 @@
     return noise > 0.0 ? power / noise : 0.0;
   endfunction
 
-  // Every channel of a list tracks its signal, so its prompt stands well above the noise
+  // Every channel of a list tracks its signal, so its prompt stands well above the noise once
+  // the loops have pulled in. Channels with 1 ms codes are judged after their first 2 ms.
   task check_tracking(int unsigned list[$], longint after = 0);
     foreach (list[k]) begin
       int unsigned channel = list[k];
+      real replica_power = prompt_power[fw.channels[channel].rep_profile];
+      longint settled = after;
+      int unsigned used_all;
       int unsigned used;
+      real ratio_all;
       real ratio;
-      ratio = power_over_noise(channel, CORR_P, prompt_power[fw.channels[channel].rep_profile],
-                               used, after);
+
+      if (integration_samples(channel) < 41000.0) begin
+        longint pulled_in = 4092 * fw.channels[channel].start_block + 2 * 40920;
+        if (pulled_in > settled) settled = pulled_in;
+      end
+      ratio_all = power_over_noise(channel, CORR_P, replica_power, used_all, after);
+      ratio = power_over_noise(channel, CORR_P, replica_power, used, settled);
       tb_log::note($sformatf(
-                   "channel %0d (%s): prompt %0.1f times the noise correlator over %0d records",
+                   "channel %0d (%s): prompt %0.1f times the noise correlator over %0d records, %0.1f over all %0d",
                    channel,
                    signals[channel].name,
                    ratio,
-                   used
+                   used,
+                   ratio_all,
+                   used_all
                    ));
       tb_log::check(used > 0, $sformatf("channel %0d: no clean correlation record", channel));
       tb_log::check(ratio > 3.0, $sformatf(
@@ -436,6 +448,18 @@
                     signals[channel].name,
                     ratio
                     ));
+      if (ratio <= 3.0) show_prompt_history(channel);
+    end
+  endtask
+
+  // Print the prompt and noise power of every record of a channel
+  task show_prompt_history(int unsigned channel);
+    record_board::record_t history[$];
+    check.corr_records(channel, history);
+    foreach (history[k]) begin
+      tb_log::note($sformatf("channel %0d at %0d: flags 0x%02h, prompt %0.3g, noise %0.3g", channel,
+                             history[k].time_stamp, history[k].flags, record_power(
+                             history[k], CORR_P), record_power(history[k], CORR_N)));
     end
   endtask
 
