@@ -25,7 +25,7 @@ list carries the same entry.
      - Every replica group has its own BOC(6,1) sign bit, used in the BOC(6,1), time-multiplexed
        and CBOC modes.
      - ``tb_loop_targets`` (multipath bias on CBOC with TM6(0.5)); ``tb_slice`` (TM6 and CBOC
-       replicas against the reference)
+       replicas against the reference); top-level case ``sig_e1_cboc``
    * - R2
      - A stopped channel restarted on a new satellite inherited the old shadow entry, the old loop
        and lock state and a queued dump of the old satellite, and there was no way to load the
@@ -145,7 +145,8 @@ list carries the same entry.
      - high
      - The ring stores the position of a break with its block and replays the discontinuity bit
        on that sample, and the slice flags the integration that contains it.
-     - ``tb_ring``, ``tb_slice``; top-level case ``review_disc_flag``
+     - ``tb_ring``, ``tb_slice``; top-level cases ``review_disc_flag`` and
+       ``corner_three_breaks`` (three breaks in one block)
    * - S5
      - The lock state joined to a measurement depended on the round number and on how deep the
        loop queue was.
