@@ -45,6 +45,9 @@
   logic [31:0] early_notch_ctrl[MAX_BANDS][2];
   bit early_writes;
 
+  // Code error of the starts in run_signal_list, in chips
+  real start_code_error = 0.05;
+
   // Mean prompt replica power of each replica profile, for the tracking check
   real prompt_power[REP_PROFILES];
 
@@ -517,7 +520,7 @@
 
     start_block = env.time_now() / 4092 + 4;
     tb_log::note($sformatf("starting %0d channels at block %0d", list.size(), start_block));
-    foreach (list[k]) start_signal(list[k], start_block);
+    foreach (list[k]) start_signal(list[k], start_block, start_code_error);
     measure_from(start_block);
 
     env.wait_time(3 * 4096);
@@ -592,6 +595,9 @@
     int unsigned records = 0;
     real second_moment;
 
+    // Start on the true code phase, because the BOC(6,1) peak is only 1/12 chip wide and the
+    // slow DLL would not remove a start error within the run
+    start_code_error = 0.0;
     names = '{"l1ca", "e1", "l1c", "l5", "l2cm", "l2ca"};
     run_signal_list(names, 2,
                     list);
