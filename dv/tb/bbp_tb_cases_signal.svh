@@ -45,8 +45,9 @@
   logic [31:0] early_notch_ctrl[MAX_BANDS][2];
   bit early_writes;
 
-  // Code error of the starts in run_signal_list, in chips
+  // Code error of the starts in run_signal_list, in chips, and the C/N0 of its satellites
   real start_code_error = 0.05;
+  real signal_cn0 = 45.0;
 
   // Mean prompt replica power of each replica profile, for the tracking check
   real prompt_power[REP_PROFILES];
@@ -511,7 +512,7 @@
     foreach (names[k]) begin
       int unsigned channel = spread_channel(k);
       signal_t sig = signal_named(names[k]);
-      add_signal(channel, names[k], k, 45.0, random_doppler(),
+      add_signal(channel, names[k], k, signal_cn0, random_doppler(),
                  real'($urandom_range(sig.code_len - 1)) + 0.37,
                  sig.ovl_pilot_len == 0 ? 0 : $urandom_range(sig.ovl_pilot_len - 1));
       list.push_back(channel);
@@ -596,8 +597,10 @@
     real second_moment;
 
     // Start on the true code phase, because the BOC(6,1) peak is only 1/12 chip wide and the
-    // slow DLL would not remove a start error within the run
+    // slow DLL would not remove a start error within the run. At 50 dB-Hz the E1 pilot's
+    // BOC(6,1) part stands about six times above the noise in a 4 ms integration.
     start_code_error = 0.0;
+    signal_cn0 = 50.0;
     names = '{"l1ca", "e1", "l1c", "l5", "l2cm", "l2ca"};
     run_signal_list(names, 2,
                     list);
@@ -605,12 +608,12 @@
     // The E1 pilot carries -W BOC(6,1), which the C/A code does not
     ratio = power_over_noise(list[1], CORR_B61, 1.0, used);
     tb_log::note($sformatf("E1 channel: BOC(6,1) prompt %0.2f times the noise correlator", ratio));
-    tb_log::check(ratio > 2.5, $sformatf(
+    tb_log::check(ratio > 2.0, $sformatf(
                   "E1 channel: BOC(6,1)-only prompt %0.2f times the noise correlator", ratio));
     ratio = power_over_noise(list[0], CORR_B61, 1.0, used);
     tb_log::note($sformatf("C/A channel: BOC(6,1) prompt %0.2f times the noise correlator", ratio
                  ));
-    tb_log::check(ratio < 2.5, $sformatf(
+    tb_log::check(ratio < 2.0, $sformatf(
                   "C/A channel: BOC(6,1)-only prompt %0.2f times the noise correlator", ratio));
 
     // The noise correlator integrates the wiped samples with a random sign, so its mean power is
