@@ -43,15 +43,19 @@ list carries the same entry.
      - high
      - Overrun is decided per round. A round starts on a block only if the writer has not entered
        its slot, otherwise that round's channels coast.
-     - ``tb_sched``, ``tb_ring``; the top-level overrun case with a fast sample clock is not built
-       yet
+     - ``tb_sched``, ``tb_ring``; top-level case ``corner_overrun`` (sample clock 12.4% fast),
+       which fails today because the scheduler checker ``a_round_ends`` fires before any round
+       coasts
    * - R4
      - Two blocks skipped in a row, or a boundary or latch inside a skipped block, were not
        covered by a one-block coast.
      - high
      - The slice coasts any number of blocks in closed form, and every boundary and latch inside a
        coasted block gives a dump or snapshot flagged overrun.
-     - ``tb_slice`` (two coasted blocks with a boundary and a latch inside); not yet at top level
+     - ``tb_slice`` (two coasted blocks with a boundary and a latch inside); top-level case
+       ``corner_overrun``, which fails today (see R3). A fast sample clock coasts a channel for
+       single blocks only, because the ring is written at most once every 8 cycles and a coasted
+       round wins back more than the round overhead lost in a block.
    * - R5
      - Each band FIFO was popped on its own, so a reset or overflow between two pops dropped a
        sample on one band only and left a permanent inter-band skew.
