@@ -112,7 +112,8 @@ list carries the same entry.
      - The multipath target is measured in a loop-level run fed by correlator values computed from
        the band-limited correlation at the true code error. Sample-level tests use realistic
        Doppler.
-     - ``tb_loop_targets``
+     - ``tb_loop_targets``; the top-level signal cases (``sig_l1ca``, ``sig_e1_cboc`` and the
+       others) track at random Doppler of up to 4 kHz
    * - R13
      - Fifty 20 ms acquisition snapshots at the real sample rate exceed the test budget at top
        level.
