@@ -68,7 +68,8 @@ list carries the same entry.
      - high
      - The divisor D is set per channel (120, 1,200 or 2,400 on L2), and a half-chip gate replica
        mode blanks the CL chips.
-     - ``tb_slice`` (half-gate replica); a top-level L2 tracking case is not built yet
+     - ``tb_slice`` (half-gate replica); top-level cases ``sig_l2`` (L2C CM with CL chips in
+       the signal, and the dividers 1,200 and 120) and ``sig_mixed``
    * - R7
      - One loop engine drains sixteen slices. With dumps at the end of one round and the start of
        the next, slice buffers overflowed and the update rate let the queue grow.
