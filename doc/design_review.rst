@@ -25,7 +25,7 @@ list carries the same entry.
      - Every replica group has its own BOC(6,1) sign bit, used in the BOC(6,1), time-multiplexed
        and CBOC modes.
      - ``tb_loop_targets`` (multipath bias on CBOC with TM6(0.5)); ``tb_slice`` (TM6 and CBOC
-       replicas against the reference)
+       replicas against the reference); top-level case ``sig_e1_cboc``
    * - R2
      - A stopped channel restarted on a new satellite inherited the old shadow entry, the old loop
        and lock state and a queued dump of the old satellite, and there was no way to load the
@@ -43,15 +43,19 @@ list carries the same entry.
      - high
      - Overrun is decided per round. A round starts on a block only if the writer has not entered
        its slot, otherwise that round's channels coast.
-     - ``tb_sched``, ``tb_ring``; the top-level overrun case with a fast sample clock is not built
-       yet
+     - ``tb_sched``, ``tb_ring``; top-level case ``corner_overrun`` (sample clock 12.4% fast),
+       which fails today because the scheduler checker ``a_round_ends`` fires before any round
+       coasts
    * - R4
      - Two blocks skipped in a row, or a boundary or latch inside a skipped block, were not
        covered by a one-block coast.
      - high
      - The slice coasts any number of blocks in closed form, and every boundary and latch inside a
        coasted block gives a dump or snapshot flagged overrun.
-     - ``tb_slice`` (two coasted blocks with a boundary and a latch inside); not yet at top level
+     - ``tb_slice`` (two coasted blocks with a boundary and a latch inside); top-level case
+       ``corner_overrun``, which fails today (see R3). A fast sample clock coasts a channel for
+       single blocks only, because the ring is written at most once every 8 cycles and a coasted
+       round wins back more than the round overhead lost in a block.
    * - R5
      - Each band FIFO was popped on its own, so a reset or overflow between two pops dropped a
        sample on one band only and left a permanent inter-band skew.
@@ -64,7 +68,8 @@ list carries the same entry.
      - high
      - The divisor D is set per channel (120, 1,200 or 2,400 on L2), and a half-chip gate replica
        mode blanks the CL chips.
-     - ``tb_slice`` (half-gate replica); a top-level L2 tracking case is not built yet
+     - ``tb_slice`` (half-gate replica); top-level cases ``sig_l2`` (L2C CM with CL chips in
+       the signal, and the dividers 1,200 and 120) and ``sig_mixed``
    * - R7
      - One loop engine drains sixteen slices. With dumps at the end of one round and the start of
        the next, slice buffers overflowed and the update rate let the queue grow.
@@ -109,7 +114,8 @@ list carries the same entry.
      - The multipath target is measured in a loop-level run fed by correlator values computed from
        the band-limited correlation at the true code error. Sample-level tests use realistic
        Doppler.
-     - ``tb_loop_targets``
+     - ``tb_loop_targets``; the top-level signal cases (``sig_l1ca``, ``sig_e1_cboc`` and the
+       others) track at random Doppler of up to 4 kHz
    * - R13
      - Fifty 20 ms acquisition snapshots at the real sample rate exceed the test budget at top
        level.
@@ -146,7 +152,8 @@ list carries the same entry.
      - high
      - The ring stores the position of a break with its block and replays the discontinuity bit
        on that sample, and the slice flags the integration that contains it.
-     - ``tb_ring``, ``tb_slice``; top-level case ``review_disc_flag``
+     - ``tb_ring``, ``tb_slice``; top-level cases ``review_disc_flag`` and
+       ``corner_three_breaks`` (three breaks in one block)
    * - S5
      - The lock state joined to a measurement depended on the round number and on how deep the
        loop queue was.
