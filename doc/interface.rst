@@ -2762,6 +2762,13 @@ The engine takes 145 cycles per full update in a full queue, and 160 cycles for 
 PLL uses the CBOC-matched prompt (both measured in the unit testbench). It shows the figure of the
 last update in ``UPDATE_CYCLES``. The budget is 255 and the target 200.
 
+Not built
+---------
+
+The slice does not yet apply the overlay index of an entry with ``ovl_set`` high, so a
+secondary-index command is served, reported and counted as above but leaves the channel's overlay
+index unchanged.
+
 Measurements, time base and PPS
 ===============================
 
