@@ -2376,10 +2376,7 @@ The loop engine passes every full update (late or not) to the lock engine with t
 boundary time, ``ph``, ``dph`` with its validity, ``mag_p``, ``mag_n`` and the lock settings of the
 channel's profile. The ``mag_prompt`` field of ``bbp_lock_if`` carries the magnitude of the prompt
 that the profile selects for C/N0 (``P`` or ``C``), and ``phase`` the ``ph`` of the prompt selected
-for the PLL. For bit and symbol synchronization it also passes the dump's ``epoch`` and
-``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
-``sign_dp`` (1 for a negative sum). A start passes a clear, which zeroes every field below, the
-synchronization state and both results. It does not change the synchronization settings.
+for the PLL. A start passes a clear, which zeroes every field below and both results.
 
 C/N0
 ~~~~
@@ -2448,6 +2445,11 @@ answered count in the same way and does not change it.
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
 
+For bit and symbol synchronization the loop engine also passes the dump's ``epoch`` and
+``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
+``sign_dp`` (1 for a negative sum). The clear of a start zeroes the synchronization state, but it
+does not change the synchronization settings.
+
 Bit synchronization finds the 20 ms data bit edges of a signal with 1 ms code periods (GPS L1
 C/A). It needs ``int_periods`` = 1 and a phase-locked Costas loop (mode 1) on the prompt that
 carries the data. ``BIT_SOURCE`` selects the sign: ``sign_p`` when 0, ``sign_dp`` when 1.
@@ -2468,8 +2470,8 @@ from 0. A window that fails the test clears ``bit_sync``, which is how sync is l
 ``BIT_EN`` at 0 clears the histogram, the window count, ``bit_sync`` and ``bit_offset``.
 
 With ``bit_sync`` set, every data bit begins with the integration whose dump carries an ``epoch``
-``e`` with ``e mod 20 = bit_offset``. With 2,000 comparisons (about 100 bits) a window of
-``BIT_MIN`` = 30 and ``BIT_MARGIN`` = 15 is a reasonable start for 30 dB-Hz and above.
+``e`` with ``e mod 20 = bit_offset``. The unit testbench finds the edge with a window of 1,000
+comparisons (50 bits), ``BIT_MIN`` = 15 and ``BIT_MARGIN`` = 8 on signs with 3% errors.
 
 Symbol synchronization
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2480,9 +2482,10 @@ example the L5 and E5a NH10 on the data component, NH20 on the pilot or the E1-C
 ``ovl_pilot_len`` = ``N``, and ``SYNC_PATTERN`` must hold the overlay bits that the replica applies
 to the selected prompt over one index period (bit ``i`` for ``ovl_index`` = ``i``). For the data
 overlay these are the bits from ``ovl_data_base``. The replica's own index may start anywhere.
-``SYM_SOURCE`` selects the sign as for bit synchronization. Overlays longer than 32 bits (the
-100-bit E5a pilot code and the 1,800-bit L1C overlay) are not searched. You align them with the
-secondary-index command from the time of week.
+``SYM_SOURCE`` selects the sign as for bit synchronization. An ``ovl_index`` of ``N`` or more gives
+undefined symbol results. Overlays longer than 32 bits (the 100-bit E5a pilot code and the
+1,800-bit L1C overlay) are not searched. You align them with the secondary-index command from
+the time of week.
 
 The integration of a dump with overlay index ``x_d`` was made with the replica index
 ``x = x_d - 1``, or ``N - 1`` when ``x_d`` is 0. The engine removes the replica's overlay bit
@@ -2508,11 +2511,13 @@ when ``N`` is 1). The channel is in symbol lock when ``best >= SYM_MIN`` and
 An update with ``SYM_EN`` at 0 clears the symbol state, ``sym_lock`` and ``sym_offset``. At a
 window end the engine also stores the update's ``epoch`` in ``SYM_EPOCH`` and
 ``(x_d + sym_offset) mod N`` in ``SYM_INDEX``, which is the signal's overlay index while the
-channel's epoch count reads ``SYM_EPOCH``.
+channel's epoch count reads ``SYM_EPOCH``. Both keep their values until the next window end or
+the next start, also while ``SYM_EN`` is 0.
 
 A period contributes ``N`` to its offset when every sign is right, so a window of ``W`` updates
-gives at most ``W`` (less the first partial period) to the right offset. For the NH20 pilot, a
-window of 400 updates with ``SYM_MIN`` = 300 and ``SYM_MARGIN`` = 100 is a reasonable start.
+gives at most ``W`` (less the first partial period) to the right offset. The unit testbench finds
+the NH20 offset with a window of 200 updates, ``SYM_MIN`` = 120 and ``SYM_MARGIN`` = 40 on signs
+with 10% errors.
 
 To align the replica, read ``SYNC_STATUS``, ``SYM_EPOCH`` and ``SYM_INDEX`` while ``sym_lock`` is
 set, choose an epoch count ``E`` that the channel has not reached yet, and issue the
@@ -2583,15 +2588,21 @@ The lock engine passes a new value on in the cycle after it arrives if no update
 and otherwise when the update in progress is written. It accepts one update at a time, so it
 delays the value by at most one update.
 
-The bound is counted in dump entries. After the end of block ``k`` the loop engine holds at most
-one entry in progress and 32 in its queue, and each slice at most two dumps of block ``k``. The
-round-robin grant serves every slice at least once in ``NUM_SLICES`` grants, so all of them enter
-the queue within ``2 NUM_SLICES`` grants. ``done_block`` therefore reaches ``k`` once the loop
-engine has finished at most ``33 + 2 NUM_SLICES`` entries after the end of block ``k`` (65 in the
-large build), with commands served in between and one lock update on top. At the update budget
-of 255 cycles that is 16,575 cycles, less than half a block. The bound checker of the loop engine
-asserts the entry bound and the lock engine's checker asserts the delay of one update. The
-``loop_done`` proof of ``make formal`` checks the same bound and the order at a small size.
+The bound is counted in dump entries. When the loop engine starts to follow block ``k`` it holds
+at most one entry in progress and 32 in its queue, and each slice at most two dumps of block
+``k``. The round-robin grant serves every slice at least once in ``NUM_SLICES`` grants, so all of
+them enter the queue within ``2 NUM_SLICES`` grants, and one more grant can land before the mark
+is taken. ``done_block`` therefore reaches ``k`` once the loop engine has finished at most
+``34 + 2 NUM_SLICES`` entries after it started to follow block ``k`` (66 in the large build), with
+commands served in between and one lock update on top. At the update budget of 255 cycles that is
+16,830 cycles, less than half a block, so in normal operation every block is followed from its
+end. If blocks end faster than that, the bound from the end of a block is twice as large. The bound checker of the loop engine
+asserts the entry bound and the lock engine's checker asserts the delay of one update. Both are
+also proved with SymbiYosys (see `Lock engine verification`_).
+
+The lock engine takes an update every 24 cycles at most, from the cycle it accepts the update to
+the write of its result. Bit and symbol synchronization run beside the C/N0 estimator in 10 of
+those cycles, so they add none.
 
 Registers
 ---------
@@ -2744,6 +2755,66 @@ applies from the first update that the engine takes after the write is acknowled
    * - 0x1B0
      - ``SYNC_SYM_THRESH``
      - 10:0 ``SYM_MIN``, 26:16 ``SYM_MARGIN``
+
+Lock engine verification
+------------------------
+
+The unit testbench ``dv/units/lock/tb_lock.sv`` (seed ``0x10C45EED00000001``, four slices) drives
+the lock engine as the loop engine does. A reference model in the testbench, written from this
+section, predicts ``bit_sync``, ``bit_offset``, ``sym_lock``, ``sym_offset``, ``SYM_EPOCH`` and
+``SYM_INDEX``, which the testbench compares through queries and the status registers. Independent
+of the model, it also checks that the found offsets are the true ones. It covers these cases:
+
+* 20 ms bits with 3% sign errors and gaps of dropped dumps, then random signs until sync is lost,
+  then a disabled channel
+* the NH20 pilot, the NH10 data overlay with a data bit per overlay period, the CS25 pilot and a
+  32-bit pattern, each from a random replica index and offset
+* the hand-off of each overlay: the index computed from ``SYM_INDEX`` and ``SYM_EPOCH`` is set at
+  the named epoch, after which the engine reports offset 0
+* settings read-back, partial writes, read-only and unlisted offsets and a channel beyond the build
+* drained blocks against an idle engine, an update in progress and updates back to back
+
+The testbench ``dv/units/lock/tb_lock_done.sv`` (seed ``0xD0E5B10C00000001``) runs the dump queue
+and the drained block tracker of the loop engine with 16 slices, an engine of 240 to 290 cycles
+per entry and 120 blocks, half with dumps spread over each round and half in a burst at its end.
+It checks that no block is published while a dump of it or an earlier block is in flight.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+     - Limit
+   * - longest wait of a drained block in the lock engine, updates back to back
+     - 11 cycles
+     - 24 cycles
+   * - longest wait of a block in the tracker, from the block end
+     - 15 entries, 3,839 cycles
+     - 66 entries
+
+``make formal`` runs two proofs of the drained block hand-over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size and depth
+     - Properties
+   * - ``lock_done``
+     - the lock engine with one slice and free update handshakes, unbounded (PDR)
+     - a waiting block is passed on within 24 cycles, a block that finds the engine idle is passed
+       on in the next cycle, and a block waits only while an update is in progress
+   * - ``loop_done``
+     - the dump queue and the tracker with two slices of two dumps, a queue of two entries and an
+       engine of one cycle per entry, bounded to 30 cycles
+     - no block is published while a dump of it or an earlier block is unfinished, the tracker's
+       counts match the queue, and a followed block is published within 8 entries (the queue
+       depth plus 2 plus ``2 NUM_SLICES``) and 24 cycles
+
+Each proof has a cover task that reaches a block waiting for an update (``lock_done``) and a
+publication while a slice still holds a dump (``loop_done``). The bounded proof fails within its
+depth on a tracker that takes its mark before the slices are clear, and on one that waits for an
+empty queue instead of following the dump order.
 
 Special cases
 -------------

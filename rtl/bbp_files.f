@@ -37,7 +37,9 @@ rtl/loop/bbp_loop_filter.sv
 rtl/loop/bbp_loop_aid.sv
 rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
+rtl/loop/bbp_loop_done.sv
 rtl/loop/bbp_loop.sv
+rtl/lock/bbp_lock_sync.sv
 rtl/lock/bbp_lock.sv
 rtl/meas/bbp_meas_set.sv
 rtl/meas/bbp_meas.sv
