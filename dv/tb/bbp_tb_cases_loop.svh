@@ -380,7 +380,7 @@
   // Bit synchronization on C/A-like channels with 20 ms data bits, then loss when the bits stop
   task bit_sync();
     int unsigned count = 2;
-    int unsigned window = 60;
+    int unsigned window = 40;
     int unsigned offset[2];
     bit found[2];
     longint start_block;
@@ -411,8 +411,8 @@
                              offset[channel]));
     end
 
-    // Read the sync state after every window; sync must come at the true offset within three
-    for (int unsigned round = 0; round < 3; round++) begin
+    // Read the sync state after every window; sync must come at the true offset within four
+    for (int unsigned round = 0; round < 4; round++) begin
       run_for_ms(window);
       for (int unsigned channel = 0; channel < count; channel++) begin
         env.rd(fw.page(channel) + R_SYNC_STATUS, status);
