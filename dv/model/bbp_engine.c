@@ -1054,6 +1054,13 @@ int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long samp
   if (type == BBP_REC_CORR && channel >= 0 && channel < BBP_CHANNELS) {
     bbp_channel *ch = &engine->channels[channel];
     if (pull_others(engine, sample_time) < 0) return -1;
+
+    /* Take the dump of this boundary now rather than run the channel on to its estimated time,
+     * which may lie past the time base and so ahead of the next command write */
+    if (bbp_engine_pending(engine, type, channel) == 0) {
+      if (advance_channel(engine, channel, sample_time + 1) < 0) return -1;
+      loop_process(engine, channel, -1, sample_time + 1);
+    }
     long long limit = loop_time(channel, sample_time);
     while (bbp_engine_pending(engine, type, channel) == 0 && ch->time <= limit) {
       long long next = ch->time + 1;
@@ -1076,11 +1083,13 @@ static long long channel_time(const bbp_engine *engine, int channel) {
 
 int bbp_engine_start(bbp_engine *engine, int channel, long long time_index, long long start_block,
                      int code_chip, long long code_frac, int ovl_index, long long carr_fcw) {
-  if (time_index < channel_time(engine, channel)) return -2;
+  if (time_index < channel_time(engine, channel) - BBP_COMMAND_LEAD) return -2;
   if (engine->loop_only && engine->time < time_index) engine->time = time_index;
   if (bbp_engine_channel_to(engine, channel, time_index) < 0) return -1;
+  bbp_engine_settle(engine, channel);
   bbp_channel *ch = &engine->channels[channel];
   if (ch->cmd_pending) return -4;
+  if (ch->time > 4092 * start_block) return -2;
   if (ch->cfg.code_div == 0 || ch->cfg.band == 3 || start_block < time_index / 4092 + 2) {
     ch->cmd_last_op = BBP_CMD_START;
     ch->cmd_last_result = 3;
@@ -1112,9 +1121,10 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
   else if (!strcmp(kind, "secondary")) opcode = BBP_CMD_SECONDARY;
   else if (!strcmp(kind, "profile")) opcode = BBP_CMD_PROFILE;
   else return -1;
-  if (time_index < channel_time(engine, channel)) return -2;
+  if (time_index < channel_time(engine, channel) - BBP_COMMAND_LEAD) return -2;
   if (engine->loop_only && engine->time < time_index) engine->time = time_index;
   if (bbp_engine_channel_to(engine, channel, time_index) < 0) return -1;
+  bbp_engine_settle(engine, channel);
   return bbp_loop_command(engine, channel, time_index, opcode, value, (int)value, value,
                           (int)value2);
 }

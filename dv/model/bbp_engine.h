@@ -22,6 +22,11 @@ extern "C" {
 /* Samples added to the estimated time at which the loop takes a dump, so that the model takes
  * it after the design and a command written in between is still open for the design's choice */
 #define BBP_LOOP_SLACK 600
+
+/* How far a channel of the model may have run past the time of a command write. A record check
+ * or a measurement set can take the model up to two blocks past the time base, and a command
+ * depends on the time of its write only through the design's choice and the window check. */
+#define BBP_COMMAND_LEAD (2 * 4092)
 #define BBP_DECISIONS 64
 #define BBP_SYNC_MAX 32
 
