@@ -176,8 +176,8 @@
       end
     end
 
-    // Let the last commands complete
-    for (int poll = 0; poll < 200; poll++) begin
+    // Let the last commands complete. A secondary-index command can wait for seven E1 periods.
+    for (int poll = 0; poll < 4000; poll++) begin
       int unsigned waiting = 0;
       collect_commands();
       foreach (in_flight_op[k]) if (in_flight_op[k] != 0) waiting++;
