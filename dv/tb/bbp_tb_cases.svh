@@ -66,7 +66,11 @@ class tb_cases;
       record_board::record_t history[$];
       if (!fw.channels[channel].configured) continue;
       check.corr_records(channel, history);
-      if (history.size() > 0) list.push_back(channel);
+      if (history.size() == 0) continue;
+      list.push_back(channel);
+
+      // Excuse the channel from the sets latched before its first boundary
+      check.allow_absence(channel, 0, longint'(history[0].time_stamp));
     end
     if (list.size() == 0) begin
       tb_log::note("invariants: no channel left a correlation record, nothing to check");

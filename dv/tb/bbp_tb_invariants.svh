@@ -29,13 +29,11 @@ class invariants;
   endfunction
 
   // Every sample from the start on lies in exactly one integration
-  function int unsigned check_tiling(int unsigned channel, real samples_per_period,
-                                     bit expect_complete);
+  function int unsigned check_tiling(int unsigned channel, real nominal, bit expect_complete);
     record_board::record_t list[$];
     longint start_sample = 4092 * fw.channels[channel].start_block;
     int unsigned periods = fw.channels[channel].int_periods == 0 ? 1 :
         fw.channels[channel].int_periods;
-    real nominal = samples_per_period * periods;
     longint previous_time;
     longint previous_epoch;
 
