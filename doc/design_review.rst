@@ -84,21 +84,24 @@ list carries the same entry.
      - medium
      - The command names the epoch count at which the index applies, and a count already past is
        refused.
-     - ``tb_loop`` (secondary index waiting for its boundary, served and refused); the slice does
-       not yet apply the overlay index of an entry, so no top-level case covers it
+     - ``tb_loop`` (secondary index waiting for its boundary, served and refused); ``tb_slice``
+       (index set at a block boundary, in priming and on a short data overlay); top-level case
+       ``sec_index`` (see the README's known issues)
    * - R9
      - Acquisition surfaces are far larger than the record FIFO, so the drop rule made the
        diagnostic mode impossible.
      - medium
      - Acquisition waits for FIFO space rather than dropping, and only tracking producers drop.
-     - ``tb_host`` (admission rules); surface mode not built yet
+     - ``tb_host`` (admission rules and the surface share); ``tb_acq`` (surface records); top-level
+       case ``acq_surface`` (long suite)
    * - R10
      - A 250 Hz bin can leave the handed-over Doppler 125 Hz off, beyond the pull-in of a 4 ms E1
        integration.
      - medium
      - The result carries both neighbouring bins at the peak code phase, the snapshot's start
        sample and the resampler phase.
-     - ``tb_acq``; the top-level hand-over case is not built yet
+     - ``tb_acq``; top-level case ``acq_handoff`` (long suite), which fails without phase lock
+       (see the README's known issues)
    * - R11
      - The overhead cap was stated as 11.1% of slice time, which replay spends idle by
        construction, and the prefetch cost was undercounted.
