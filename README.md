@@ -102,7 +102,7 @@ repository. A miss is stated as a miss.
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission and the lock engine's drained-block hand-over; record FIFO order bounded to depth 10, band FIFO order and no loss to depth 36, drained-block order and bound to depth 30 | `make formal` |
 | Scheduler size, large build | none stated | 53,422 cells and 9,288 flops with seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops | `make synth` (unit `sched`) |
-| Unit timing at 2,715 ps, ASAP7 slow corner, no wires | no negative slack | every unit met, including both former port feedthroughs (scheduler worst +999 ps, loop `dump.valid` to grant +924 ps); acquisition synthesized whole, +525 ps | `make synth` |
+| Unit timing at 2,715 ps, ASAP7 slow corner, no wires | no negative slack | met by every unit timed after this round of changes: scheduler +999 ps, loop +450 ps (`dump.valid` to grant +924 ps), lock +1,282 ps, slice +929 ps, ring +1,555 ps, front end +854 ps, acquisition synthesized whole +525 ps; the code store, measurement and host units were last timed before it | `syn/run_unit_timing.sh` (`make synth`) |
 | Whole small build, synthesis and floorplan, no wires | no negative slack after placement | 523,436 cells; +308 ps worst core setup slack (port to port), +741 ps register to register; placement not reached | `make pnr` (stopped at floorplan) |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
