@@ -127,14 +127,18 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 - `sym_sync` (long suite) has not been run to its end at the top level.
 - `corner_overrun` (long suite) fails: with the sample clock 12.4% fast, one channel's records
   run one behind the model after an unexpected record, and one E1 channel loses its prompt power.
-- `cmd_random` fails on one measurement set that holds one channel record fewer than the model,
-  because the model still estimates when a stop served by an update takes effect in the slice.
+- `cmd_random` fails 20 checks: one field of a channel 0 correlation record differs from the
+  model by one, and channel 101's measurement records run one set behind it. This is not
+  analysed yet; the model still estimates when a stop served by an update takes effect.
 - `retune_mid` fails: one channel counts two slips while retunes are written, against the case's
   expectation of none. Records and carrier phase match the model.
-- `sig_l5` fails: one channel loses its signal after about 2 ms with the testbench's loop profile.
-  Every record matches the model.
-- `sec_index` failed before the slice applied the overlay index and on a testbench tiling check,
-  both since fixed, and has not been rerun in full after the fixes.
+- `sig_mixed` fails: the C/A channel's BOC(6,1)-only prompt reads 2.38 times the noise
+  correlator, above the case's bound. Every record matches the model.
+- The top-level testbench's tracking profile (`firmware::tracking_profile`) has a proportional
+  PLL gain about 73 times, and an integral gain about 180 times, that of the 10 Hz loop in
+  `tb_loop_targets`, so top-level channels do not hold phase lock. This is the likely cause of the
+  `acq_handoff`, `bit_sync`, `retune_mid` and `sig_mixed` failures. The design and the model agree
+  on every record of these cases.
 - A fast sample clock coasts single blocks only at the top level, because the ring is written at
   most once every 8 cycles. Several coasted blocks in a row are covered by `tb_sched` and
   `tb_slice` only.
