@@ -98,7 +98,7 @@ repository. A miss is stated as a miss.
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,575 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.133 sample RMS (0.343 largest), 47.6 Hz RMS (122.3 Hz largest) | `make test-long` (`long_acq`) |
-| Records against the C model | bit for bit | every record matched in `track_one`, `capacity`, `cboc_prompt`, `sig_l1ca`, `sig_e1_cboc`, `sig_l1c_tmboc`, `sig_l2`, `sig_mixed`, `sig_l5`, the `corner_*` cases except `corner_overrun`, and `acq_search` (acquisition records against the generator's truth) | `make test-top`, `make test-top-long` |
+| Records against the C model | bit for bit | every record matched in `track_one`, `capacity`, `cboc_prompt`, `sig_l1ca`, `sig_e1_cboc`, `sig_l1c_tmboc`, `sig_l2`, `sig_mixed`, `sig_l5`, `sec_index`, the `corner_*` cases except `corner_overrun`, and `acq_search` (acquisition records against the generator's truth) | `make test-top`, `make test-top-long` |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission and the lock engine's drained-block hand-over; record FIFO order bounded to depth 10, band FIFO order and no loss to depth 36, drained-block order and bound to depth 30 | `make formal` |
 | Scheduler size, large build | none stated | 53,422 cells and 9,288 flops with seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops | `make synth` (unit `sched`) |
