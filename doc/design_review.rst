@@ -153,8 +153,8 @@ list carries the same entry.
      - A sample discontinuity flagged the integration running when the break arrived, while replay
        was a block behind, so the integration that holds the break went unflagged.
      - high
-     - The ring stores the position of a break with its block and replays the discontinuity bit
-       on that sample, and the slice flags the integration that contains it.
+     - Every ring word carries a mark of the break it holds, the replay raises the discontinuity
+       bit on that sample, and the slice flags the integration that contains it.
      - ``tb_ring``, ``tb_slice``; top-level cases ``review_disc_flag`` and
        ``corner_three_breaks`` (three breaks in one block)
    * - S5
