@@ -98,10 +98,15 @@ module formal_recfifo
   assign taken = valid & ready;
   assign free_beats = COUNT_W'(DEPTH) - held_beats;
 
+  // Keep the tracking share free of surface records
+  function automatic logic [COUNT_W-1:0] surface_reserve(input logic [7:0] record_type);
+    return (record_type == REC_ACQ_SURFACE) ? COUNT_W'(448) : '0;
+  endfunction
+
   always_comb begin
     for (int p = 0; p < NUM_PROD; p++) begin
       header_taken[p] = taken[p] && !in_record[p];
-      header_fits[p]  = COUNT_W'(length_in[p]) <= free_beats;
+      header_fits[p]  = COUNT_W'(length_in[p]) + surface_reserve(type_in[p]) <= free_beats;
     end
   end
 
