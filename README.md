@@ -101,7 +101,7 @@ repository. A miss is stated as a miss.
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.133 sample RMS (0.343 largest), 47.6 Hz RMS (122.3 Hz largest) | `make test-long` (`long_acq`) |
 | Records against the C model | bit for bit | every record matched in `track_one`, `capacity`, `cboc_prompt`, `sig_l1ca`, `sig_e1_cboc`, `sig_l1c_tmboc`, `sig_l2`, `sig_mixed`, `sig_l5`, `sec_index`, the `corner_*` cases except `corner_overrun`, and `acq_search` (acquisition records against the generator's truth) | `make test-top`, `make test-top-long` |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
-| Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.2% of lines, 97.0% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
+| Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.5% of lines, 97.7% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission and the lock engine's drained-block hand-over; record FIFO order bounded to depth 10, band FIFO order and no loss to depth 36, drained-block order and bound to depth 30 | `make formal` |
 | Scheduler size, large build | none stated | 53,422 cells and 9,288 flops with seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops | `make synth` (unit `sched`) |
 | Unit timing at 2,715 ps, ASAP7 slow corner, no wires | no negative slack | met by every unit timed after this round of changes: scheduler +999 ps, loop +450 ps (`dump.valid` to grant +924 ps), lock +1,282 ps, slice +929 ps, ring +1,555 ps, front end +854 ps, acquisition synthesized whole +525 ps; the code store, measurement and host units were last timed before it | `syn/run_unit_timing.sh` (`make synth`) |
