@@ -161,5 +161,9 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 - `rtl/lock/bbp_lock.sv` (775 lines of logic), `rtl/sched/bbp_sched.sv` (654),
   `rtl/loop/bbp_loop_engine.sv` (643), `rtl/slice/bbp_slice.sv` (629) and `rtl/acq/bbp_acq.sv`
   (622) are over the split guide of about 600 lines of logic.
+- CI takes about an hour and a half on eight cores (lint, elaboration and tests about 31 minutes,
+  then formal, coverage and mutants side by side), against the aim of half an hour.
+- `rtl/lib/bbp_ram_1r1w_mask.sv` and its macro wrapper in `syn/lib` repeat most of the plain
+  1R1W wrapper instead of adding a write mask to it.
 - The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
   must be stored repeated to the pilot length.
