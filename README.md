@@ -66,7 +66,7 @@ keeps the review of the architecture.
 
 CI runs `.ci/run`, which installs the Debian packages it uses and then runs `make lint`,
 `make elab`, `make test`, `make formal`, `make mutants` and `make coverage`. It takes about an
-hour and a half on eight cores, against an aim of half an hour. Verilator 5.052, slang, SymbiYosys and
+hour on eight cores, against an aim of half an hour. Verilator 5.052, slang, SymbiYosys and
 Yosys with `read_slang` are expected on the path. The register header for software is
 `include/bbp_regs.h`.
 
@@ -161,8 +161,8 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 - `rtl/lock/bbp_lock.sv` (775 lines of logic), `rtl/sched/bbp_sched.sv` (654),
   `rtl/loop/bbp_loop_engine.sv` (643), `rtl/slice/bbp_slice.sv` (629) and `rtl/acq/bbp_acq.sv`
   (622) are over the split guide of about 600 lines of logic.
-- CI takes about an hour and a half on eight cores (lint, elaboration and tests about 31 minutes,
-  then formal, coverage and mutants side by side), against the aim of half an hour.
+- CI takes about an hour on eight cores (lint, elaboration and tests 31 minutes, then formal,
+  coverage and mutants side by side in 27), against the aim of half an hour.
 - `rtl/lib/bbp_ram_1r1w_mask.sv` and its macro wrapper in `syn/lib` repeat most of the plain
   1R1W wrapper instead of adding a write mask to it.
 - The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
