@@ -653,7 +653,8 @@ on position 4,091.
    * - ``tb_lib``
      - The reset synchronizer asserts without a clock and releases on the second edge, the level
        synchronizer has two edges of latency and its reset value, and both RAM wrappers read
-       first and hold their output, against a model under random traffic.
+       first and hold their output, against a model under random traffic. The 1R1W wrapper
+       writes only the bits set in its write mask.
    * - ``tb_frontend``
      - Every band output matches a behavioural model of the arithmetic above, bit for bit, under
        several configurations, a disabled band and pulse blanking with and without hold. The DC

@@ -13,7 +13,6 @@ rtl/if/bbp_lockq_if.sv
 rtl/if/bbp_record_if.sv
 rtl/lib/bbp_ram_sp.sv
 rtl/lib/bbp_ram_1r1w.sv
-rtl/lib/bbp_ram_1r1w_mask.sv
 rtl/lib/bbp_sync.sv
 rtl/lib/bbp_rst_sync.sv
 rtl/lib/bbp_afifo.sv

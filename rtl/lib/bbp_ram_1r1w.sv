@@ -1,7 +1,8 @@
 // One-read one-write RAM
 
-// Both ports run on clk. A read of the address being written in the same cycle returns the old
-// contents (read-first). rdata holds its value in cycles without re.
+// Both ports run on clk. Only the bits set in wmask are written, so a whole-word user ties it to
+// all ones. A read of the address being written in the same cycle returns the old contents
+// (read-first). rdata holds its value in cycles without re.
 module bbp_ram_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
@@ -11,6 +12,7 @@ module bbp_ram_1r1w #(
     input  logic              we,
     input  logic [ADDR_W-1:0] waddr,
     input  logic [ WIDTH-1:0] wdata,
+    input  logic [ WIDTH-1:0] wmask,
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
     output logic [ WIDTH-1:0] rdata
@@ -21,7 +23,7 @@ module bbp_ram_1r1w #(
   // Write port
   always_ff @(posedge clk) begin
     if (we) begin
-      mem[waddr] <= wdata;
+      mem[waddr] <= (wdata & wmask) | (mem[waddr] & ~wmask);
     end
   end
 

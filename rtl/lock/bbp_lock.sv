@@ -512,6 +512,7 @@ module bbp_lock
       .we   (pair_we),
       .waddr(in_channel),
       .wdata(pair_wdata),
+      .wmask('1),
       .re   (pair_re),
       .raddr(pair_raddr),
       .rdata(pair_rdata)
@@ -548,6 +549,7 @@ module bbp_lock
       .we   (cfg_we),
       .waddr(bus_index),
       .wdata(cfg_wdata),
+      .wmask('1),
       .re   (cfg_re),
       .raddr(cfg_raddr),
       .rdata(cfg_rdata)

@@ -133,6 +133,7 @@ module bbp_loop_queue
       .we   (write_valid),
       .waddr(write_ptr),
       .wdata({write_tag, write_dump}),
+      .wmask('1),
       .re   (pop),
       .raddr(read_ptr),
       .rdata(read_entry)

@@ -471,6 +471,7 @@ module bbp_loop_regs
       .we   (event_valid && event_complete && event_entry),
       .waddr(event_index),
       .wdata({event_by_update, event_seq, event_epoch}),
+      .wmask('1),
       .re   (bus_state == BUS_DECODE),
       .raddr(page_index),
       .rdata(served_rdata)

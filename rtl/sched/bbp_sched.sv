@@ -275,6 +275,7 @@ module bbp_sched
       .we   (shadow_write),
       .waddr(shadow.channel[CHAN_ADDR_W-1:0]),
       .wdata(shadow.entry),
+      .wmask('1),
       .re   (snap_read),
       .raddr(snap_addr),
       .rdata(shadow_rdata)
@@ -359,7 +360,7 @@ module bbp_sched
   assign host_cfg_fields = cfg_fields(host_cfg_wdata);
   assign host_cfg_mask   = cfg_word_mask(host_cfg_word);
 
-  bbp_ram_1r1w_mask #(
+  bbp_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
       .WIDTH(CFG_W)
   ) u_cfg_ram (

@@ -1,8 +1,8 @@
 // One-read one-write RAM on ASAP7 macros
 
 // Arrays of 4,096 bits or less stay in flops. Larger ones are tiled from the fakeregfile shape
-// that costs the least area, with MACRO_HALO_AREA charged per macro. The write mask is held at
-// all ones because the wrapper writes whole words.
+// that costs the least area, with MACRO_HALO_AREA charged per macro, and the mask goes straight
+// to the macros' own bit mask.
 module bbp_ram_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
@@ -12,6 +12,7 @@ module bbp_ram_1r1w #(
     input  logic              we,
     input  logic [ADDR_W-1:0] waddr,
     input  logic [ WIDTH-1:0] wdata,
+    input  logic [ WIDTH-1:0] wmask,
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
     output logic [ WIDTH-1:0] rdata
@@ -60,10 +61,14 @@ module bbp_ram_1r1w #(
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
-    // Write a word
+    // Write the masked bits
     always_ff @(posedge clk) begin
       if (we) begin
-        mem[waddr] <= wdata;
+        for (int b = 0; b < WIDTH; b++) begin
+          if (wmask[b]) begin
+            mem[waddr][b] <= wdata[b];
+          end
+        end
       end
     end
 
@@ -81,6 +86,7 @@ module bbp_ram_1r1w #(
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] read_row_q;
     logic [PADDED_W-1:0] padded_wdata;
+    logic [PADDED_W-1:0] padded_wmask;
     logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
 
     // Split the addresses
@@ -89,6 +95,7 @@ module bbp_ram_1r1w #(
     assign write_row = (ROWS > 1) ? full_waddr[MACRO_ADDR_W+:ROW_W] : '0;
     assign read_row = (ROWS > 1) ? full_raddr[MACRO_ADDR_W+:ROW_W] : '0;
     assign padded_wdata = PADDED_W'(wdata);
+    assign padded_wmask = PADDED_W'(wmask);
 
     `define BBP_1R1W_TILE(NAME) \
           NAME u_macro ( \
@@ -97,7 +104,7 @@ module bbp_ram_1r1w #(
               .wen_in   (row_write), \
               .waddr_in (full_waddr[MACRO_ADDR_W-1:0]), \
               .wdata_in (padded_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]), \
-              .wmask_in ('1), \
+              .wmask_in (padded_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]), \
               .ren_in   (row_read), \
               .raddr_in (full_raddr[MACRO_ADDR_W-1:0]), \
               .rdata_out(row_rdata[tile_row][col*MACRO_WIDTH+:MACRO_WIDTH]) \

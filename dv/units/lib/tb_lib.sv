@@ -24,6 +24,7 @@ module tb_lib;
   logic                     tp_we;
   logic        [ADDR_W-1:0] tp_waddr;
   logic        [ WIDTH-1:0] tp_wdata;
+  logic        [ WIDTH-1:0] tp_wmask;
   logic                     tp_re;
   logic        [ADDR_W-1:0] tp_raddr;
   logic        [ WIDTH-1:0] tp_rdata;
@@ -85,6 +86,7 @@ module tb_lib;
       .we   (tp_we),
       .waddr(tp_waddr),
       .wdata(tp_wdata),
+      .wmask(tp_wmask),
       .re   (tp_re),
       .raddr(tp_raddr),
       .rdata(tp_rdata)
@@ -174,10 +176,11 @@ module tb_lib;
       tp_re = 1'b0;
       tp_waddr = ADDR_W'(index);
       tp_wdata = WIDTH'(next_random(rng));
+      tp_wmask = '1;
       tp_model[index] = tp_wdata;
     end
 
-    // Random traffic, including same-address read and write on the 1R1W RAM
+    // Random traffic, including same-address read and write and masked writes on the 1R1W RAM
     sp_known = 1'b0;
     tp_known = 1'b0;
     for (int operation = 0; operation < int'(OPERATIONS); operation++) begin
@@ -198,11 +201,12 @@ module tb_lib;
       tp_waddr = ADDR_W'(next_random(rng));
       tp_raddr = ((next_random(rng) % 4) == 0) ? tp_waddr : ADDR_W'(next_random(rng));
       tp_wdata = WIDTH'(next_random(rng));
+      tp_wmask = ((next_random(rng) % 3) == 0) ? WIDTH'(next_random(rng)) : '1;
       if (tp_re) begin
         tp_expect = tp_model[tp_raddr];
         tp_known  = 1'b1;
       end
-      if (tp_we) tp_model[tp_waddr] = tp_wdata;
+      if (tp_we) tp_model[tp_waddr] = (tp_wdata & tp_wmask) | (tp_model[tp_waddr] & ~tp_wmask);
     end
     $display("RAMs: %0d passed, %0d failed", passed, failed);
   endtask
@@ -223,6 +227,7 @@ module tb_lib;
     tp_waddr = '0;
     tp_raddr = '0;
     tp_wdata = '0;
+    tp_wmask = '1;
     $display("tb_lib: seed %08h", SEED);
 
     test_rst_sync();
