@@ -20,6 +20,8 @@ rtl/fe/bbp_fe.sv
 rtl/fe/bbp_frontend.sv
 rtl/ring/bbp_ring.sv
 rtl/ring/bbp_ring_bank.sv
+rtl/sched/bbp_sched_store.sv
+rtl/sched/bbp_sched_regs.sv
 rtl/sched/bbp_sched.sv
 rtl/code/bbp_code.sv
 rtl/slice/bbp_rep_fetch.sv

@@ -2,6 +2,7 @@ rtl/lib/bbp_afifo_sva.sv
 rtl/fe/bbp_frontend_sva.sv
 rtl/ring/bbp_ring_sva.sv
 rtl/sched/bbp_sched_sva.sv
+rtl/sched/bbp_sched_store_sva.sv
 rtl/code/bbp_code_sva.sv
 rtl/slice/bbp_slice_sva.sv
 rtl/loop/bbp_loop_sva.sv
