@@ -90,13 +90,6 @@ module bbp_sched
   shadow_t                         shadow_rdata;
   logic         [ BLOCK_NUM_W-1:0] start_diff;
   chan_cfg_t                       cfg_rdata;
-  logic                            cfg_issue;
-  logic                            cfg_we;
-  logic         [ CHAN_ADDR_W-1:0] cfg_channel;
-  logic         [             1:0] cfg_word;
-  logic         [            31:0] cfg_wdata;
-  logic         [             1:0] cfg_read_word;
-  logic         [            31:0] cfg_read_data;
 
   // Compare blocks with serial arithmetic
   assign complete_diff = replay.blocks_complete - block;
@@ -212,6 +205,8 @@ module bbp_sched
   assign snap_addr = CHAN_ADDR_W'({SLICE_W'(snap_step), round_index});
 
   // Shadow and configuration RAMs
+  bbp_sched_cfg_if #(.NUM_SLICES(NUM_SLICES)) cfg ();
+
   bbp_sched_store #(
       .NUM_SLICES(NUM_SLICES)
   ) u_store (
@@ -223,13 +218,7 @@ module bbp_sched
       .snap_addr     (snap_addr),
       .shadow_rdata  (shadow_rdata),
       .cfg_rdata     (cfg_rdata),
-      .cfg_issue     (cfg_issue),
-      .cfg_we        (cfg_we),
-      .cfg_channel   (cfg_channel),
-      .cfg_word      (cfg_word),
-      .cfg_wdata     (cfg_wdata),
-      .cfg_read_word (cfg_read_word),
-      .cfg_read_data (cfg_read_data)
+      .cfg           (cfg)
   );
 
   // Compare the start block as it is read
@@ -379,13 +368,7 @@ module bbp_sched
       .profile_table     (profile_table),
       .start_late_clear  (start_late_clear),
       .start_late_channel(start_late_channel),
-      .cfg_issue         (cfg_issue),
-      .cfg_we            (cfg_we),
-      .cfg_channel       (cfg_channel),
-      .cfg_word          (cfg_word),
-      .cfg_wdata         (cfg_wdata),
-      .cfg_read_word     (cfg_read_word),
-      .cfg_read_data     (cfg_read_data)
+      .cfg               (cfg)
   );
 
 endmodule

@@ -8,34 +8,28 @@ module bbp_sched_regs
     localparam int unsigned NUM_CHANNELS = NUM_SLICES * CH_PER_SLICE,
     localparam int unsigned CHAN_ADDR_W  = $clog2(NUM_CHANNELS)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-           bbp_regbus_if.unit                    regs,
-    input  logic                                 busy,
-    input  logic                                 snapshot,
-    input  logic                                 round_begin,
-    input  logic                                 round_done,
-    input  logic                                 coasted_block_done,
-    input  logic                                 overrun_event,
-    input  logic                                 start_late_event,
-    input  logic              [     ROUND_W-1:0] round_index,
-    input  logic              [ BLOCK_NUM_W-1:0] block,
-    input  logic                                 replay_valid,
-    input  logic              [NUM_CHANNELS-1:0] running,
-    input  logic              [NUM_CHANNELS-1:0] start_wait,
-    input  logic              [NUM_CHANNELS-1:0] stop_wait,
-    input  logic              [NUM_CHANNELS-1:0] start_late,
-    output logic                                 enable,
-    output rep_profile_t      [REP_PROFILES-1:0] profile_table,
-    output logic                                 start_late_clear,
-    output logic              [      CHAN_W-1:0] start_late_channel,
-    output logic                                 cfg_issue,
-    output logic                                 cfg_we,
-    output logic              [ CHAN_ADDR_W-1:0] cfg_channel,
-    output logic              [             1:0] cfg_word,
-    output logic              [            31:0] cfg_wdata,
-    output logic              [             1:0] cfg_read_word,
-    input  logic              [            31:0] cfg_read_data
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           bbp_regbus_if.unit                       regs,
+    input  logic                                    busy,
+    input  logic                                    snapshot,
+    input  logic                                    round_begin,
+    input  logic                                    round_done,
+    input  logic                                    coasted_block_done,
+    input  logic                                    overrun_event,
+    input  logic                                    start_late_event,
+    input  logic                 [     ROUND_W-1:0] round_index,
+    input  logic                 [ BLOCK_NUM_W-1:0] block,
+    input  logic                                    replay_valid,
+    input  logic                 [NUM_CHANNELS-1:0] running,
+    input  logic                 [NUM_CHANNELS-1:0] start_wait,
+    input  logic                 [NUM_CHANNELS-1:0] stop_wait,
+    input  logic                 [NUM_CHANNELS-1:0] start_late,
+    output logic                                    enable,
+    output rep_profile_t         [REP_PROFILES-1:0] profile_table,
+    output logic                                    start_late_clear,
+    output logic                 [      CHAN_W-1:0] start_late_channel,
+           bbp_sched_cfg_if.regs                    cfg
 );
 
   localparam int unsigned OVERHEAD_W = 16;
@@ -266,12 +260,12 @@ module bbp_sched_regs
       rdata_q <= '0;
       count_high_snapshot <= '0;
       cfg_pending <= 1'b0;
-      cfg_we <= 1'b0;
-      cfg_channel <= '0;
-      cfg_word <= '0;
-      cfg_wdata <= '0;
+      cfg.we <= 1'b0;
+      cfg.channel <= '0;
+      cfg.word <= '0;
+      cfg.wdata <= '0;
       cfg_read_q <= 1'b0;
-      cfg_read_word <= '0;
+      cfg.read_word <= '0;
     end else begin
       ack_q   <= 1'b0;
       err_q   <= 1'b0;
@@ -288,10 +282,10 @@ module bbp_sched_regs
             err_q <= 1'b1;
           end else begin
             cfg_pending <= 1'b1;
-            cfg_we <= regs.we;
-            cfg_channel <= CHAN_ADDR_W'(page_channel);
-            cfg_word <= page_offset[3:2];
-            cfg_wdata <= regs.wdata;
+            cfg.we <= regs.we;
+            cfg.channel <= CHAN_ADDR_W'(page_channel);
+            cfg.word <= page_offset[3:2];
+            cfg.wdata <= regs.wdata;
           end
         end else if (state_hit) begin
           ack_q <= 1'b1;
@@ -339,24 +333,24 @@ module bbp_sched_regs
       end
 
       // Serve configuration RAM accesses outside the snapshot
-      if (cfg_issue) begin
+      if (cfg.issue) begin
         cfg_pending <= 1'b0;
-        if (cfg_we) begin
+        if (cfg.we) begin
           ack_q <= 1'b1;
         end else begin
           cfg_read_q <= 1'b1;
-          cfg_read_word <= cfg_word;
+          cfg.read_word <= cfg.word;
         end
       end
       if (cfg_read_q) begin
         cfg_read_q <= 1'b0;
         ack_q <= 1'b1;
-        rdata_q <= cfg_read_data;
+        rdata_q <= cfg.read_data;
       end
     end
   end
 
-  assign cfg_issue  = cfg_pending && !snapshot;
+  assign cfg.issue  = cfg_pending && !snapshot;
 
   assign regs.ack   = ack_q;
   assign regs.err   = err_q;

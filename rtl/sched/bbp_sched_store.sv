@@ -7,21 +7,15 @@ module bbp_sched_store
     localparam int unsigned NUM_CHANNELS = NUM_SLICES * CH_PER_SLICE,
     localparam int unsigned CHAN_ADDR_W  = $clog2(NUM_CHANNELS)
 ) (
-    input  logic                        clk,
-    input  logic                        shadow_write,
-    input  logic      [CHAN_ADDR_W-1:0] shadow_channel,
-    input  shadow_t                     shadow_entry,
-    input  logic                        snap_read,
-    input  logic      [CHAN_ADDR_W-1:0] snap_addr,
-    output shadow_t                     shadow_rdata,
-    output chan_cfg_t                   cfg_rdata,
-    input  logic                        cfg_issue,
-    input  logic                        cfg_we,
-    input  logic      [CHAN_ADDR_W-1:0] cfg_channel,
-    input  logic      [            1:0] cfg_word,
-    input  logic      [           31:0] cfg_wdata,
-    input  logic      [            1:0] cfg_read_word,
-    output logic      [           31:0] cfg_read_data
+    input  logic                                    clk,
+    input  logic                                    shadow_write,
+    input  logic                  [CHAN_ADDR_W-1:0] shadow_channel,
+    input  shadow_t                                 shadow_entry,
+    input  logic                                    snap_read,
+    input  logic                  [CHAN_ADDR_W-1:0] snap_addr,
+    output shadow_t                                 shadow_rdata,
+    output chan_cfg_t                               cfg_rdata,
+           bbp_sched_cfg_if.store                   cfg
 );
 
   localparam int unsigned SHADOW_W = $bits(shadow_t);
@@ -121,23 +115,23 @@ module bbp_sched_store
   // Every channel keeps its decoded fields in one entry, and a host write changes only the fields
   // of its word through the bit mask. The snapshot and the host never read in the same cycle,
   // because a host access is issued only outside the snapshot.
-  assign cfg_write_fields = cfg_fields(cfg_wdata);
-  assign cfg_write_mask   = cfg_word_mask(cfg_word);
+  assign cfg_write_fields = cfg_fields(cfg.wdata);
+  assign cfg_write_mask   = cfg_word_mask(cfg.word);
 
   bbp_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
       .WIDTH(CFG_W)
   ) u_cfg_ram (
       .clk  (clk),
-      .we   (cfg_issue && cfg_we),
-      .waddr(cfg_channel),
+      .we   (cfg.issue && cfg.we),
+      .waddr(cfg.channel),
       .wdata(cfg_write_fields),
       .wmask(cfg_write_mask),
-      .re   (snap_read || (cfg_issue && !cfg_we)),
-      .raddr(snap_read ? snap_addr : cfg_channel),
+      .re   (snap_read || (cfg.issue && !cfg.we)),
+      .raddr(snap_read ? snap_addr : cfg.channel),
       .rdata(cfg_rdata)
   );
 
-  assign cfg_read_data = cfg_word_value(cfg_rdata, cfg_read_word);
+  assign cfg.read_data = cfg_word_value(cfg_rdata, cfg.read_word);
 
 endmodule

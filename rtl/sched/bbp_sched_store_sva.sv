@@ -21,6 +21,6 @@ endmodule
 bind bbp_sched_store bbp_sched_store_sva u_store_sva (
     .clk      (clk),
     .snap_read(snap_read),
-    .cfg_issue(cfg_issue),
-    .cfg_we   (cfg_we)
+    .cfg_issue(cfg.issue),
+    .cfg_we   (cfg.we)
 );
