@@ -655,6 +655,11 @@ on position 4,091.
        synchronizer has two edges of latency and its reset value, and both RAM wrappers read
        first and hold their output, against a model under random traffic. The 1R1W wrapper
        writes only the bits set in its write mask.
+   * - ``tb_ram_macro``
+     - The 1R1W wrapper used for synthesis, built on simulation models of its fakeregfile
+       macros, reads first, holds its output and writes only the masked bits, against a model
+       under random traffic. It is run in flops and on each of the three macro shapes, with
+       tilings of two rows and of padded columns.
    * - ``tb_frontend``
      - Every band output matches a behavioural model of the arithmetic above, bit for bit, under
        several configurations, a disabled band and pulse blanking with and without hold. The DC
