@@ -762,6 +762,11 @@ slices. It also decides which channels start, stop or coast. The scheduler never
 sample stream. When the ring writer is about to overwrite a block that a round still needs, that
 round coasts instead.
 
+``bbp_sched`` holds the round sequencer, the start, stop and coast decisions and the state of
+every channel. Its registers and counters are placed in ``bbp_sched_regs``, and the shadow and
+configuration RAMs in ``bbp_sched_store``. Configuration accesses from the register bus pass
+between the two through ``bbp_sched_cfg_if``.
+
 Rounds
 ------
 
