@@ -21,13 +21,11 @@ module tb_lib;
   logic        [ WIDTH-1:0] sp_wdata;
   logic        [ WIDTH-1:0] sp_rdata;
 
-  logic                     tp_we;
-  logic        [ADDR_W-1:0] tp_waddr;
-  logic        [ WIDTH-1:0] tp_wdata;
-  logic        [ WIDTH-1:0] tp_wmask;
-  logic                     tp_re;
-  logic        [ADDR_W-1:0] tp_raddr;
-  logic        [ WIDTH-1:0] tp_rdata;
+
+  logic                     tp_start = 1'b0;
+  logic                     tp_finished;
+  int unsigned              tp_passed;
+  int unsigned              tp_failed;
 
   int unsigned              passed;
   int unsigned              failed;
@@ -78,18 +76,18 @@ module tb_lib;
       .rdata(sp_rdata)
   );
 
-  bbp_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+  tb_ram_1r1w_bench #(
+      .DEPTH     (DEPTH),
+      .WIDTH     (WIDTH),
+      .SEED      (SEED),
+      .OPERATIONS(OPERATIONS),
+      .NAME      ("1R1W RAM")
   ) u_ram_1r1w (
-      .clk  (clk),
-      .we   (tp_we),
-      .waddr(tp_waddr),
-      .wdata(tp_wdata),
-      .wmask(tp_wmask),
-      .re   (tp_re),
-      .raddr(tp_raddr),
-      .rdata(tp_rdata)
+      .clk     (clk),
+      .start   (tp_start),
+      .finished(tp_finished),
+      .passed  (tp_passed),
+      .failed  (tp_failed)
   );
 
   // Clock that can be held low
@@ -155,16 +153,14 @@ module tb_lib;
     $display("level synchronizer: %0d passed, %0d failed", passed, failed);
   endtask
 
-  // Check both RAMs against a model
+  // Check both RAMs against a model, the 1R1W RAM in its bench beside the one-port RAM
   task automatic test_rams();
     logic [WIDTH-1:0] sp_model[DEPTH];
-    logic [WIDTH-1:0] tp_model[DEPTH];
     logic [WIDTH-1:0] sp_expect;
-    logic [WIDTH-1:0] tp_expect;
     bit sp_known;
-    bit tp_known;
+    tp_start = 1'b1;
 
-    // Fill both RAMs
+    // Fill the one-port RAM
     for (int index = 0; index < int'(DEPTH); index++) begin
       @(negedge clk);
       sp_en = 1'b1;
@@ -172,21 +168,13 @@ module tb_lib;
       sp_addr = ADDR_W'(index);
       sp_wdata = WIDTH'(next_random(rng));
       sp_model[index] = sp_wdata;
-      tp_we = 1'b1;
-      tp_re = 1'b0;
-      tp_waddr = ADDR_W'(index);
-      tp_wdata = WIDTH'(next_random(rng));
-      tp_wmask = '1;
-      tp_model[index] = tp_wdata;
     end
 
-    // Random traffic, including same-address read and write and masked writes on the 1R1W RAM
+    // Random traffic
     sp_known = 1'b0;
-    tp_known = 1'b0;
     for (int operation = 0; operation < int'(OPERATIONS); operation++) begin
       @(negedge clk);
       if (sp_known) check(sp_rdata == sp_expect, "one-port RAM read data");
-      if (tp_known) check(tp_rdata == tp_expect, "1R1W RAM read data");
       sp_en = (next_random(rng) % 4) != 0;
       sp_we = (next_random(rng) % 2) != 0;
       sp_addr = ADDR_W'(next_random(rng));
@@ -196,18 +184,12 @@ module tb_lib;
         sp_known  = 1'b1;
         if (sp_we) sp_model[sp_addr] = sp_wdata;
       end
-      tp_we = (next_random(rng) % 2) != 0;
-      tp_re = (next_random(rng) % 3) != 0;
-      tp_waddr = ADDR_W'(next_random(rng));
-      tp_raddr = ((next_random(rng) % 4) == 0) ? tp_waddr : ADDR_W'(next_random(rng));
-      tp_wdata = WIDTH'(next_random(rng));
-      tp_wmask = ((next_random(rng) % 3) == 0) ? WIDTH'(next_random(rng)) : '1;
-      if (tp_re) begin
-        tp_expect = tp_model[tp_raddr];
-        tp_known  = 1'b1;
-      end
-      if (tp_we) tp_model[tp_waddr] = (tp_wdata & tp_wmask) | (tp_model[tp_waddr] & ~tp_wmask);
     end
+
+    // Add the 1R1W results
+    wait (tp_finished);
+    passed += tp_passed;
+    failed += tp_failed;
     $display("RAMs: %0d passed, %0d failed", passed, failed);
   endtask
 
@@ -222,12 +204,6 @@ module tb_lib;
     sp_we = 1'b0;
     sp_addr = '0;
     sp_wdata = '0;
-    tp_we = 1'b0;
-    tp_re = 1'b0;
-    tp_waddr = '0;
-    tp_raddr = '0;
-    tp_wdata = '0;
-    tp_wmask = '1;
     $display("tb_lib: seed %08h", SEED);
 
     test_rst_sync();
