@@ -653,7 +653,13 @@ on position 4,091.
    * - ``tb_lib``
      - The reset synchronizer asserts without a clock and releases on the second edge, the level
        synchronizer has two edges of latency and its reset value, and both RAM wrappers read
-       first and hold their output, against a model under random traffic.
+       first and hold their output, against a model under random traffic. The 1R1W wrapper
+       writes only the bits set in its write mask.
+   * - ``tb_ram_macro``
+     - The 1R1W wrapper used for synthesis, built on simulation models of its fakeregfile
+       macros, reads first, holds its output and writes only the masked bits, against a model
+       under random traffic. It is run in flops and on each of the three macro shapes, with
+       tilings of two rows and of padded columns.
    * - ``tb_frontend``
      - Every band output matches a behavioural model of the arithmetic above, bit for bit, under
        several configurations, a disabled band and pulse blanking with and without hold. The DC
@@ -755,6 +761,11 @@ the replica profile and the shadow entry of every channel in that round and hand
 slices. It also decides which channels start, stop or coast. The scheduler never stalls the
 sample stream. When the ring writer is about to overwrite a block that a round still needs, that
 round coasts instead.
+
+``bbp_sched`` holds the round sequencer, the start, stop and coast decisions and the state of
+every channel. Its registers and counters are placed in ``bbp_sched_regs``, and the shadow and
+configuration RAMs in ``bbp_sched_store``. Configuration accesses from the register bus pass
+between the two through ``bbp_sched_cfg_if``.
 
 Rounds
 ------
