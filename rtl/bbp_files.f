@@ -65,5 +65,6 @@ rtl/acq/bbp_acq_accum.sv
 rtl/acq/bbp_acq_refine.sv
 rtl/acq/bbp_acq_surface.sv
 rtl/acq/bbp_acq_ctrl.sv
+rtl/acq/bbp_acq_regs.sv
 rtl/acq/bbp_acq.sv
 rtl/top/bbp_top.sv

@@ -22,6 +22,7 @@ rtl/acq/bbp_acq_accum.sv
 rtl/acq/bbp_acq_refine.sv
 rtl/acq/bbp_acq_surface.sv
 rtl/acq/bbp_acq_ctrl.sv
+rtl/acq/bbp_acq_regs.sv
 rtl/acq/bbp_acq.sv
 rtl/acq/bbp_acq_sva.sv
 rtl/acq/bbp_acq_reorder_sva.sv
