@@ -3697,9 +3697,10 @@ Scaling is block floating point with a fixed step:
 * The block exponent is chosen once, at the transform input, by where the source places its data
   in the 18-bit word (see the table below).
 * Each radix-2 stage halves its outputs, so the block exponent grows by one per stage
-  and by 14 per transform. The halving rounds half up: (a ± b + 1) >> 1.
-* A twiddle multiply uses 17-bit twiddles scaled by 2^15 and rounds half up:
-  (x w + 2^14) >> 15.
+  and by 14 per transform. The halving rounds half to even: with s = a ± b, the output is
+  (s + s[1]) >> 1, where s[1] is bit 1 of s.
+* A twiddle multiply uses 17-bit twiddles scaled by 2^15 and rounds half to even: with
+  p = x w, the output is (p + 2^14 − 1 + p[15]) >> 15.
 * Because the stages halve and twiddles have unit magnitude, magnitudes do not grow. Any input
   with magnitude below 2^17 therefore cannot overflow, and no saturation is needed inside the
   core.
@@ -3713,10 +3714,13 @@ Output slot t of a frame holds bin bitrev14(t) (one path). With two paths, path 
 holds bin 2·bitrev13(t) + p. Against NumPy's FFT divided by 16,384, the core stays within
 1 LSB RMS and 8 LSB peak per component.
 
-Note that rounding half up biases each halving upward, so a transform's error has a mean of about
-half an LSB per component, and part of it gathers at a few fixed output slots. In a correlation
-these are fixed code phases (near 0, for example), where the surface of a weak peak can read
-several percent of the noise floor high.
+Because every rounding is half to even, the rounding errors have zero mean. Each halving adds an
+error of 0 or ±1/2 LSB per component (variance 1/8), and each twiddle product adds one of
+variance 1/12. Every later stage halves the variance again, so a transform adds a variance of
+about 0.28 LSB² per component wherever its input comes from. Rounding half up would instead add
+a quarter of an LSB to every halving on average. The stages that only add would carry these
+offsets to bin 0 and its neighbours, about 3.5 LSB per component at bin 0, which in a correlation
+raises the surface at code phases near 0.
 
 .. list-table:: FFT input placement
    :header-rows: 1
@@ -3960,6 +3964,53 @@ the overlay rerun are not sent. The host admits a surface record only while 448 
 record FIFO stay free after it (see the record FIFO), so surface records never hold more than 64
 beats and tracking records keep the rest.
 
+Surface accuracy
+----------------
+
+The surface differs from that of an ideal floating-point search on the same requantized snapshot,
+with unscaled forward FFTs, no stored mantissas and no rounding. The difference comes from the
+8-bit mantissas of the stored spectra, the alignment of the block products and the roundings in
+the core. These errors are independent and, except at code phase 0 (see below), have zero mean.
+A cell is the sum over the five blocks of ``|z|^2``, where z is one output of the inverse
+transform in core LSBs. The error of z has the variance
+
+  σ² = (16 / 16,384) × (S_R v_Y + S_Y v_R + v_Y v_R + v_A) + 0.56
+
+with these terms:
+
+* S_Y and S_R are the mean squared magnitudes of the snapshot mantissas (at the largest block
+  exponent e_top) and of the replica mantissas.
+* v_Y = (1/6 + 0.56 / 4^e) / 4^(e_top − e) is the error variance of a snapshot mantissa of block
+  exponent e. The 1/6 is the rounding of both parts and 0.56 / 4^e the forward transform's own.
+* v_R = 1/6 + 0.56 / 4^e_R likewise for the replica mantissas, of exponent e_R.
+* v_A is 1/6 when the block's products are shifted for alignment, and 0 otherwise.
+* 16 / 16,384 is the gain from the core input (products times 4) to one output, and 0.56 the
+  inverse transform's own rounding (0.28 for each part).
+
+σ² is the largest of the five blocks' values. With m the ideal cell value in cell units, the
+cell's error then has a mean of 5σ² and a standard deviation of √(2σ²m + 5σ⁴), and the design
+keeps every cell within
+
+  E(m) = 5σ² + 6 √(2σ²m + 5σ⁴)
+
+of m. Six standard deviations of a near-Gaussian error are exceeded by chance at fewer than one
+cell in 10^8. A worst-case sum of the same roundings would exceed the peak itself and is not
+given. In ratios to the peak, with d the design's cells, p the design's peak cell and m the
+ideal cells, every cell c meets
+
+  |d_c / d_p − m_c / m_p| ≤ (E(m_c) + (m_c / m_p) E(m_p)) / (m_p − E(m_p)).
+
+The product alignment rounds half up, so a block shifted by k adds a mean of 2^−(k+1) to each
+part of every product. The inverse transform gathers it at code phase 0, as an offset of
+magnitude β = √2 × 2^(1−k) in z. At code phase 0, E(m) therefore grows by 2√(Bm) + B, where B is
+the sum of β² over the shifted blocks.
+
+The ideal cells are converted to cell units by the factor 2^(6 − x), where x is the surface
+exponent, because a cell holds 64 / 4^(e_top + e_R) times ``|ifft(fft(y) conj(fft(r)))|^2``
+summed over the blocks. For example, at 40 dB-Hz with a peak of about 19,500 cell units and
+σ² = 0.73, a cell at half the peak may differ by 0.066 of the peak and a cell at 0.05 of it by
+0.015.
+
 Registers
 ---------
 
@@ -4171,7 +4222,9 @@ They write their files under ``build/acq`` in the folder they run in, and the pl
      - What it checks
    * - ``tb_acq_fft.f``
      - Five frames (uniform and Gaussian noise, a tone, an impulse, an inverse transform) through
-       both FFT forms: bit-identical results, and within 1 LSB RMS and 8 LSB peak of NumPy
+       both FFT forms: bit-identical results, equal to the bit-exact model of the core in
+       ``acq_model.py``, within 1 LSB RMS and 8 LSB peak of NumPy, and a mean error within
+       0.05 LSB per component
    * - ``tb_acq.f``
      - Two paths. Seed 1001 at 40 dB-Hz over 81 bins against the NumPy surface model and the
        truth, the 10 ms search time, surface records over three bins, register refusals, the
@@ -4200,9 +4253,9 @@ The surface records are checked for their count, order and header fields. The la
 all bins must equal the peak value of the result record at n*, and its neighbours must equal P−
 and P+. For this stimulus (seed 1001 at 40 dB-Hz, bins −14 to −12), every cell of the middle
 bin, divided by the peak value, must lie within 0.03 of the NumPy surface divided by its peak.
-This is a tolerance of the testbench, not a bound for every signal. The 8-bit spectra and the
-halving at every FFT stage add noise of their own, so a weaker peak can show larger
-differences.
+This is a tolerance of the testbench. The bound for every signal is given under Surface
+accuracy. The top-level case ``acq_surface`` checks every cell of a 21-bin search against that
+bound, recomputing the ideal search from the snapshot input.
 
 The model also runs an ideal search for each seed, with a true exponential mixer, an
 integrate-and-dump window centred on each output instant, no requantization and floating-point

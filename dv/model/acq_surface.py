@@ -62,15 +62,81 @@ def replica(code_bits, boc):
     return value
 
 
-def surfaces(blocks, code_bits, boc, first_bin, bins):
+def surfaces(blocks, reference, first_bin, bins):
     spectra = np.fft.fft(blocks, axis=1)
-    reference = np.fft.fft(replica(code_bits, boc))
     result = np.zeros((bins, POINTS))
     for index in range(bins):
         shifted = np.conj(np.roll(reference, first_bin + index))
         power = np.abs(np.fft.ifft(spectra * shifted, axis=1)) ** 2
         result[index] = power.sum(axis=0)
     return result
+
+
+def spectrum_exponent(spectrum):
+    """Block exponent of a stored spectrum, max(0, L - 7) for the bit length L of its largest part."""
+    largest = int(max(np.abs(spectrum.real).max(), np.abs(spectrum.imag).max()))
+    return max(0, largest.bit_length() - 7)
+
+
+def transform_noise():
+    """Error variance one core transform adds per complex output, in output LSB^2.
+
+    Each halving rounds half to even (variance 1/4 per complex value) and each twiddle product
+    rounds a 15-bit fraction (variance 1/6). Every later stage halves the variance again.
+    """
+    stages = POINTS.bit_length() - 1
+    halvings = sum(0.25 / 2**(stages - 1 - stage) for stage in range(stages))
+    twiddles = sum((1.0 / 6.0) / 2**(stages - 1 - stage) for stage in range(1, stages - 1, 2))
+    return halvings + twiddles
+
+
+class SurfaceBound:
+    """Bound on the deviation of the design's surface from the floating-point surface.
+
+    All values are in units of the design's surface cells. The error of one block's correlation
+    output has zero mean and variance sigma2, formed from the 8-bit mantissas, the product
+    alignment and the rounding inside the 18-bit core.
+    """
+
+    DEVIATIONS = 6.0
+
+    def __init__(self, blocks, reference):
+        noise = transform_noise()
+        spectra = np.fft.fft(blocks, axis=1) * 2.0**13 / POINTS
+        replica_spectrum = reference * 2.0**16 / POINTS
+        exponents = [spectrum_exponent(spectrum) for spectrum in spectra]
+        top = max(exponents)
+        replica_exponent = spectrum_exponent(replica_spectrum)
+        self.exponent = 2 * (top + replica_exponent)
+        replica_power = np.mean(np.abs(replica_spectrum)**2) / 4.0**replica_exponent
+        replica_noise = 1.0 / 6.0 + noise / 4.0**replica_exponent
+        sigma2 = []
+        bias2 = 0.0
+        for spectrum, exponent in zip(spectra, exponents):
+            shift = top - exponent
+            power = np.mean(np.abs(spectrum)**2) / 4.0**top
+            block_noise = (1.0 / 6.0 + noise / 4.0**exponent) / 4.0**shift
+            product_noise = replica_power * block_noise + power * replica_noise
+            product_noise += block_noise * replica_noise
+            if shift:
+                # Half-up alignment adds 1/6 of noise and a mean of 2^-(shift + 1) per part.
+                product_noise += 1.0 / 6.0
+                bias2 += 2.0 * (4.0 * 2.0**-(shift + 1))**2
+            sigma2.append(16.0 * product_noise / POINTS + noise)
+        self.sigma2 = max(sigma2)
+        self.bias2 = bias2
+
+    def cell(self, value, phase):
+        """Largest error of a cell whose floating-point value is value, both in cell units."""
+        sigma2 = self.sigma2
+        spread = self.DEVIATIONS * np.sqrt(2.0 * sigma2 * value + BLOCKS * sigma2**2)
+        error = BLOCKS * sigma2 + spread
+        return np.where(phase == 0, error + 2.0 * np.sqrt(self.bias2 * value) + self.bias2, error)
+
+    def ratio(self, value, peak, phase, peak_phase):
+        """Largest difference between the two surfaces, each divided by its value at the peak."""
+        peak_error = self.cell(np.float64(peak), peak_phase)
+        return (self.cell(value, phase) + value / peak * peak_error) / (peak - peak_error)
 
 
 def circular_distance(a, b):
@@ -102,7 +168,8 @@ def main():
 
     # Recompute the surfaces in floating point
     blocks = snapshot(samples, meta)
-    model = surfaces(blocks, code_bits, meta["boc"] == "1", first_bin, bins)
+    reference = np.fft.fft(replica(code_bits, meta["boc"] == "1"))
+    model = surfaces(blocks, reference, first_bin, bins)
     print("acq_surface: surfaces recomputed", flush=True)
 
     # Locate both peaks
@@ -135,11 +202,29 @@ def main():
     check(abs(total - model_total) <= 0.05 * model_total,
           f"surface sum ratio {total:.2f}, NumPy {model_total:.2f}")
 
-    # Report every cell of the peak bin against its own peak. No bound holds for every signal,
-    # because the half-up rounding of the FFT halvings leaves a fixed pattern at low code phases.
-    cell_error = np.abs(design[design_bin] / peak - model[design_bin] / model_peak)
+    # Check the scale that the surface exponent gives the floating-point cells
+    bound = SurfaceBound(blocks, reference)
+    cells = model * 2.0**(6 - bound.exponent)
+    scale = design.sum() / cells.sum()
+    check(abs(scale - 1.0) <= 0.05,
+          f"design over NumPy surface total {scale:.4f} with surface exponent {bound.exponent}")
+
+    # Check every cell of every bin against its own peak within the stated bound
+    phases = np.arange(POINTS)
+    deviation = np.abs(design / peak - model / model_peak)
+    limit = bound.ratio(cells, cells[design_bin, design_phase], phases[None, :], design_phase)
+    used = deviation / limit
+    worst_bin, worst_phase = np.unravel_index(np.argmax(used), used.shape)
+    peak_bin_worst = int(np.argmax(deviation[design_bin]))
+    print(f"acq_surface: error variance {bound.sigma2:.3f} per block and cell, peak "
+          f"{cells[design_bin, design_phase]:.0f} cell units", flush=True)
     print(f"acq_surface: cells of the peak bin against the peak: worst difference "
-          f"{cell_error.max():.4f} at code phase {np.argmax(cell_error)}", flush=True)
+          f"{deviation[design_bin].max():.4f} at code phase {peak_bin_worst}, bound there "
+          f"{limit[design_bin, peak_bin_worst]:.4f}", flush=True)
+    check(used.max() <= 1.0,
+          f"every cell against the peak within the bound: worst {deviation[worst_bin, worst_phase]:.4f} "
+          f"against {limit[worst_bin, worst_phase]:.4f} in bin {first_bin + worst_bin} at code "
+          f"phase {worst_phase} ({used.max():.2f} of the bound)")
 
     # Compare every bin's largest cell with the peak
     worst = 0.0

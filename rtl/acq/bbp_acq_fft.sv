@@ -76,17 +76,25 @@ module bbp_acq_fft #(
     logic signed [SUM_W-1:0] diff_re;
     logic signed [SUM_W-1:0] diff_im;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [1:0] low_sum_re;
+    logic [1:0] low_sum_im;
+    logic [1:0] low_diff_re;
+    logic [1:0] low_diff_im;
     // Path 1 position bit 13 always repeats path 0, and two paths ignore in_position[13].
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_position;
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_position = in_position[POS_W-1];
 
-    // First stage feed forward over x[t] and x[t + 8192]
-    assign sum_re = SUM_W'($signed(in_re[0])) + SUM_W'($signed(in_re[1])) + SUM_W'(1);
-    assign sum_im = SUM_W'($signed(in_im[0])) + SUM_W'($signed(in_im[1])) + SUM_W'(1);
-    assign diff_re = SUM_W'($signed(in_re[0])) - SUM_W'($signed(in_re[1])) + SUM_W'(1);
-    assign diff_im = SUM_W'($signed(in_im[0])) - SUM_W'($signed(in_im[1])) + SUM_W'(1);
+    // First stage feed forward over x[t] and x[t + 8192], halved with round half to even
+    assign low_sum_re = in_re[0][1:0] + in_re[1][1:0];
+    assign low_sum_im = in_im[0][1:0] + in_im[1][1:0];
+    assign low_diff_re = in_re[0][1:0] - in_re[1][1:0];
+    assign low_diff_im = in_im[0][1:0] - in_im[1][1:0];
+    assign sum_re = SUM_W'($signed(in_re[0])) + SUM_W'($signed(in_re[1])) + SUM_W'(&low_sum_re);
+    assign sum_im = SUM_W'($signed(in_im[0])) + SUM_W'($signed(in_im[1])) + SUM_W'(&low_sum_im);
+    assign diff_re = SUM_W'($signed(in_re[0])) - SUM_W'($signed(in_re[1])) + SUM_W'(&low_diff_re);
+    assign diff_im = SUM_W'($signed(in_im[0])) - SUM_W'($signed(in_im[1])) + SUM_W'(&low_diff_im);
     always_ff @(posedge clk) begin
       first_re[0] <= DATA_W'(sum_re[SUM_W-1:1]);
       first_im[0] <= DATA_W'(sum_im[SUM_W-1:1]);

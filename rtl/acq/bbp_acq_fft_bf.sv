@@ -34,6 +34,10 @@ module bbp_acq_fft_bf #(
   logic [TAG_W-1:0] feed_tag;
   logic signed [SUM_W-1:0] b_re;
   logic signed [SUM_W-1:0] b_im;
+  logic [1:0] low_sum_re;
+  logic [1:0] low_sum_im;
+  logic [1:0] low_diff_re;
+  logic [1:0] low_diff_im;
   // Bit 0 of each rounded sum is dropped by design.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [SUM_W-1:0] sum_re;
@@ -54,11 +58,16 @@ module bbp_acq_fft_bf #(
   assign b_re = minus_j ? SUM_W'(in_im) : SUM_W'(in_re);
   assign b_im = minus_j ? -SUM_W'(in_re) : SUM_W'(in_im);
 
-  // Halve with round half up
-  assign sum_re = SUM_W'(held_re) + b_re + SUM_W'(1);
-  assign sum_im = SUM_W'(held_im) + b_im + SUM_W'(1);
-  assign diff_re = SUM_W'(held_re) - b_re + SUM_W'(1);
-  assign diff_im = SUM_W'(held_im) - b_im + SUM_W'(1);
+  // Halve with round half to even
+  // The carry in is taken from the two low bits alone, so the rounding adds no second adder.
+  assign low_sum_re = held_re[1:0] + b_re[1:0];
+  assign low_sum_im = held_im[1:0] + b_im[1:0];
+  assign low_diff_re = held_re[1:0] - b_re[1:0];
+  assign low_diff_im = held_im[1:0] - b_im[1:0];
+  assign sum_re = SUM_W'(held_re) + b_re + SUM_W'(&low_sum_re);
+  assign sum_im = SUM_W'(held_im) + b_im + SUM_W'(&low_sum_im);
+  assign diff_re = SUM_W'(held_re) - b_re + SUM_W'(&low_diff_re);
+  assign diff_im = SUM_W'(held_im) - b_im + SUM_W'(&low_diff_im);
 
   // Register the feedback and the output
   always_ff @(posedge clk) begin

@@ -135,9 +135,9 @@ module bbp_acq_fft_rotate #(
     acc_im <= ACC_W'(product_ri) + ACC_W'(product_ir);
   end
 
-  // Round half up and drop the fraction
-  assign round_re = acc_re + ACC_W'(1 << (FRACTION - 1));
-  assign round_im = acc_im + ACC_W'(1 << (FRACTION - 1));
+  // Round half to even and drop the fraction
+  assign round_re = acc_re + ACC_W'((1 << (FRACTION - 1)) - 1) + ACC_W'(acc_re[FRACTION]);
+  assign round_im = acc_im + ACC_W'((1 << (FRACTION - 1)) - 1) + ACC_W'(acc_im[FRACTION]);
   always_ff @(posedge clk) begin
     out_re <= round_re[FRACTION+:DATA_W];
     out_im <= round_im[FRACTION+:DATA_W];

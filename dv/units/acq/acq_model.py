@@ -52,6 +52,15 @@ def fft_vectors(work):
     kinds.append(1)
 
     os.makedirs(work, exist_ok=True)
+    with open(os.path.join(work, "fft_exact.txt"), "w", encoding="ascii") as handle:
+        for frame, kind in zip(frames, kinds):
+            if kind == 0:
+                exact = core_fft(frame)
+            else:
+                swapped = core_fft(frame.imag + 1j * frame.real)
+                exact = swapped.imag + 1j * swapped.real
+            for value in exact:
+                handle.write(f"{int(value.real)} {int(value.imag)}\n")
     with open(os.path.join(work, "fft_in.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(frames)}\n")
         for frame, kind in zip(frames, kinds):
@@ -223,34 +232,84 @@ def store_mantissas(spectrum):
     return re + 1j * im, exponent
 
 
-def fixed_fft(frame):
-    """Radix-2 decimation-in-frequency FFT halving at every stage, in 18-bit integers.
+TWIDDLE_SCALE = 2**15
+CORE_BITS = 18
+BIT_REVERSED = np.array([int(f"{t:014b}"[::-1], 2) for t in range(POINTS)])
 
-    It rounds like the core ((a +- b + 1) >> 1, 2^15 twiddles) but pairs its twiddles as a
-    radix-2 pipeline does, so it shows the size of the rounding loss rather than the core's bits.
+
+def halve(value):
+    """(value + bit 1 of value) >> 1, which is value / 2 rounded half to even."""
+    return (value + ((value >> 1) & 1)) >> 1
+
+
+def round_fraction(value, bits):
+    """Drop the low bits of value, rounding half to even."""
+    return (value + (1 << (bits - 1)) - 1 + ((value >> bits) & 1)) >> bits
+
+
+def twiddle_table():
+    """The first-octant table of bbp_acq_twiddle_rom: cosine and sine, 2^15 scale."""
+    angle = 2.0 * np.pi * np.arange(POINTS // 8 + 1) / POINTS
+    cosine = np.floor(TWIDDLE_SCALE * np.cos(angle) + 0.5).astype(np.int64)
+    sine = np.floor(TWIDDLE_SCALE * np.sin(angle) + 0.5).astype(np.int64)
+    return cosine, sine
+
+
+def core_twiddles(exponent):
+    """Twiddle W^exponent as the core unfolds it from the first octant."""
+    table_cosine, table_sine = twiddle_table()
+    quadrant = exponent >> 12
+    index = exponent & 4095
+    mirror = index > 2048
+    index = np.where(mirror, 4096 - index, index)
+    cosine = np.where(mirror, table_sine[index], table_cosine[index])
+    sine = np.where(mirror, table_cosine[index], table_sine[index])
+    w_re = np.choose(quadrant, [cosine, -sine, -cosine, sine])
+    w_im = np.choose(quadrant, [-sine, -cosine, sine, cosine])
+    return w_re, w_im
+
+
+def core_fft(frame):
+    """Bit-exact model of bbp_acq_fft: radix-2^2 decimation in frequency over 14 stages.
+
+    The frame holds integers already placed in the 18-bit word. The result is in natural bin
+    order and equals the core's output, the transform divided by 16,384 with every rounding.
     """
+    stages = POINTS.bit_length() - 1
     re = frame.real.astype(np.int64)
     im = frame.imag.astype(np.int64)
-    size = POINTS
-    while size > 1:
-        half = size // 2
-        re = re.reshape(-1, 2, half)
-        im = im.reshape(-1, 2, half)
-        top_re = (re[:, 0] + re[:, 1] + 1) >> 1
-        top_im = (im[:, 0] + im[:, 1] + 1) >> 1
-        low_re = (re[:, 0] - re[:, 1] + 1) >> 1
-        low_im = (im[:, 0] - im[:, 1] + 1) >> 1
-        angle = -2.0 * np.pi * np.arange(half) / size
-        w_re = np.round(np.cos(angle) * 2**15).astype(np.int64)
-        w_im = np.round(np.sin(angle) * 2**15).astype(np.int64)
-        rot_re = (low_re * w_re - low_im * w_im + 2**14) >> 15
-        rot_im = (low_re * w_im + low_im * w_re + 2**14) >> 15
-        re = np.stack([top_re, rot_re], 1).reshape(-1)
-        im = np.stack([top_im, rot_im], 1).reshape(-1)
-        size = half
-    order = np.array([int(f"{t:014b}"[::-1], 2) for t in range(POINTS)])
+    position = np.arange(POINTS, dtype=np.int64)
+    limit = 2**(CORE_BITS - 1)
+    for stage in range(stages):
+        span = POINTS >> (stage + 1)
+        re = re.reshape(-1, 2, span)
+        im = im.reshape(-1, 2, span)
+        a_re, a_im, b_re, b_im = re[:, 0], im[:, 0], re[:, 1], im[:, 1]
+
+        # Multiply the second input by -j in odd groups of the second stage of a pair
+        if stage % 2 == 1:
+            odd = (np.arange(re.shape[0]) % 2 == 1)[:, None]
+            b_re, b_im = np.where(odd, b_im, b_re), np.where(odd, -b_re, b_im)
+        re = np.stack([halve(a_re + b_re), halve(a_re - b_re)], 1).reshape(-1)
+        im = np.stack([halve(a_im + b_im), halve(a_im - b_im)], 1).reshape(-1)
+
+        # Rotate by W^(n3 (k1 + 2 k2)) after every pair but the last
+        if stage % 2 == 1 and stage < stages - 1:
+            pair = (stage - 1) // 2
+            sub_bits = stages - 2 - 2 * pair
+            n3 = position & ((1 << sub_bits) - 1)
+            k1 = (position >> (sub_bits + 1)) & 1
+            k2 = (position >> sub_bits) & 1
+            exponent = ((n3 * k1 + 2 * n3 * k2) << (2 * pair)) & (POINTS - 1)
+            w_re, w_im = core_twiddles(exponent)
+            product_re = re * w_re - im * w_im
+            product_im = re * w_im + im * w_re
+            re = round_fraction(product_re, 15)
+            im = round_fraction(product_im, 15)
+        if np.abs(re).max() >= limit or np.abs(im).max() >= limit:
+            raise ValueError(f"core FFT model overflows 18 bits at stage {stage}")
     out = np.empty(POINTS, dtype=complex)
-    out[order] = re + 1j * im
+    out[BIT_REVERSED] = re + 1j * im
     return out
 
 
@@ -259,7 +318,7 @@ class Search:
 
     With no steps it is the ideal floating-point search: float FFTs, no spectrum rounding.
     Steps: 'store' rounds the spectra to 8-bit mantissas with block exponents, 'halve' runs the
-    transforms with a halving at every stage.
+    transforms through the bit-exact model of the core, with its halving at every stage.
     """
 
     def __init__(self, snapshot, code, short, steps=()):
@@ -283,7 +342,7 @@ class Search:
 
     def forward(self, frame):
         if 'halve' in self.steps:
-            return fixed_fft(frame)
+            return core_fft(frame)
         return np.fft.fft(frame)
 
     def replica_spectrum(self, frame):
@@ -301,7 +360,7 @@ class Search:
                            1j * np.floor(product.imag / 2.0**shift + 0.5))
         if 'halve' in self.steps:
             swapped = (product.imag + 1j * product.real) * 4
-            out = fixed_fft(swapped)
+            out = core_fft(swapped)
             power = np.minimum(out.real**2 + out.imag**2, 2.0**32 - 1)
         else:
             power = np.abs(np.fft.ifft(product)) ** 2

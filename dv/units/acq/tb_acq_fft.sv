@@ -8,6 +8,7 @@ module tb_acq_fft;
   localparam int unsigned POS_W = 14;
   localparam real RMS_LIMIT = 1.0;
   localparam real MAX_LIMIT = 8.0;
+  localparam real MEAN_LIMIT = 0.05;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   logic clk;
@@ -19,6 +20,8 @@ module tb_acq_fft;
   int inverse[FRAMES];
   real expect_re[FRAMES][POINTS];
   real expect_im[FRAMES][POINTS];
+  int exact_re[FRAMES][POINTS];
+  int exact_im[FRAMES][POINTS];
   int one_re[FRAMES][POINTS];
   int one_im[FRAMES][POINTS];
   int two_re[FRAMES][POINTS];
@@ -252,11 +255,26 @@ module tb_acq_fft;
       end
     end
     $fclose(file);
+    file = $fopen({work, "/fft_exact.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/fft_exact.txt", work);
+    for (int f = 0; f < FRAMES; f++) begin
+      for (int n = 0; n < POINTS; n++) begin
+        count = $fscanf(file, "%d %d", exact_re[f][n], exact_im[f][n]);
+        if (count != 2) $fatal(1, "short exact model file");
+      end
+    end
+    $fclose(file);
   endtask
 
   task automatic compare_frame(int f);
     int  mismatches = 0;
+    int  differences = 0;
     real sum_sq = 0.0;
+    real sum_re = 0.0;
+    real sum_im = 0.0;
+    real mean_re;
+    real mean_im;
+    bit  unbiased;
     real worst = 0.0;
     real error;
     real rms;
@@ -264,6 +282,11 @@ module tb_acq_fft;
       if (one_re[f][k] != two_re[f][k] || one_im[f][k] != two_im[f][k]) begin
         mismatches++;
       end
+      if (one_re[f][k] != exact_re[f][k] || one_im[f][k] != exact_im[f][k]) begin
+        differences++;
+      end
+      sum_re += real'(one_re[f][k]) - expect_re[f][k];
+      sum_im += real'(one_im[f][k]) - expect_im[f][k];
       error = real'(one_re[f][k]) - expect_re[f][k];
       sum_sq += error * error;
       if (error < 0.0) error = -error;
@@ -274,9 +297,17 @@ module tb_acq_fft;
       if (error > worst) worst = error;
     end
     rms = $sqrt(sum_sq / real'(2 * POINTS));
-    $display("frame %0d (%s): one/two path mismatches %0d, error rms %.3f max %.3f LSB", f,
-             inverse[f] ? "inverse" : "forward", mismatches, rms, worst);
+    mean_re = sum_re / real'(POINTS);
+    mean_im = sum_im / real'(POINTS);
+    $display("frame %0d (%s): one/two path mismatches %0d, bit-exact model differences %0d", f,
+             inverse[f] ? "inverse" : "forward", mismatches, differences);
+    $display("frame %0d: error rms %.3f max %.3f LSB, mean %.4f %.4f LSB", f, rms, worst, mean_re,
+             mean_im);
     check(mismatches == 0, $sformatf("frame %0d one and two paths bit identical", f));
+    check(differences == 0, $sformatf("frame %0d equal to the bit-exact model", f));
+    unbiased = (mean_re <= MEAN_LIMIT) && (mean_re >= -MEAN_LIMIT) && (mean_im <= MEAN_LIMIT) &&
+        (mean_im >= -MEAN_LIMIT);
+    check(unbiased, $sformatf("frame %0d mean error within %.2f LSB of NumPy", f, MEAN_LIMIT));
     check(rms <= RMS_LIMIT && worst <= MAX_LIMIT, $sformatf(
           "frame %0d within %.1f LSB rms and %.1f LSB max of NumPy", f, RMS_LIMIT, MAX_LIMIT));
   endtask
