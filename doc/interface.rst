@@ -4247,7 +4247,9 @@ Doppler within 0.05 bin. When the two neighbour metrics of b* differ by less tha
 largest of the three metrics, either neighbour may be used, and only the size of the Doppler
 offset is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
-front-end levels.
+front-end levels. These comparisons, and the overlay flag, are made only when NumPy's surface
+peak exceeds the largest cell of every other bin by more than a factor of 1.1. In a closer tie the
+fixed-point surface may peak in the other bin.
 
 The surface records are checked for their count, order and header fields. The largest cell over
 all bins must equal the peak value of the result record at n*, and its neighbours must equal P−

@@ -52,26 +52,26 @@ def fft_vectors(work):
     kinds.append(1)
 
     os.makedirs(work, exist_ok=True)
-    with open(os.path.join(work, "fft_exact.txt"), "w", encoding="ascii") as handle:
-        for frame, kind in zip(frames, kinds):
-            if kind == 0:
-                exact = core_fft(frame)
-            else:
-                swapped = core_fft(frame.imag + 1j * frame.real)
-                exact = swapped.imag + 1j * swapped.real
-            for value in exact:
-                handle.write(f"{int(value.real)} {int(value.imag)}\n")
     with open(os.path.join(work, "fft_in.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(frames)}\n")
         for frame, kind in zip(frames, kinds):
             handle.write(f"{kind}\n")
             for value in frame:
                 handle.write(f"{int(value.real)} {int(value.imag)}\n")
+
+    # NumPy's transform, then the bit-exact core model, on each line
     with open(os.path.join(work, "fft_expect.txt"), "w", encoding="ascii") as handle:
         for frame, kind in zip(frames, kinds):
-            expect = np.fft.fft(frame) / POINTS if kind == 0 else np.fft.ifft(frame)
-            for value in expect:
-                handle.write(f"{value.real:.4f} {value.imag:.4f}\n")
+            if kind == 0:
+                expect = np.fft.fft(frame) / POINTS
+                exact = core_fft(frame)
+            else:
+                expect = np.fft.ifft(frame)
+                swapped = core_fft(frame.imag + 1j * frame.real)
+                exact = swapped.imag + 1j * swapped.real
+            for value, bits in zip(expect, exact):
+                handle.write(f"{value.real:.4f} {value.imag:.4f} "
+                             f"{int(bits.real)} {int(bits.imag)}\n")
     print(f"acq_model: wrote {len(frames)} FFT frames to {work} (seed {FFT_SEED})")
 
 

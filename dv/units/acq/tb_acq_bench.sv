@@ -466,8 +466,12 @@ module tb_acq_bench #(
         "%s: refined phase design %.3f NumPy %.3f, refined Doppler design %.3f NumPy %.3f bins, surface peak phase design %0d NumPy %0d",
         label, dut_refined_phase, numpy_refined_phase, dut_refined_doppler, numpy_refined_doppler,
         dut_peak_phase, numpy_phase);
-    check(header[26] == (numpy_bin != numpy_scan_bin), {
-          label, ": overlay flag set exactly when the rule moves the bin"});
+    // A near tie between two bins may put the surface peak in either, and the flag and the
+    // ratios to the peak then describe different bins.
+    if (ratio_runner > 1.1) begin
+      check(header[26] == (numpy_bin != numpy_scan_bin), {
+            label, ": overlay flag set exactly when the rule moves the bin"});
+    end
     check(
         result_at >= 0 && header[7:0] == REC_ACQ_RESULT && header[15:8] == 8'(RESULT_BEATS) &&
           header[23:16] == 8'(SEARCH_SLOT) && header[127:64] == 64'(start),
@@ -540,7 +544,7 @@ module tb_acq_bench #(
       $display("%s: NumPy peak only %.3f above the next bin, location not compared", label,
                ratio_runner);
     end
-    if (dut_peak_phase == numpy_phase && !short_code) begin
+    if (dut_peak_phase == numpy_phase && !short_code && ratio_runner > 1.1) begin
       real dut_previous;
       real dut_next;
       real dut_second;

@@ -250,17 +250,9 @@ module tb_acq_fft;
     if (file == 0) $fatal(1, "cannot open %s/fft_expect.txt", work);
     for (int f = 0; f < FRAMES; f++) begin
       for (int n = 0; n < POINTS; n++) begin
-        count = $fscanf(file, "%f %f", expect_re[f][n], expect_im[f][n]);
-        if (count != 2) $fatal(1, "short expectation file");
-      end
-    end
-    $fclose(file);
-    file = $fopen({work, "/fft_exact.txt"}, "r");
-    if (file == 0) $fatal(1, "cannot open %s/fft_exact.txt", work);
-    for (int f = 0; f < FRAMES; f++) begin
-      for (int n = 0; n < POINTS; n++) begin
-        count = $fscanf(file, "%d %d", exact_re[f][n], exact_im[f][n]);
-        if (count != 2) $fatal(1, "short exact model file");
+        count = $fscanf(file, "%f %f %d %d", expect_re[f][n], expect_im[f][n], exact_re[f][n],
+                        exact_im[f][n]);
+        if (count != 4) $fatal(1, "short expectation file");
       end
     end
     $fclose(file);
