@@ -4255,9 +4255,10 @@ The surface records are checked for their count, order and header fields. The la
 all bins must equal the peak value of the result record at n*, and its neighbours must equal P−
 and P+. For this stimulus (seed 1001 at 40 dB-Hz, bins −14 to −12), every cell of the middle
 bin, divided by the peak value, must lie within 0.03 of the NumPy surface divided by its peak.
-This is a tolerance of the testbench. The bound for every signal is given under Surface
-accuracy. The top-level case ``acq_surface`` checks every cell of a 21-bin search against that
-bound, recomputing the ideal search from the snapshot input.
+This is a tolerance of the testbench. The same cells must also lie within the bound given under
+Surface accuracy, which holds for every signal. The top-level case ``acq_surface`` checks every
+cell of a 21-bin search against that bound, recomputing the ideal search from the front-end
+samples that the C model gives for the snapshot.
 
 The model also runs an ideal search for each seed, with a true exponential mixer, an
 integrate-and-dump window centred on each output instant, no requantization and floating-point

@@ -3,8 +3,12 @@
 
 import argparse
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from acq_surface import SurfaceBound  # noqa: E402
 
 POINTS = 16384
 HALF = POINTS // 2
@@ -496,9 +500,14 @@ def check(args):
     truth_bin, truth_phase = truth(meta, args.start, args.phase, args.short)
     period = SHORT_PERIOD_SAMPLES if args.short else POINTS
     if args.surface_bin is not None:
+        # Each cell of the bin over the peak, and the bound of the Surface accuracy section
         index = args.surface_bin - args.first_bin
-        np.savetxt(os.path.join(args.work, "surface.txt"), search.surfaces[index] / peak,
-                   fmt="%.6f")
+        bound = SurfaceBound(snapshot.reshape(BLOCKS, POINTS), np.fft.fft(replica(code, args.short)))
+        cells = search.surfaces[index] * 2.0**(6 - bound.exponent)
+        peak_cell = peak * 2.0**(6 - bound.exponent)
+        limit = bound.ratio(cells, peak_cell, np.arange(POINTS), peak_phase)
+        np.savetxt(os.path.join(args.work, "surface.txt"),
+                   np.stack([search.surfaces[index] / peak, limit], 1), fmt="%.6f")
 
     # Ideal search: exact resampling, no requantization, float FFT, same grid and rule
     ideal = Search(resample(samples, args.start, args.phase, args.shift, exact=True), code,

@@ -602,6 +602,9 @@ module tb_acq_bench #(
     int file;
     int count;
     real expected;
+    real limit;
+    real worst_used;
+    int worst_phase;
     real worst;
     bit headers_right;
     bit neighbours_right;
@@ -688,16 +691,28 @@ module tb_acq_bench #(
     file = $fopen({work, "/surface.txt"}, "r");
     if (file == 0) $fatal(1, "%s: no NumPy surface", label);
     worst = 0.0;
+    worst_used = 0.0;
     for (int n = 0; n < int'(POINTS); n++) begin
-      count = $fscanf(file, "%f", expected);
-      if (count != 1) $fatal(1, "%s: short NumPy surface at %0d", label, n);
-      if (abs_real(real'(middle_cells[n]) / real'(largest) - expected) > worst) begin
-        worst = abs_real(real'(middle_cells[n]) / real'(largest) - expected);
+      real difference;
+      count = $fscanf(file, "%f %f", expected, limit);
+      if (count != 2) $fatal(1, "%s: short NumPy surface at %0d", label, n);
+      difference = abs_real(real'(middle_cells[n]) / real'(largest) - expected);
+      if (difference > worst) worst = difference;
+      if (difference / limit > worst_used) begin
+        worst_used  = difference / limit;
+        worst_phase = n;
       end
     end
     $fclose(file);
     $display("%s: surface of bin %0d against NumPy, worst difference %.4f of the peak", label,
              first_bin + middle, worst);
+    check(worst_used <= 1.0, $sformatf(
+          "%s: surface of bin %0d within the accuracy bound, %.2f of it at code phase %0d",
+          label,
+          first_bin + middle,
+          worst_used,
+          worst_phase
+          ));
     check(worst <= SURFACE_TOLERANCE, $sformatf(
           "%s: surface of bin %0d within %.2f of the NumPy surface",
           label,
