@@ -4156,10 +4156,10 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - 47 of 50 (ideal search 47 of 50)
      - 48 of 50, missed
    * - refined code phase error, same seeds
-     - 0.133 sample RMS, 0.343 largest
+     - 0.130 sample RMS, 0.343 largest
      - none
    * - refined Doppler error, same seeds
-     - 47.6 Hz RMS, 122.3 Hz largest
+     - 48.8 Hz RMS, 122.3 Hz largest
      - none
 
 The surface figure was measured with a record host that takes a header in three cycles of four
@@ -4170,9 +4170,10 @@ within one sample of the true one. The reported bin agreed with the NumPy model 
 specification for all 50 seeds, and the reported code phase within one sample. The three misses (seeds 1012, 1044 and 1049) have a Doppler
 within 13 Hz of a bin edge, where the overlay rule picked the other bin. The ideal search of the
 model also misses three seeds of this kind (1012, 1044 and 1047), so these misses are not a loss of
-the fixed-point steps. In the model, neither the requantization, the 8-bit spectra with their
-exponents nor the halving at every FFT stage changes the reported bin or the peak code phase n*
-of any of the 50 seeds. Before the code phase was refined, one more seed (1026) reported n* 1.02 samples before
+the fixed-point steps. When the FFT still rounded half up, the model showed that neither the
+requantization, the 8-bit spectra with their exponents nor the halving at every FFT stage changes
+the reported bin or the peak code phase n* of any of the 50 seeds. That comparison has not been
+repeated with the present rounding, which left the hits and misses unchanged. Before the code phase was refined, one more seed (1026) reported n* 1.02 samples before
 the truth, because of the half-sample delay of the integrate-and-dump window.
 
 Memories
