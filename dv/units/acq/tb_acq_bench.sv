@@ -466,8 +466,12 @@ module tb_acq_bench #(
         "%s: refined phase design %.3f NumPy %.3f, refined Doppler design %.3f NumPy %.3f bins, surface peak phase design %0d NumPy %0d",
         label, dut_refined_phase, numpy_refined_phase, dut_refined_doppler, numpy_refined_doppler,
         dut_peak_phase, numpy_phase);
-    check(header[26] == (numpy_bin != numpy_scan_bin), {
-          label, ": overlay flag set exactly when the rule moves the bin"});
+    // A near tie between two bins may put the surface peak in either, and the flag and the
+    // ratios to the peak then describe different bins.
+    if (ratio_runner > 1.1) begin
+      check(header[26] == (numpy_bin != numpy_scan_bin), {
+            label, ": overlay flag set exactly when the rule moves the bin"});
+    end
     check(
         result_at >= 0 && header[7:0] == REC_ACQ_RESULT && header[15:8] == 8'(RESULT_BEATS) &&
           header[23:16] == 8'(SEARCH_SLOT) && header[127:64] == 64'(start),
@@ -540,7 +544,7 @@ module tb_acq_bench #(
       $display("%s: NumPy peak only %.3f above the next bin, location not compared", label,
                ratio_runner);
     end
-    if (dut_peak_phase == numpy_phase && !short_code) begin
+    if (dut_peak_phase == numpy_phase && !short_code && ratio_runner > 1.1) begin
       real dut_previous;
       real dut_next;
       real dut_second;
@@ -598,6 +602,9 @@ module tb_acq_bench #(
     int file;
     int count;
     real expected;
+    real limit;
+    real worst_used;
+    int worst_phase;
     real worst;
     bit headers_right;
     bit neighbours_right;
@@ -684,16 +691,28 @@ module tb_acq_bench #(
     file = $fopen({work, "/surface.txt"}, "r");
     if (file == 0) $fatal(1, "%s: no NumPy surface", label);
     worst = 0.0;
+    worst_used = 0.0;
     for (int n = 0; n < int'(POINTS); n++) begin
-      count = $fscanf(file, "%f", expected);
-      if (count != 1) $fatal(1, "%s: short NumPy surface at %0d", label, n);
-      if (abs_real(real'(middle_cells[n]) / real'(largest) - expected) > worst) begin
-        worst = abs_real(real'(middle_cells[n]) / real'(largest) - expected);
+      real difference;
+      count = $fscanf(file, "%f %f", expected, limit);
+      if (count != 2) $fatal(1, "%s: short NumPy surface at %0d", label, n);
+      difference = abs_real(real'(middle_cells[n]) / real'(largest) - expected);
+      if (difference > worst) worst = difference;
+      if (difference / limit > worst_used) begin
+        worst_used  = difference / limit;
+        worst_phase = n;
       end
     end
     $fclose(file);
     $display("%s: surface of bin %0d against NumPy, worst difference %.4f of the peak", label,
              first_bin + middle, worst);
+    check(worst_used <= 1.0, $sformatf(
+          "%s: surface of bin %0d within the accuracy bound, %.2f of it at code phase %0d",
+          label,
+          first_bin + middle,
+          worst_used,
+          worst_phase
+          ));
     check(worst <= SURFACE_TOLERANCE, $sformatf(
           "%s: surface of bin %0d within %.2f of the NumPy surface",
           label,
