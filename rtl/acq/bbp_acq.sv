@@ -39,6 +39,7 @@ module bbp_acq
   // Register bus
   logic capture_cmd;
   logic search_push;
+  logic [23:0] search_word;
   logic queue_full;
   logic [2:0] queue_level;
   logic capturing;
@@ -177,6 +178,7 @@ module bbp_acq
       .center_fcw            (center_fcw),
       .capture_cmd           (capture_cmd),
       .search_push           (search_push),
+      .search_word           (search_word),
       .queue_full            (queue_full),
       .queue_level           (queue_level),
       .capturing             (capturing),
@@ -397,12 +399,12 @@ module bbp_acq
       .rst_n                 (rst_n),
       .capture_cmd           (capture_cmd),
       .search_push           (search_push),
-      .search_slot           (regs.wdata[SLOT_W-1:0]),
-      .search_boc            (regs.wdata[6]),
-      .search_short          (regs.wdata[7]),
-      .search_first_bin      (regs.wdata[15:8]),
-      .search_bins           (regs.wdata[22:16]),
-      .search_surface        (regs.wdata[23]),
+      .search_slot           (search_word[SLOT_W-1:0]),
+      .search_boc            (search_word[6]),
+      .search_short          (search_word[7]),
+      .search_first_bin      (search_word[15:8]),
+      .search_bins           (search_word[22:16]),
+      .search_surface        (search_word[23]),
       .queue_full            (queue_full),
       .queue_level           (queue_level),
       .capturing             (capturing),

@@ -16,6 +16,7 @@ module bbp_acq_regs
     output logic              [       31:0] center_fcw,
     output logic                            capture_cmd,
     output logic                            search_push,
+    output logic              [       23:0] search_word,
     input  logic                            queue_full,
     input  logic              [        2:0] queue_level,
     input  logic                            capturing,
@@ -96,6 +97,7 @@ module bbp_acq_regs
       regs.rdata <= '0;
       capture_cmd <= 1'b0;
       search_push <= 1'b0;
+      search_word <= '0;
       band <= '0;
       requant_shift <= REQUANT_RESET;
       center_fcw <= '0;
@@ -134,6 +136,7 @@ module bbp_acq_regs
               regs.err <= 1'b1;
             end else begin
               search_push <= 1'b1;
+              search_word <= regs.wdata[23:0];
             end
           end
           default: regs.err <= 1'b1;
