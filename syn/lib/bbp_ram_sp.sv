@@ -1,8 +1,9 @@
 // One-port RAM on ASAP7 macros
 
-// Arrays of 4,096 bits or less stay in flops. Larger ones are tiled from the fakeram shape that
-// costs the least area, where every macro is charged MACRO_HALO_AREA on top of its own area to
-// steer away from many small macros. Read-first and hold behaviour match the simulation model.
+// Arrays of 4,096 bits or less stay in flops, unless they are exactly one fakeram shape. Larger
+// ones are tiled from the fakeram shape that costs the least area, where every macro is charged
+// MACRO_HALO_AREA on top of its own area to steer away from many small macros. Read-first and
+// hold behaviour match the simulation model.
 module bbp_ram_sp #(
     parameter  int unsigned DEPTH  = 2048,
     parameter  int unsigned WIDTH  = 36,
@@ -63,7 +64,20 @@ module bbp_ram_sp #(
     return best;
   endfunction
 
+  // Find a shape that fits the array exactly
+  // Callers that tile a larger array themselves (the acquisition delay lines) hand each tile over
+  // in a macro shape. Such a tile can be under the flop limit while the whole array is not.
+  function automatic bit is_macro_shape();
+    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
+      if (DEPTH == SHAPE_TABLE[shape].depth && WIDTH == SHAPE_TABLE[shape].width) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   localparam int unsigned SHAPE = pick_shape();
+  localparam bit IN_FLOPS = (DEPTH * WIDTH <= FLOP_MAX_BITS) && !is_macro_shape();
   localparam int unsigned MACRO_DEPTH = SHAPE_TABLE[SHAPE].depth;
   localparam int unsigned MACRO_WIDTH = SHAPE_TABLE[SHAPE].width;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -72,7 +86,7 @@ module bbp_ram_sp #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PADDED_W = COLS * MACRO_WIDTH;
 
-  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+  if (IN_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     // Read and write
