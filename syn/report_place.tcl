@@ -45,34 +45,65 @@ proc report_worst_paths { count args } {
   }
 }
 
-# Report the worst slack of every group
-puts "place: worst setup slack per path group after global placement"
-foreach group $groups {
-  set paths [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
-  if { [llength $paths] == 0 } {
-    puts [format "group %-15s no paths" $group]
-  } else {
-    puts [format "group %-15s %8.1f ps" $group [get_property [lindex $paths 0] slack]]
+# Report the worst slack of every clock and every group
+proc report_slacks { view } {
+  global groups
+  puts "place: worst setup slack per clock $view"
+  foreach clock {clk clk_sample} {
+    set paths [find_timing_paths -path_delay max -to [get_clocks $clock] -group_path_count 1 \
+      -sort_by_slack]
+    if { [llength $paths] == 0 } {
+      puts [format "clock %-15s no paths" $clock]
+    } else {
+      puts [format "clock %-15s %8.1f ps" $clock [get_property [lindex $paths 0] slack]]
+    }
+  }
+  puts "place: worst setup slack per path group $view"
+  foreach group $groups {
+    set paths [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      puts [format "group %-15s no paths" $group]
+    } else {
+      puts [format "group %-15s %8.1f ps" $group [get_property [lindex $paths 0] slack]]
+    }
+  }
+  report_worst_slack -max -digits 1
+  report_tns -digits 1
+  puts "place: max slew violations [sta::max_slew_violation_count],\
+    max capacitance violations [sta::max_capacitance_violation_count]"
+
+  # Count and list the failing register paths
+  foreach group {core_reg2reg sample_reg2reg} {
+    set failing [find_timing_paths -path_delay max -path_group $group \
+      -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+    puts "place: $group has [llength $failing] failing endpoints $view"
+    report_worst_paths 40 -path_group $group -slack_max 0
+  }
+  puts "place: 10 worst register to register paths $view"
+  report_worst_paths 10 -path_group core_reg2reg
+  puts "place: worst paths of the other groups $view"
+  foreach group {sample_reg2reg in2reg reg2out in2out clk clk_sample} {
+    report_worst_paths 5 -path_group $group
   }
 }
-report_worst_slack -max -digits 1
-report_tns -digits 1
 
-# Count and list the failing register paths
-foreach group {core_reg2reg sample_reg2reg} {
-  set failing [find_timing_paths -path_delay max -path_group $group -group_path_count 100000 \
-    -endpoint_path_count 1 -slack_max 0]
-  puts "place: $group has [llength $failing] failing endpoints"
-  report_worst_paths 40 -path_group $group -slack_max 0
-}
-puts "place: worst paths of the other groups"
-foreach group {in2reg reg2out in2out clk clk_sample} {
-  report_worst_paths 5 -path_group $group
-}
-
-# Keep the full paths
+# Time the placement as it stands
+report_slacks "as placed"
 report_checks -path_delay max -path_group core_reg2reg -group_path_count 40 \
   -endpoint_path_count 1 -fields {fanout} -digits 1 > $out/paths_reg2reg.txt
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} \
   -digits 1 > $out/paths_groups.txt
+report_design_area
+
+# Time it again after the flow's own buffering
+# Nets such as the resets and wide enables reach thousands of pins and stay unbuffered until the
+# flow's resize step. The step's repair_design is run here on the loaded design, which is not
+# written back, so the placed result stays as the flow left it.
+puts "place: running the resize step's repair_design in memory"
+set_dont_use $::env(DONT_USE_CELLS)
+repair_design_helper
+estimate_parasitics -placement
+report_slacks "after repair_design"
+report_checks -path_delay max -path_group core_reg2reg -group_path_count 40 \
+  -endpoint_path_count 1 -fields {fanout} -digits 1 > $out/paths_reg2reg_repaired.txt
 report_design_area
