@@ -83,6 +83,7 @@ proc report_slacks { view } {
   report_worst_paths 10 -path_group core_reg2reg
   puts "place: worst paths of the other groups $view"
   foreach group {sample_reg2reg in2reg reg2out in2out clk clk_sample} {
+    puts "place: group $group"
     report_worst_paths 5 -path_group $group
   }
 }
