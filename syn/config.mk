@@ -24,6 +24,10 @@ export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fake*.lib))
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+
+# Place the macros by script, because the automatic macro placer spent over 20 minutes
+# partitioning the flat netlist without placing one
+export MACRO_PLACEMENT_TCL = $(BBP_ROOT)/syn/macro_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 40
