@@ -28,6 +28,10 @@ export MACRO_PLACE_HALO = 2 2
 # Place the macros by script, because the automatic macro placer spent over 20 minutes
 # partitioning the flat netlist without placing one
 export MACRO_PLACEMENT_TCL = $(BBP_ROOT)/syn/macro_place.tcl
+
+# Place the pins on the two edges without macros before global placement, so the flow runs one
+# global placement instead of two
+export POST_MACRO_PLACE_TCL = $(BBP_ROOT)/syn/pin_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 40
