@@ -29,8 +29,10 @@ TMPDIR=/tmp BBP_REPORT_DIR="$out" "${flow[@]}" run RUN_SCRIPT="$(pwd)/syn/report
   exit 1
 }
 cp "$out/logs/asap7/bbp_small/base/place_timing.log" "$out/place_timing.log"
-grep -E '^(place:|group|path|worst slack|tns)' "$out/place_timing.log"
+grep -E '^(place:|clock|group|path|worst slack|tns)' "$out/place_timing.log"
 grep -q '^group core_reg2reg' "$out/place_timing.log" || {
   echo "pnr: timing report incomplete"
   exit 1
 }
+echo "pnr: reached global placement only; detailed placement, clock tree, routing and the fast" \
+  "corner were not run"
