@@ -2,7 +2,7 @@
 
 # Pack the macros in shelves along the bottom and top edges of the core, tallest first, and fix
 # them there. The automatic macro placer partitions the flat netlist of about 590,000 cells
-# and had not placed a macro after 30 minutes, so it is skipped once every macro is fixed.
+# and had not placed a macro after 20 minutes, so it is skipped once every macro is fixed.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
