@@ -135,6 +135,9 @@ bbp_engine *bbp_engine_create(bbp_model *model) {
   engine->fe_word_breaks = 0;
   for (int c = 0; c < BBP_CHANNELS; c++) {
     engine->channels[c].stop_block = -1;
+    engine->channels[c].stop_expect = -1;
+    engine->channels[c].stop_seen = -1;
+    engine->channels[c].stop_open = -1;
     engine->channels[c].start_sample = -1;
     engine->channels[c].cfg.int_periods = 1;
   }
@@ -850,13 +853,17 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
     int band = ch->cfg.band < model->num_bands ? ch->cfg.band : 0;
     const uint8_t *samples = engine->fe_buf[band];
     long long latch = channel_latch(engine, ch);
-    for (long long m = n; m < end; m++) {
+    long long m;
+    for (m = n; m < end; m++) {
       if (ch->loop_count > 0 && ch->loop_due[0] <= m && loop_catch_up(engine, channel, m)) {
         if (m >= blocked_limit(ch)) {
           ch->time = m;
           return 1;
         }
       }
+
+      /* Leave the rest to the inactive path once an update stops the channel behind m */
+      if (!ch->active) break;
       uint8_t packed = samples[m & (BBP_HIST_SIZE - 1)];
       int si = (packed & 4) ? (packed & 7) - 8 : (packed & 7);
       int sq = (packed & 0x20) ? ((packed >> 3) & 7) - 8 : ((packed >> 3) & 7);
@@ -867,7 +874,7 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
       }
       carrier_advance(ch);
     }
-    ch->time = end;
+    ch->time = m;
   }
   return 0;
 }
@@ -1115,6 +1122,12 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
     if (ch->coast_count >= BBP_COAST_KEEP) return -1;
     ch->coast_blocks[ch->coast_count++] = value;
     return 0;
+  }
+
+  /* Record a stop that the scheduler delivered at the restore of a block */
+  if (!strcmp(kind, "stopped")) {
+    if (engine->loop_only) return -1;
+    return bbp_loop_stopped(engine, channel, value);
   }
 
   if (!strcmp(kind, "stop")) opcode = BBP_CMD_STOP;

@@ -199,6 +199,9 @@ typedef struct {
   int cmd_periods;
   bbp_decision decisions[BBP_DECISIONS];
   int decision_next;
+  int taken_valid;
+  int taken_gen;
+  uint32_t taken_epoch;
   int report_valid;
   int report_gen;
   uint32_t report_epoch;
@@ -228,6 +231,10 @@ typedef struct {
   int slice_gen;
   long long start_sample;
   long long stop_block;
+  long long stop_expect;
+  long long stop_seen;
+  long long stop_open;
+  long long stop_open_write;
   int last_seq;
   long long time;
   int first_integration;
@@ -365,6 +372,8 @@ int bbp_loop_command(bbp_engine *engine, int channel, long long time_index, int 
                      int64_t fcw, int profile, long long epoch, int index);
 int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump);
 int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index);
+int bbp_loop_stopped(bbp_engine *engine, int channel, long long block);
+long long bbp_loop_stop_open(const bbp_engine *engine, int channel);
 void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch, int opcode);
 int bbp_loop_report(bbp_engine *engine, int channel, long long status, long long epoch);
 void bbp_engine_error(bbp_engine *engine, const char *text);

@@ -273,15 +273,6 @@ void bbp_loop_start(bbp_engine *engine, int channel, long long time_index, long 
   lock_clear(ch);
 }
 
-/* Estimate the block of the channel's next restore after a write at time_index. Block k is
- * replayed while block k + 1 is written, and round r restores about 472 samples of time after the
- * block starts, so a write early in block j still meets the restore of block j - 1. */
-static long long next_restore_block(int channel, long long time_index) {
-  long long block = time_index / 4092;
-  long long position = time_index % 4092;
-  return position < 472 * (channel % 8) ? block - 1 : block;
-}
-
 /* Stop a channel that the slices still run, going back to the stop block if the model has
  * already passed it. A snapshot taken since then becomes that of an inactive channel. */
 static void stop_running(bbp_engine *engine, int channel, long long block) {
@@ -297,6 +288,68 @@ static void stop_running(bbp_engine *engine, int channel, long long block) {
   bbp_engine_unlatch(engine, channel, first);
 }
 
+/* Stop the channel at the restore that follows an on-time update of its dump in block k, which is
+ * that of block k + 1. The model may have run the channel past that edge while it waited for the
+ * design's choice, so it goes back. A stop the round monitor has already shown must agree. */
+static void stop_served(bbp_engine *engine, int channel, long long block) {
+  bbp_channel *ch = &engine->channels[channel];
+  char text[192];
+  if (ch->stop_seen >= 0 && ch->stop_seen != block) {
+    snprintf(text, sizeof(text),
+             "channel %d: stop served for block %lld, the scheduler stopped it at block %lld",
+             channel, block, ch->stop_seen);
+    bbp_engine_error(engine, text);
+  }
+  ch->stop_expect = ch->stop_seen >= 0 ? -1 : block;
+  ch->stop_seen = -1;
+  stop_running(engine, channel, block);
+}
+
+/* Take a stop that the round monitor saw at the restore of a block. It resolves a stop served at
+ * once to a starting channel, checks a stop served by an update, or waits for that update. */
+int bbp_loop_stopped(bbp_engine *engine, int channel, long long block) {
+  bbp_channel *ch = &engine->channels[channel];
+  char text[192];
+  if (ch->stop_open >= 0) {
+    long long open = ch->stop_open;
+    long long first = ch->stop_open_write / 4092 - 1;
+    if (block < ch->stop_open || block < first || block > first + 2) {
+      snprintf(text, sizeof(text),
+               "channel %d: stop written at time %lld took effect at block %lld, outside blocks "
+               "%lld to %lld",
+               channel, ch->stop_open_write, block, first, first + 2);
+      bbp_engine_error(engine, text);
+    }
+    ch->stop_open = -1;
+    if (ch->active && ch->start_sample != 4092 * open) return -2;
+    stop_running(engine, channel, block);
+    return 0;
+  }
+  if (ch->stop_expect >= 0) {
+    if (ch->stop_expect != block) {
+      snprintf(text, sizeof(text),
+               "channel %d: stop served for block %lld, the scheduler stopped it at block %lld",
+               channel, ch->stop_expect, block);
+      bbp_engine_error(engine, text);
+    }
+    ch->stop_expect = -1;
+    return 0;
+  }
+  if (ch->cmd_pending && ch->cmd_kind == BBP_CMD_STOP && ch->stop_seen < 0) {
+    ch->stop_seen = block;
+    return 0;
+  }
+  snprintf(text, sizeof(text), "channel %d: scheduler stopped it at block %lld without a stop",
+           channel, block);
+  bbp_engine_error(engine, text);
+  return 0;
+}
+
+/* Return the start block of a stop served at once whose restore is not known yet, or -1 */
+long long bbp_loop_stop_open(const bbp_engine *engine, int channel) {
+  return engine->channels[channel].stop_open;
+}
+
 /* Serve a stop to a starting channel: write SH_STOP and let the slice stop at its next restore */
 int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index) {
   bbp_channel *ch = &engine->channels[channel];
@@ -309,7 +362,17 @@ int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index)
   present(ch, &entry);
   ch->loop_state = BBP_LOOP_STOPPED;
   ch->start_pending = 0;
-  if (ch->active) stop_running(engine, channel, next_restore_block(channel, time_index));
+
+  /* Leave the block to the round monitor once the start sample has passed, because the
+   * scheduler either cancels the start or stops the channel at the restore after the write */
+  if (ch->active) {
+    if (engine->loop_only) {
+      stop_running(engine, channel, time_index / 4092);
+    } else {
+      ch->stop_open = ch->start_sample / 4092;
+      ch->stop_open_write = time_index;
+    }
+  }
   complete(ch, BBP_CMD_STOP, 1, 0, entry.seq, 0);
   return 1;
 }
@@ -370,6 +433,17 @@ void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch,
   d->gen = gen & 15;
   d->epoch = epoch;
   d->opcode = opcode & 7;
+
+  /* The model takes a dump at an estimated time that follows the design's own. A command served
+   * by a dump that the model had already taken shows here rather than as a wrong record. */
+  if (d->opcode && ch->cmd_pending && ch->taken_valid && d->gen == ch->taken_gen &&
+      (int32_t)(ch->taken_epoch - epoch) >= 0) {
+    char text[192];
+    snprintf(text, sizeof(text),
+             "channel %d: command %d served at epoch %u, which the model took before the write",
+             channel, d->opcode, epoch);
+    bbp_engine_error(engine, text);
+  }
 }
 
 /* Return the opcode the design completed at the update of a dump, 0 for none, -1 if not known */
@@ -573,6 +647,9 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   }
 
   /* Discard a late update but keep its lock update and record */
+  ch->taken_valid = 1;
+  ch->taken_gen = dump->gen & 15;
+  ch->taken_epoch = (uint32_t)dump->epoch;
   ch->updates++;
   if (late) ch->late_updates++;
   if (!late) {
@@ -600,7 +677,7 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
     if (kind == BBP_CMD_STOP) {
       entry.kind = BBP_SH_STOP;
       ch->loop_state = BBP_LOOP_STOPPED;
-      ch->stop_block = dump->boundary_time / 4092 + 1;
+      stop_served(engine, channel, kb + 1);
     } else {
       entry.kind = BBP_SH_UPDATE;
       entry.carr_fcw = fcw;

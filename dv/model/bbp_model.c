@@ -457,6 +457,8 @@ long long bbp_model_fe_stat(void *handle, int band, long long window, const char
 long long bbp_model_status(void *handle, int channel, const char *field) {
   bbp_model *model = MODEL(handle);
   if (model == NULL || field == NULL || channel < 0 || channel >= BBP_CHANNELS) return -1;
+  if (!strcmp(field, "stop_open")) return bbp_loop_stop_open(model->engine, channel);
+  if (!strcmp(field, "stop_unseen")) return model->engine->channels[channel].stop_expect;
   bbp_engine_settle(model->engine, channel);
   return bbp_loop_status(model->engine, channel, field);
 }

@@ -130,14 +130,20 @@ int bbp_model_channel_start(void *model, int channel, long long time_index, long
  * profile (value is the loop profile), secondary (value is the epoch count, value2 the index), or
  * tell the model that the scheduler coasts the channel over block value (kind coast, before any
  * record of that block is checked).
+ * Kind stopped tells the model that the scheduler asserted stop for the channel at
+ * the restore of block value, as a monitor of the round interface sees it.
  * Returns 0 if it is pending, 1 if done at once, 2 if rejected, -2 if the model has already run
  * past time_index and -4 if a command is pending. The model takes the dump of boundary b no
  * earlier than 4092 (k + 1) + 472 r + (b mod 4092) / 9 + 620, with k the block of b and r the
  * channel's round. Which update serves a pending command is the design's choice, read from the
  * correlation record of each update (or from bbp_model_command_report), and the model applies the
- * command at that update. A choice outside the window of the command timing table is reported by
- * bbp_model_error. A channel whose update waits for that choice holds back the measurement sets
- * that need it (see bbp_model_waiting). */
+ * command at that update. A stop served by the update of a dump in block k stops the channel at
+ * block k + 1. A stop served at once to a started channel stops it at the block that the round
+ * monitor reports (see bbp_model_status field stop_open), and the start block itself means that
+ * the start was cancelled. A choice outside the window of the command timing table, and a
+ * monitored stop that disagrees with the served one, are reported by bbp_model_error. A channel
+ * whose update waits for that choice holds back the measurement sets that need it (see
+ * bbp_model_waiting). */
 int bbp_model_command(void *model, int channel, long long time_index, const char *kind,
                       long long value, long long value2);
 
@@ -233,7 +239,10 @@ long long bbp_model_lock_field(void *model, const char *field);
 /* Return the expected value of a channel register once the updates and commands given to the
  * model so far have been processed: cmd_status (CMD_STATUS), cmd_epoch (CMD_EPOCH), cn0, lock,
  * pli, counts, time, sync_status, sym_epoch and sym_index (the lock engine's CN0, LOCK, PLI,
- * COUNTS, BOUNDARY_LO/HI, SYNC_STATUS, SYM_EPOCH and SYM_INDEX). The lock registers of a channel
+ * COUNTS, BOUNDARY_LO/HI, SYNC_STATUS, SYM_EPOCH and SYM_INDEX), or stop_open, the start block
+ * of a started channel whose stop was served at once and whose stop block is not known yet
+ * (-1 if none), or stop_unseen, the block at which a stop served by an update stops the channel
+ * while the round monitor has not shown it yet (-1 if none). The lock registers of a channel
  * not started since reset read 0. */
 long long bbp_model_status(void *model, int channel, const char *field);
 

@@ -1416,6 +1416,13 @@ static void test_cancel_start(void) {
   long long t = 4092LL * 45 + 100;
   check(bbp_model_channel_start(model, ch, t, 105, 0, 0, 0, 1000) == 0, "restart accepted");
   check(bbp_model_command(model, ch, t + 10, "stop", 0, 0) == 1, "stop served at once");
+  check(bbp_model_status(model, ch, "stop_open") == 3, "stop block left to the round monitor");
+
+  /* Report the stop as the round monitor sees it, after the model has run past it */
+  bbp_model_run_to(model, 4092LL * 46);
+  check(bbp_model_command(model, ch, t + 2000, "stopped", 44, 0) == 0, "monitored stop taken");
+  check(bbp_model_status(model, ch, "stop_open") == -1, "stop block known");
+  check(bbp_model_error(model)[0] == '\0', "monitored stop inside the window");
   bbp_model_run_to(model, 4092LL * 70);
 
   int active_sets = 0;
@@ -1469,6 +1476,97 @@ static void test_stop_before_update(void) {
         "restart accepted right after");
   bbp_model_run_to(model, t1 + 4092);
   check(bbp_model_pending(model, BBP_REC_CORR, ch) == 0, "the old first dump is stale");
+  bbp_model_destroy(model);
+}
+
+/* A stop served by an update whose dump the model holds while it waits for the design's choice */
+
+static void test_stop_by_update(void) {
+  printf("stop served by an update: the channel stops at the block after the dump's block\n");
+  const int ch = 12;
+  const long long start_block = 6;
+  void *model = bbp_model_create((long long)SEED_NOISE + 17, 1);
+  bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
+  bbp_model_time_map(model, 0, 0);
+  bbp_model_profile_set(model, 0, "tap_prompt", 2);
+  bbp_model_profile_set(model, 0, "tap_late", 4);
+  bbp_model_profile_set(model, 0, "tap_very_late", 6);
+  bbp_model_channel_set(model, ch, "code_len", 4092);
+  bbp_model_channel_set(model, ch, "code_div", 1540);
+  bbp_model_channel_set(model, ch, "corr_rec_en", 1);
+  bbp_model_meas_set(model, "period_ms", 1);
+  bbp_model_meas_set(model, "offset_sample", 100);
+  bbp_model_meas_set(model, "enable_time", 0);
+  bbp_model_meas_set(model, "enable", 1);
+
+  /* Boundaries at sample 2000 of blocks 9 and 49, 40 blocks per code period */
+  long long frac = (long long)(0.1 * 281474976710656.0);
+  check(bbp_model_channel_start(model, ch, 100, start_block, 3735, frac, 0, 0) == 0, "start");
+  bbp_model_run_to(model, 4092LL * 30);
+  check(bbp_model_command(model, ch, 4092LL * 30, "stop", 0, 0) == 0, "stop pending");
+
+  /* Let the model pass the edge of block 50 while the dump of block 49 waits for the choice */
+  bbp_model_run_to(model, 4092LL * 52);
+  check(bbp_model_waiting(model) == 1, "update waits for the design's choice");
+  long long boundary = -1, epoch = -1, gen = -1;
+  while (bbp_model_dump_next(model, ch) == 1) {
+    boundary = bbp_model_dump_get(model, "boundary_time", 0);
+    epoch = bbp_model_dump_get(model, "epoch", 0);
+    gen = bbp_model_dump_get(model, "gen", 0);
+  }
+  printf("  dump at %lld, epoch %lld, generation %lld\n", boundary, epoch, gen);
+  check(boundary / 4092 == 49, "second boundary in block 49");
+
+  /* Tell the model, as the round monitor would before the record arrives, then the record */
+  check(bbp_model_command(model, ch, 4092LL * 51, "stopped", 50, 0) == 0, "monitored stop held");
+  for (int k = 0; k < 2; k++) {
+    uint32_t beat[4];
+    while (bbp_model_expect_beat(model, BBP_REC_CORR, ch, 0, beat) == 6) {
+      long long at = (long long)(((unsigned long long)beat[3] << 32) | beat[2]);
+      if (at == boundary) break;
+      for (int b = 0; b < 6; b++) {
+        bbp_model_expect_beat(model, BBP_REC_CORR, ch, b, beat);
+        bbp_model_record_beat(model, beat);
+      }
+      bbp_model_record_check(model);
+    }
+    if (k == 1) break;
+    uint32_t head[4] = {0x0601u | ((uint32_t)ch << 16), (uint32_t)epoch, (uint32_t)boundary,
+                        (uint32_t)(boundary >> 32)};
+    uint32_t tail[4] = {((uint32_t)gen << 8) | (2u << 24) | (1u << 28), 0, 0, 0};
+    uint32_t zero[4] = {0, 0, 0, 0};
+    bbp_model_record_beat(model, head);
+    for (int b = 1; b < 5; b++) bbp_model_record_beat(model, zero);
+    bbp_model_record_beat(model, tail);
+    int r = bbp_model_record_check(model);
+    (void)r;
+  }
+  check(bbp_model_waiting(model) == 0, "choice taken from the record");
+  check(bbp_model_error(model)[0] == '\0', "monitored stop agrees with the served one");
+  check(((bbp_model_status(model, ch, "cmd_status") >> 20) & 7) == 4, "stopped by an update");
+  bbp_model_run_to(model, 4092LL * 70);
+
+  /* The latch in block 50 finds the channel stopped */
+  int active_after = 0, sets = 0;
+  uint32_t h[4];
+  while (bbp_model_expect_beat(model, BBP_REC_MEAS_HEADER, 0, 0, h) == 1) {
+    long long latch = (long long)(((unsigned long long)h[3] << 32) | h[2]);
+    int count = h[1] & 0xff;
+    bbp_model_record_beat(model, h);
+    bbp_model_record_check(model);
+    if (latch >= 4092LL * 50 && count) active_after++;
+    if (latch >= 4092LL * 50) sets++;
+    while (count-- > 0) {
+      uint32_t b[4];
+      for (int beat = 0; beat < 3; beat++) {
+        bbp_model_expect_beat(model, BBP_REC_MEAS_CHANNEL, ch, beat, b);
+        bbp_model_record_beat(model, b);
+      }
+      bbp_model_record_check(model);
+    }
+  }
+  printf("  %d sets from block 50 on, %d with the channel\n", sets, active_after);
+  check(sets >= 2 && active_after == 0, "no channel entry from the stop block 50 on");
   bbp_model_destroy(model);
 }
 
@@ -1825,6 +1923,7 @@ int main(void) {
   test_commands();
   test_cancel_start();
   test_stop_before_update();
+  test_stop_by_update();
   test_acq_truth();
   test_secondary();
   test_cboc_prompt();

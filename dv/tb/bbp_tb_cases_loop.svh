@@ -19,6 +19,10 @@
   bit running[MAX_CHANNELS];
   int unsigned commands_done[8];
 
+  // Time of each channel's last stop write, and the first latch a served stop may leave out
+  longint stop_written_at[MAX_CHANNELS];
+  longint stopped_from[MAX_CHANNELS];
+
   // Put every channel of the build on a satellite, 16 per band, and start them on one block
   task start_every_channel();
     int unsigned sats_per_band = 16;
@@ -89,7 +93,10 @@
       fw.report_command(channel, status);
       compare_command(channel, $sformatf("opcode %0d", in_flight_op[channel]));
       commands_done[in_flight_op[channel]]++;
-      if (in_flight_op[channel] == OP_STOP && status[9:8] == 2'd1) running[channel] = 1'b0;
+      if (in_flight_op[channel] == OP_STOP && status[9:8] == 2'd1) begin
+        running[channel] = 1'b0;
+        stopped_from[channel] = 4092 * (stop_written_at[channel] / 4092 - 1);
+      end
       in_flight_op[channel] = 0;
     end
   endtask
@@ -102,9 +109,10 @@
     longint boundary;
     longint epoch = last_epoch(channel, boundary);
 
-    // Restart a stopped channel on its own satellite
+    // Restart a stopped channel on its own satellite, excusing it from the sets in between
     if (!running[channel]) begin
       longint start_block = env.time_now() / 4092 + 3 + $urandom_range(2);
+      check.allow_absence(channel, stopped_from[channel], 4092 * start_block - 1);
       start_near(channel, start_block, 0.04, 10.0);
       running[channel] = 1'b1;
       commands_done[OP_START]++;
@@ -127,6 +135,7 @@
       fw.secondary(channel, target, true_overlay(channel, target), resp);
       in_flight_op[channel] = OP_SECONDARY;
     end else begin
+      stop_written_at[channel] = env.time_now();
       fw.stop(channel, resp);
       in_flight_op[channel] = OP_STOP;
     end
@@ -201,6 +210,14 @@
                   commands_done[OP_SECONDARY] > 0 && commands_done[OP_PROFILE] > 0,
                   "every kind of command was served");
     finish_records(1'b0);
+
+    // Excuse the channels that stay stopped from the later sets
+    for (int unsigned channel = 0; channel < env.num_channels; channel++) begin
+      record_board::record_t history[$];
+      if (running[channel]) continue;
+      check.corr_records(channel, history);
+      if (history.size() > 0) check.allow_absence(channel, stopped_from[channel], 64'h7FFF_FFFF_FFFF);
+    end
   endtask
 
   // Retunes at random cycles inside integrations, with the carrier phase followed across them

@@ -189,6 +189,7 @@ class tb_env;
     time_of_gen0 = -gen_first;
     breaks.delete();
     tb_log::check(bbp_model_core_reset(model, gen_first) >= 0, "model refused the core reset");
+    foreach (stops_fed[channel]) stops_fed[channel] = pins.stops[channel];
     tb_log::note($sformatf(
                  "after the core reset, time index 0 is sample %0d, generator sample %0d",
                  sample_number,
@@ -260,6 +261,44 @@ class tb_env;
     wr(R_DMA_CTRL, {24'd0, awcache, 4'd1});
   endtask
 
+  // Stops of the round interface already passed to the model, by channel
+  int unsigned stops_fed[MAX_CHANNELS];
+
+  // Tell whether the scheduler has begun the restore of a round of a block
+  function bit restore_passed(longint block, int unsigned round);
+    if (pins.restores == 0) return 1'b0;
+    if (longint'(pins.restore_block) != block) return longint'(pins.restore_block) > block;
+    return pins.restore_round >= round;
+  endfunction
+
+  // Pass the stops that the scheduler delivered to the model. A stop served at once to a started
+  // channel whose start restore went by without a start has cancelled that start.
+  function void feed_stops();
+    for (int unsigned channel = 0; channel < num_channels; channel++) begin
+      longint open;
+      if (pins.stops[channel] != stops_fed[channel]) begin
+        tb_log::check(pins.stops[channel] - stops_fed[channel] == 1, $sformatf(
+                      "channel %0d stopped %0d times between two record checks",
+                      channel,
+                      pins.stops[channel] - stops_fed[channel]
+                      ));
+        stops_fed[channel] = pins.stops[channel];
+        tb_log::check(bbp_model_command(model, int'(channel), time_now(), "stopped",
+                                        longint'(pins.stop_block[channel]), 0) >= 0, $sformatf(
+                      "model refused the stop of channel %0d at block %0d",
+                      channel,
+                      pins.stop_block[channel]
+                      ));
+      end
+      open = bbp_model_status(model, int'(channel), "stop_open");
+      if (open < 0) continue;
+      if (pins.starts[channel] > 0 && longint'(pins.start_block[channel]) == open) continue;
+      if (!restore_passed(open, channel % CH_PER_SLICE)) continue;
+      tb_log::check(bbp_model_command(model, int'(channel), time_now(), "stopped", open, 0) >= 0,
+                    $sformatf("model refused the cancelled start of channel %0d", channel));
+    end
+  endfunction
+
   // Check the records published so far and hand the space back to the DMA
   task dma_service();
     logic [31:0] write_index;
@@ -271,6 +310,7 @@ class tb_env;
       tb_log::fail($sformatf("DMA_WR_INDEX 0x%08h outside the buffer", write_index));
       return;
     end
+    feed_stops();
     if (write_index == board.read_index) return;
     void'(board.consume(longint'(write_index)));
     wr(R_DMA_RD_INDEX, 32'(board.read_index));

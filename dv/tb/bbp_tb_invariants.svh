@@ -115,10 +115,13 @@ class invariants;
   // Channels that must run at a latch, given the spans of stopped channels
   function int unsigned running_at(longint unsigned latch, int unsigned active_min);
     int unsigned count = active_min;
+    bit excused[int unsigned];
     foreach (absences[a]) begin
       bit inside_span = longint'(latch) >= absences[a].first &&
           longint'(latch) <= absences[a].last;
-      if (inside_span && count > 0) count--;
+      if (!inside_span || excused.exists(absences[a].channel)) continue;
+      excused[absences[a].channel] = 1'b1;
+      if (count > 0) count--;
     end
     return count;
   endfunction

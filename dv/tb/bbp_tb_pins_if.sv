@@ -24,6 +24,15 @@ interface bbp_tb_pins_if;
   int unsigned                               coast_round   [256];
   longint unsigned                           coast_block   [256];
   logic            [MAX_SLICES-1:0]          coast_slices  [256];
+
+  // Latest restore, and the latest start and stop that a restore delivered to each channel
+  int unsigned                               restores;
+  int unsigned                               restore_round;
+  longint unsigned                           restore_block;
+  int unsigned                               starts        [MAX_CHANNELS];
+  longint unsigned                           start_block   [MAX_CHANNELS];
+  int unsigned                               stops         [MAX_CHANNELS];
+  longint unsigned                           stop_block    [MAX_CHANNELS];
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */

@@ -199,6 +199,16 @@ class record_board;
     tb_log::check(deferred.size() == 0, $sformatf(
                   "%0d measurement records still wait for a command choice", deferred.size()));
     while (deferred.size() > 0) judge(deferred.pop_front());
+
+    // Every stop that an update served has reached the scheduler by now
+    for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
+      longint block = bbp_model_status(model, channel, "stop_unseen");
+      tb_log::check(block < 0, $sformatf(
+                    "channel %0d: stop served for block %0d never showed on the round interface",
+                    channel,
+                    block
+                    ));
+    end
   endfunction
 
   // Unpack a result record as the acquisition section lays it out

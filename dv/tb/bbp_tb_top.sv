@@ -111,6 +111,37 @@ module bbp_tb_top
     end
   end
 
+  // Record the starts and stops that each restore delivers. The fields are stable from the rise of
+  // restore, so the rising edge is enough.
+  logic restore_before;
+  initial begin
+    pins.restores = 0;
+    foreach (pins.stops[c]) begin
+      pins.starts[c] = 0;
+      pins.stops[c]  = 0;
+    end
+  end
+  always @(posedge pins.clk) begin
+    restore_before <= pins.rst_n === 1'b1 && dut.round_link.restore === 1'b1;
+    if (pins.rst_n === 1'b1 && dut.round_link.restore === 1'b1 && !restore_before) begin
+      pins.restore_round <= 32'(dut.round_link.round);
+      pins.restore_block <= 64'(dut.round_link.block);
+      pins.restores <= pins.restores + 1;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (dut.round_link.start[s] === 1'b1) begin
+          pins.start_block[CH_PER_SLICE*s+int'(dut.round_link.round)] <= 64'(dut.round_link.block);
+          pins.starts[CH_PER_SLICE*s+int'(dut.round_link.round)] <=
+              pins.starts[CH_PER_SLICE*s+int'(dut.round_link.round)] + 1;
+        end
+        if (dut.round_link.stop[s] === 1'b1) begin
+          pins.stop_block[CH_PER_SLICE*s+int'(dut.round_link.round)] <= 64'(dut.round_link.block);
+          pins.stops[CH_PER_SLICE*s+int'(dut.round_link.round)] <=
+              pins.stops[CH_PER_SLICE*s+int'(dut.round_link.round)] + 1;
+        end
+      end
+    end
+  end
+
   // Run the scenario named on the command line
   initial begin
     tb_env   env;
