@@ -486,22 +486,19 @@
     carrier_hz = acq_center_hz(acq_center) + real'(result.refined_doppler) / 256.0 * ACQ_BIN_HZ;
   endfunction
 
-  // Costas PLL of 10 Hz with FLL assist and a DLL for 4 ms integrations. The PLL terms give
-  // 0.107 and 0.0057 cycles of correction per cycle of error and update, the FLL removes a
-  // quarter of the frequency error per update and the DLL 5 % of the code error.
-  static function firmware::loop_profile_t acq_handoff_profile();
-    firmware::loop_profile_t profile = firmware::tracking_profile();
-    profile.mode = 1;
-    profile.c_pll_p = 22460;
-    profile.s_pll_p = 13;
-    profile.c_pll_i = 19180;
-    profile.s_pll_i = 9;
-    profile.c_fll = 26240;
-    profile.s_fll = 14;
-    profile.c_dll = 9750;
-    profile.s_dll = 12;
-    profile.cn0_offset = 6139;
-    return profile;
+  // Pull-in and tracking profiles of the hand-off, Costas because the overlay index is not
+  // known from a search. Pull-in runs the wide FLL, whose range of a quarter cycle per 4 ms
+  // update (62.5 Hz) covers the refined Doppler's error.
+  static function firmware::loop_profile_t acq_pull_in_profile();
+    return firmware::loop_design(firmware::pll_bandwidth(4.0e-3), firmware::fll_bandwidth(1'b1),
+                                 firmware::dll_bandwidth(), 4.0e-3, firmware::code_slope(3.0, 0.2),
+                                 1'b1);
+  endfunction
+
+  static function firmware::loop_profile_t acq_track_profile();
+    return firmware::loop_design(firmware::pll_bandwidth(4.0e-3), firmware::fll_bandwidth(1'b0),
+                                 firmware::dll_bandwidth(), 4.0e-3, firmware::code_slope(3.0, 0.2),
+                                 1'b1);
   endfunction
 
   // Fields of a measurement channel record that show the loops
@@ -552,6 +549,8 @@
     bit reached;
     int unsigned channel = 0;
     int unsigned pull_in = 0;
+    int unsigned pulled_ms = 0;
+    int unsigned switched_ms = 0;
     int unsigned track_ms = env.duration_ms > 40 ? env.duration_ms - 40 : 40;
     int bin = int'($urandom_range(40)) - 20;
     real edge_hz = (110.0 + real'($urandom_range(100)) / 10.0) * ($urandom_range(1) ? 1.0 : -1.0);
@@ -564,9 +563,11 @@
     target.first_bin = bin - 10 + int'($urandom_range(8)) - 4;
     true_carrier = fw.band_if_hz[0] + target.doppler_hz;
 
-    // Configure the channel that will track it, with the arctan discriminator because the
-    // overlay index is not known from a search
-    fw.set_loop_profile(2, acq_handoff_profile());
+    // Configure the channel that will track it on the pull-in profile
+    firmware::note_profile(2, acq_pull_in_profile());
+    fw.set_loop_profile(2, acq_pull_in_profile());
+    firmware::note_profile(3, acq_track_profile());
+    fw.set_loop_profile(3, acq_track_profile());
     ch.band = 0;
     ch.slot = target.slot;
     ch.kind = SIG_BOC11;
@@ -633,8 +634,24 @@
     tb_log::check(resp == AXI_RESP_OKAY, $sformatf("start answered %0d", resp));
     expect_result(channel, 1, "start from the search result");
 
+    // Pull in until phase lock shows, for at most 80 ms, then switch to the tracking profile
+    while (switched_ms == 0) begin
+      run_for_ms(1);
+      pulled_ms++;
+      env.rd(fw.page(channel) + 20'h184, lock);
+      if (lock[0] || pulled_ms >= 80) begin
+        fw.profile_switch(channel, 3, resp);
+        tb_log::check(resp == AXI_RESP_OKAY, $sformatf("profile switch answered %0d", resp));
+        expect_result(channel, 1, "switch to the tracking profile");
+        switched_ms = pulled_ms;
+        tb_log::note($sformatf("switched to the tracking profile after %0d ms (LOCK 0x%08h)",
+                               switched_ms, lock));
+      end
+    end
+    tb_log::check(lock[0], $sformatf("no phase lock in %0d ms of pull-in", switched_ms));
+
     // Track and gather the measurement records
-    run_for_ms(track_ms);
+    run_for_ms(track_ms > switched_ms ? track_ms - switched_ms : 1);
     finish_records(1'b0);
     foreach (env.board.history[k]) begin
       if (env.board.history[k].beats[0][7:0] == REC_MEAS_CHANNEL &&

@@ -106,7 +106,7 @@
         sig.code_len = 10230;
         sig.code_div = 20 * band_k(2);
         sig.rep_profile = 5;
-        sig.loop_profile = 1;
+        sig.loop_profile = 3;
       end
       "l2ca": begin
         sig.kind = SIG_BPSK1;
@@ -121,9 +121,19 @@
     return sig;
   endfunction
 
+  static function firmware::loop_profile_t l2cm_loop_profile();
+    return firmware::loop_design(firmware::pll_bandwidth(20.0e-3), firmware::fll_bandwidth(1'b0),
+                                 firmware::dll_bandwidth(), 20.0e-3, firmware::code_slope(2.0, 0.25),
+                                 1'b1);
+  endfunction
+
   // Add the E1, L1C and L2C replica profiles to the three the firmware sets
   task setup_signal_profiles();
     rep_profile_t profile;
+
+    // Costas loop of the 20 ms L2 CM code, whose gated replica gives a peak of half a CM chip
+    firmware::note_profile(3, l2cm_loop_profile());
+    fw.set_loop_profile(3, l2cm_loop_profile());
 
     // E1 with TM6(0.5) early and late, a BOC(1,1) prompt and a CBOC data prompt
     profile = '0;

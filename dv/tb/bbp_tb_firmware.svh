@@ -155,22 +155,109 @@ class firmware;
     model_loop_profile_set(int'(profile), "cboc_w", lp.cboc_w);
   endtask
 
-  // A second-order PLL with FLL assist and a slow DLL for 1 ms to 4 ms integrations
-  static function loop_profile_t tracking_profile();
+  // Loop bandwidths in Hz. The PLL narrows with the integration time to keep its update rate
+  // well above its bandwidth. The FLL assist stays on while tracking, and the wider pull-in FLL
+  // is used only for a hand-off from acquisition.
+  static function real pll_bandwidth(real integration_s);
+    return integration_s < 2.0e-3 ? 15.0 : integration_s < 8.0e-3 ? 10.0 : 5.0;
+  endfunction
+
+  static function real fll_bandwidth(bit pull_in);
+    return pull_in ? 10.0 : 2.0;
+  endfunction
+
+  static function real dll_bandwidth();
+    return 1.0;
+  endfunction
+
+  // Noise bandwidth in Hz of the second-order carrier loop with gains in Hz per cycle (and per
+  // update for the integral term). The loop is run on a phase impulse with its one-update delay,
+  // because the rates of a dump apply from the boundary after the next, and the bandwidth is
+  // taken from the NCO phase at the start of each integration.
+  static function real pll_noise_bandwidth(real proportional, real integral, real period);
+    int unsigned steps = int'(4.0 / period);
+    real phase = 0.0;
+    real rate_now = 0.0;
+    real rate_next = 0.0;
+    real accumulated = 0.0;
+    real sum = 0.0;
+    for (int unsigned k = 0; k < steps; k++) begin
+      real error = (k == 0 ? 1.0 : 0.0) - (phase + 0.5 * rate_now * period);
+      real written;
+      sum += phase * phase;
+      accumulated += integral * error;
+      written = accumulated + proportional * error;
+      phase += rate_now * period;
+      rate_now = rate_next;
+      rate_next = written;
+    end
+    return sum / (2.0 * period);
+  endfunction
+
+  // Coefficient and shift for a gain in output units per discriminator unit, with the
+  // coefficient in 15 significant bits, as T(d, c, s) = d c 2^(s - 16) takes them
+  static function void coefficient_of(input real gain, output int c, output int unsigned s);
+    int exponent = 0;
+    if (gain <= 0.0) begin
+      c = 0;
+      s = 0;
+      return;
+    end
+    while (gain >= 2.0 ** (exponent + 1)) exponent++;
+    while (gain < 2.0 ** exponent) exponent--;
+    if (exponent < -2) exponent = -2;
+    c = int'(gain * 2.0 ** (14 - exponent));
+    s = $unsigned(exponent + 2);
+    if (c > 32767) begin
+      c = int'(gain * 2.0 ** (13 - exponent));
+      s++;
+    end
+  endfunction
+
+  // Design a loop profile for an integration time. The PLL is second order with a damping of
+  // 0.707, and its natural frequency is found by bisection so that the delayed loop has the
+  // given noise bandwidth. The FLL assist is first order (4 B per second). Once phase is held
+  // its term equals a proportional term of the same gain, because dph is then the difference
+  // of two successive phase errors, so it is taken out of the PLL proportional gain and the
+  // locked loop keeps its design. A pull-in FLL with more gain than that leaves the
+  // proportional coefficient at 0 and a wider locked loop. The DLL is first order (4 B per second) on a discriminator
+  // of the given slope per chip. Gains are converted at 2^32 / fs FCW units per hertz and cycle
+  // and 2^33 / fs code rate units per chip per second.
+  static function loop_profile_t loop_design(real pll_hz, real fll_hz, real dll_hz,
+                                             real integration_s, real slope, bit costas);
     loop_profile_t lp;
-    lp.mode = 0;
+    real low = 0.5 * pll_hz;
+    real high = 3.0 * pll_hz;
+    real natural;
+    real proportional;
+    real integral;
+    real fll_gain = 4.0 * fll_hz;
+    real fcw_per_hz = 4294967296.0 / 40.92e6;
+
+    // Solve for the natural frequency
+    for (int unsigned step = 0; step < 48; step++) begin
+      natural = 0.5 * (low + high);
+      if (pll_noise_bandwidth($sqrt(2.0) * natural, natural * natural * integration_s,
+                              integration_s) > pll_hz)
+        high = natural;
+      else low = natural;
+    end
+    natural = 0.5 * (low + high);
+    proportional = $sqrt(2.0) * natural - fll_gain;
+    integral = natural * natural * integration_s;
+
+    // Convert to coefficients and shifts
+    lp.mode = costas ? 1 : 0;
     lp.c_pll_a = 0;
     lp.s_pll_a = 0;
-    lp.c_pll_p = 12000;
-    lp.s_pll_p = 20;
-    lp.c_pll_i = 1500;
-    lp.s_pll_i = 18;
-    lp.c_fll = 4000;
-    lp.s_fll = 18;
-    lp.c_dll = 3000;
-    lp.s_dll = 10;
+    coefficient_of(proportional * fcw_per_hz, lp.c_pll_p, lp.s_pll_p);
+    coefficient_of(integral * fcw_per_hz, lp.c_pll_i, lp.s_pll_i);
+    coefficient_of(fll_gain * fcw_per_hz, lp.c_fll, lp.s_fll);
+    coefficient_of(4.0 * dll_hz * 2.0 * fcw_per_hz / slope, lp.c_dll, lp.s_dll);
+
+    // Lock detection
     lp.cn0_shift = 3;
-    lp.cn0_offset = 7680;
+    lp.cn0_offset = int'(-10.0 * $log10(integration_s) * 256.0);
     lp.cn0_threshold = 35 * 256;
     lp.pli_threshold = 3000;
     lp.slip_threshold = 8000;
@@ -179,6 +266,57 @@ class firmware;
     lp.cboc_v = 0;
     lp.cboc_w = 0;
     return lp;
+  endfunction
+
+  // Slope per chip of the normalized early-minus-late envelope discriminator near zero error,
+  // for an ideal correlation peak whose sides fall by a given amount per chip and an
+  // early-to-late spacing in chips (1 for BPSK, 3 for BOC(1,1))
+  static function real code_slope(real side, real spacing);
+    return 2.0 * side / (2.0 - side * spacing);
+  endfunction
+
+  // Pilot profile of the E1-like channels, 4 ms and BOC(1,1) with early and late 0.2 chip apart
+  static function loop_profile_t tracking_profile();
+    return loop_design(pll_bandwidth(4.0e-3), fll_bandwidth(1'b0), dll_bandwidth(), 4.0e-3,
+                       code_slope(3.0, 0.2), 1'b0);
+  endfunction
+
+  // Costas profile of the C/A-like and L5-like channels, 1 ms and BPSK with 0.5 chip spacing
+  static function loop_profile_t costas_profile();
+    return loop_design(pll_bandwidth(1.0e-3), fll_bandwidth(1'b0), dll_bandwidth(), 1.0e-3,
+                       code_slope(1.0, 0.5), 1'b1);
+  endfunction
+
+  // Check the design against the unit testbench's 10 Hz loop at 1 ms (21053 shift 13 and
+  // 16891 shift 7), which was derived independently
+  static function void check_loop_design();
+    loop_profile_t lp = loop_design(10.0, 0.0, 1.0, 1.0e-3, 1.0, 1'b0);
+    tb_log::check(lp.c_pll_p == 21053 && lp.s_pll_p == 13 && lp.c_pll_i == 16891 &&
+                  lp.s_pll_i == 7, $sformatf(
+                  "10 Hz loop design gives c_pll_p %0d shift %0d, c_pll_i %0d shift %0d",
+                  lp.c_pll_p,
+                  lp.s_pll_p,
+                  lp.c_pll_i,
+                  lp.s_pll_i
+                  ));
+  endfunction
+
+  // Report a profile's coefficients
+  static function void note_profile(int unsigned profile, loop_profile_t lp);
+    tb_log::note($sformatf(
+                 "loop profile %0d: mode %0d, pll_p %0d<<%0d, pll_i %0d<<%0d, fll %0d<<%0d, dll %0d<<%0d, cn0_offset %0d",
+                 profile,
+                 lp.mode,
+                 lp.c_pll_p,
+                 lp.s_pll_p,
+                 lp.c_pll_i,
+                 lp.s_pll_i,
+                 lp.c_fll,
+                 lp.s_fll,
+                 lp.c_dll,
+                 lp.s_dll,
+                 lp.cn0_offset
+                 ));
   endfunction
 
   // Write the loop engine's copy of corr_rec_en
@@ -369,12 +507,11 @@ class firmware;
       setup_band(band);
       if (!band_mask[band]) park_band(band);
     end
+    check_loop_design();
+    note_profile(0, tracking_profile());
     set_loop_profile(0, tracking_profile());
-    begin
-      loop_profile_t costas = tracking_profile();
-      costas.mode = 1;
-      set_loop_profile(1, costas);
-    end
+    note_profile(1, costas_profile());
+    set_loop_profile(1, costas_profile());
     setup_replica_profiles();
     env.wr(R_SCHED_CTRL, 32'd1);
   endtask
