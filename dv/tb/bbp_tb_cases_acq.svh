@@ -490,15 +490,17 @@
   // known from a search. Pull-in runs the wide FLL, whose range of a quarter cycle per 4 ms
   // update (62.5 Hz) covers the refined Doppler's error.
   static function firmware::loop_profile_t acq_pull_in_profile();
-    return firmware::loop_design(firmware::pll_bandwidth(4.0e-3), firmware::fll_bandwidth(1'b1),
-                                 firmware::dll_bandwidth(), 4.0e-3, firmware::code_slope(3.0, 0.2),
-                                 1'b1);
+    return firmware::loop_design(firmware::pll_bandwidth(4.0e-3),
+                                 firmware::fll_bandwidth(4.0e-3, 1'b1),
+                                 firmware::dll_bandwidth(), 4.0e-3,
+                                 firmware::code_slope(3.0, 0.2), 1'b1);
   endfunction
 
   static function firmware::loop_profile_t acq_track_profile();
-    return firmware::loop_design(firmware::pll_bandwidth(4.0e-3), firmware::fll_bandwidth(1'b0),
-                                 firmware::dll_bandwidth(), 4.0e-3, firmware::code_slope(3.0, 0.2),
-                                 1'b1);
+    return firmware::loop_design(firmware::pll_bandwidth(4.0e-3),
+                                 firmware::fll_bandwidth(4.0e-3, 1'b0),
+                                 firmware::dll_bandwidth(), 4.0e-3,
+                                 firmware::code_slope(3.0, 0.2), 1'b1);
   endfunction
 
   // Fields of a measurement channel record that show the loops

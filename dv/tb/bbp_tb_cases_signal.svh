@@ -122,9 +122,10 @@
   endfunction
 
   static function firmware::loop_profile_t l2cm_loop_profile();
-    return firmware::loop_design(firmware::pll_bandwidth(20.0e-3), firmware::fll_bandwidth(1'b0),
-                                 firmware::dll_bandwidth(), 20.0e-3, firmware::code_slope(2.0, 0.25),
-                                 1'b1);
+    return firmware::loop_design(firmware::pll_bandwidth(20.0e-3),
+                                 firmware::fll_bandwidth(20.0e-3, 1'b0),
+                                 firmware::dll_bandwidth(), 20.0e-3,
+                                 firmware::code_slope(2.0, 0.25), 1'b1);
   endfunction
 
   // Add the E1, L1C and L2C replica profiles to the three the firmware sets

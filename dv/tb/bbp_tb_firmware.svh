@@ -156,14 +156,16 @@ class firmware;
   endtask
 
   // Loop bandwidths in Hz. The PLL narrows with the integration time to keep its update rate
-  // well above its bandwidth. The FLL assist stays on while tracking, and the wider pull-in FLL
-  // is used only for a hand-off from acquisition.
+  // well above its bandwidth. The FLL assist stays on while tracking, as wide as the PLL's
+  // proportional gain allows once its term is folded in (below), because pull-in from a start
+  // error of 15 Hz then takes tens of milliseconds instead of hundreds. The wider pull-in FLL is
+  // used only for a hand-off from acquisition.
   static function real pll_bandwidth(real integration_s);
     return integration_s < 2.0e-3 ? 15.0 : integration_s < 8.0e-3 ? 10.0 : 5.0;
   endfunction
 
-  static function real fll_bandwidth(bit pull_in);
-    return pull_in ? 10.0 : 2.0;
+  static function real fll_bandwidth(real integration_s, bit pull_in);
+    return pull_in ? 10.0 : integration_s < 8.0e-3 ? 5.0 : 2.0;
   endfunction
 
   static function real dll_bandwidth();
@@ -277,14 +279,14 @@ class firmware;
 
   // Pilot profile of the E1-like channels, 4 ms and BOC(1,1) with early and late 0.2 chip apart
   static function loop_profile_t tracking_profile();
-    return loop_design(pll_bandwidth(4.0e-3), fll_bandwidth(1'b0), dll_bandwidth(), 4.0e-3,
-                       code_slope(3.0, 0.2), 1'b0);
+    return loop_design(pll_bandwidth(4.0e-3), fll_bandwidth(4.0e-3, 1'b0),
+                       dll_bandwidth(), 4.0e-3, code_slope(3.0, 0.2), 1'b0);
   endfunction
 
   // Costas profile of the C/A-like and L5-like channels, 1 ms and BPSK with 0.5 chip spacing
   static function loop_profile_t costas_profile();
-    return loop_design(pll_bandwidth(1.0e-3), fll_bandwidth(1'b0), dll_bandwidth(), 1.0e-3,
-                       code_slope(1.0, 0.5), 1'b1);
+    return loop_design(pll_bandwidth(1.0e-3), fll_bandwidth(1.0e-3, 1'b0),
+                       dll_bandwidth(), 1.0e-3, code_slope(1.0, 0.5), 1'b1);
   endfunction
 
   // Check the design against the unit testbench's 10 Hz loop at 1 ms (21053 shift 13 and
