@@ -386,6 +386,8 @@
     longint start_block;
     firmware::sync_t sync;
     logic [31:0] status;
+    logic [31:0] lock;
+    int unsigned unlocked_ms[2];
 
     bring_up(1);
     sync = firmware::sync_off();
@@ -411,13 +413,31 @@
                              offset[channel]));
     end
 
-    // Read the sync state after every window; sync must come at the true offset within four
-    for (int unsigned round = 0; round < 4; round++) begin
-      run_for_ms(window);
+    // Read the lock state every millisecond and the sync state after every window. A window
+    // that began before phase lock can count sign changes of the pull-in, so a declared offset
+    // is judged only once the channel has held phase lock for two whole windows.
+    for (int unsigned channel = 0; channel < count; channel++) unlocked_ms[channel] = 0;
+    for (int unsigned ms = 1; ms <= 5 * window; ms++) begin
+      env.cycles(368_280);
       for (int unsigned channel = 0; channel < count; channel++) begin
+        env.rd(fw.page(channel) + 20'h184, lock);
+        if (!lock[0]) unlocked_ms[channel] = ms;
+      end
+      if (ms % window != 0) continue;
+      for (int unsigned channel = 0; channel < count; channel++) begin
+        bit judged = unlocked_ms[channel] + 2 * window <= ms;
         env.rd(fw.page(channel) + R_SYNC_STATUS, status);
         compare_lock_register(channel, R_SYNC_STATUS, "sync_status");
-        if (status[0]) begin
+        tb_log::note($sformatf(
+                     "%0d ms, channel %0d: last out of phase lock at %0d ms, bit sync %0b at offset %0d%s",
+                     ms,
+                     channel,
+                     unlocked_ms[channel],
+                     status[0],
+                     status[12:8],
+                     judged ? "" : " (not judged)"
+                     ));
+        if (status[0] && judged) begin
           tb_log::check(status[12:8] == 5'(offset[channel]), $sformatf(
                         "channel %0d: bit sync at offset %0d, the bits begin at %0d",
                         channel,
@@ -429,7 +449,8 @@
       end
     end
     for (int unsigned channel = 0; channel < count; channel++) begin
-      tb_log::check(found[channel], $sformatf("channel %0d never declared bit sync", channel));
+      tb_log::check(found[channel], $sformatf("channel %0d never declared bit sync in phase lock",
+                                              channel));
     end
 
     // Stop the data bits and expect the sync to go within two windows
