@@ -312,12 +312,14 @@ int bbp_loop_stopped(bbp_engine *engine, int channel, long long block) {
   char text[192];
   if (ch->stop_open >= 0) {
     long long open = ch->stop_open;
-    long long first = ch->stop_open_write / 4092 - 1;
-    if (block < ch->stop_open || block < first || block > first + 2) {
+    /* Rounds end one to three blocks after the time base leaves their block, so the restore
+     * after a write in block kw belongs to one of blocks kw - 3 to kw */
+    long long first = ch->stop_open_write / 4092 - 3;
+    if (block < ch->stop_open || block < first || block > first + 3) {
       snprintf(text, sizeof(text),
                "channel %d: stop written at time %lld took effect at block %lld, outside blocks "
                "%lld to %lld",
-               channel, ch->stop_open_write, block, first, first + 2);
+               channel, ch->stop_open_write, block, first, first + 3);
       bbp_engine_error(engine, text);
     }
     ch->stop_open = -1;

@@ -1447,6 +1447,21 @@ static void test_cancel_start(void) {
   check(active_sets == 4, "entries up to block 34, none from the stop block 44 on");
   check(bbp_model_pending(model, BBP_REC_MEAS_CHANNEL, ch) == 0, "no entry left over");
   bbp_model_destroy(model);
+
+  /* A monitored stop four blocks after the write lies outside the window */
+  model = bbp_model_create((long long)SEED_NOISE + 13, 1);
+  bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
+  bbp_model_time_map(model, 0, 0);
+  bbp_model_channel_set(model, ch, "code_len", 4092);
+  bbp_model_channel_set(model, ch, "code_div", 1540);
+  check(bbp_model_channel_start(model, ch, 0, 3, 0, 0, 0, 1000) == 0, "first start");
+  check(bbp_model_channel_start(model, ch, t, 105, 0, 0, 0, 1000) == 0, "restart accepted");
+  check(bbp_model_command(model, ch, t + 10, "stop", 0, 0) == 1, "stop served at once");
+  check(bbp_model_command(model, ch, t + 2000, "stopped", 49, 0) == 0, "late stop taken");
+  const char *error = bbp_model_error(model);
+  printf("  stop at block 49 after a write in block 45: %s", error);
+  check(error[0] != '\0', "stop outside the window reported");
+  bbp_model_destroy(model);
 }
 
 /* A stop written after the first boundary but before the loop engine takes its dump */
