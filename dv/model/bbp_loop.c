@@ -376,6 +376,14 @@ int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index)
     }
   }
   complete(ch, BBP_CMD_STOP, 1, 0, entry.seq, 0);
+
+  /* The round monitor may have shown the stop before the design's report said how it was
+   * served */
+  if (ch->stop_seen >= 0) {
+    long long block = ch->stop_seen;
+    ch->stop_seen = -1;
+    if (bbp_loop_stopped(engine, channel, block) < 0) return -2;
+  }
   return 1;
 }
 

@@ -1494,6 +1494,38 @@ static void test_stop_before_update(void) {
   bbp_model_destroy(model);
 }
 
+/* A stop whose first dump may have been taken, shown by the round monitor before the report */
+
+static void test_stop_seen_first(void) {
+  printf("stop of a starting channel: the monitored stop comes before the design's report\n");
+  const int ch = 4;
+  const long long start_block = 6;
+  const long long t1 = 4092 * (start_block + 3) + 2000;
+  void *model = bbp_model_create((long long)SEED_NOISE + 19, 1);
+  bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
+  bbp_model_time_map(model, 0, 0);
+  bbp_model_profile_set(model, 0, "tap_prompt", 2);
+  bbp_model_profile_set(model, 0, "tap_late", 4);
+  bbp_model_profile_set(model, 0, "tap_very_late", 6);
+  bbp_model_channel_set(model, ch, "code_len", 4092);
+  bbp_model_channel_set(model, ch, "code_div", 1540);
+  bbp_model_channel_set(model, ch, "corr_rec_en", 1);
+  long long frac = (long long)(0.1 * 281474976710656.0);
+  check(bbp_model_channel_start(model, ch, 100, start_block, 3735, frac, 0, 0) == 0, "start");
+
+  /* Write early in the block after the first boundary, before the model takes its dump */
+  long long write = 4092 * (t1 / 4092 + 1) + 100;
+  check(bbp_model_command(model, ch, write, "stop", 0, 0) == 0, "stop waits for the report");
+  check(bbp_model_command(model, ch, write + 3000, "stopped", t1 / 4092 + 1, 0) == 0,
+        "monitored stop held");
+  check(bbp_model_command_report(model, ch, 0x00000121, 0) == 1, "report: served at once");
+  check(bbp_model_status(model, ch, "stop_open") == -1, "stop block taken from the monitor");
+  check(bbp_model_error(model)[0] == '\0', "monitored stop inside the window");
+  bbp_model_run_to(model, t1 + 3 * 4092);
+  check(bbp_model_pending(model, BBP_REC_CORR, ch) == 0, "the first dump is stale");
+  bbp_model_destroy(model);
+}
+
 /* A stop served by an update whose dump the model holds while it waits for the design's choice */
 
 static void test_stop_by_update(void) {
@@ -1939,6 +1971,7 @@ int main(void) {
   test_cancel_start();
   test_stop_before_update();
   test_stop_by_update();
+  test_stop_seen_first();
   test_acq_truth();
   test_secondary();
   test_cboc_prompt();

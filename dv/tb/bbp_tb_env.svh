@@ -283,6 +283,8 @@ class tb_env;
                       pins.stops[channel] - stops_fed[channel]
                       ));
         stops_fed[channel] = pins.stops[channel];
+        tb_log::note($sformatf("channel %0d stopped at block %0d", channel,
+                               pins.stop_block[channel]));
         tb_log::check(bbp_model_command(model, int'(channel), time_now(), "stopped",
                                         longint'(pins.stop_block[channel]), 0) >= 0, $sformatf(
                       "model refused the stop of channel %0d at block %0d",
@@ -294,6 +296,7 @@ class tb_env;
       if (open < 0) continue;
       if (pins.starts[channel] > 0 && longint'(pins.start_block[channel]) == open) continue;
       if (!restore_passed(open, channel % CH_PER_SLICE)) continue;
+      tb_log::note($sformatf("channel %0d: start at block %0d cancelled", channel, open));
       tb_log::check(bbp_model_command(model, int'(channel), time_now(), "stopped", open, 0) >= 0,
                     $sformatf("model refused the cancelled start of channel %0d", channel));
     end
