@@ -140,8 +140,9 @@ int bbp_model_channel_start(void *model, int channel, long long time_index, long
  * command at that update. A stop served by the update of a dump in block k stops the channel at
  * block k + 1. A stop served at once to a started channel stops it at the block that the round
  * monitor reports (see bbp_model_status field stop_open), and the start block itself means that
- * the start was cancelled. A choice outside the window of the command timing table, and a
- * monitored stop that disagrees with the served one, are reported by bbp_model_error. A channel
+ * the start was cancelled. A choice outside the window of the command timing table, a
+ * monitored stop that disagrees with the served one, and a command that the design served with a
+ * dump the model had already taken, are reported by bbp_model_error. A channel
  * whose update waits for that choice holds back the measurement sets that need it (see
  * bbp_model_waiting). */
 int bbp_model_command(void *model, int channel, long long time_index, const char *kind,
