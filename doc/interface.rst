@@ -1122,9 +1122,10 @@ enabled in a cycle.
 Fetch port
 ----------
 
-Requester ``i`` raises ``req[i]`` with ``addr[i]`` and holds both until ``gnt[i]``. Exactly 2
+Requester ``i`` raises ``req[i]`` with ``addr[i]`` and holds both until ``gnt[i]``. Exactly 3
 cycles after the grant cycle (``CODE_RD_LAT``), ``rvalid[i]`` is high for one cycle and ``rdata``
-carries the word. A requester can raise its next request in the cycle after its grant, and
+carries the word. The word is registered after the bank multiplexer, so ``rdata`` comes straight
+from a flop and can cross the die to every slice in a full cycle. A requester can raise its next request in the cycle after its grant, and
 several reads can be in flight for one requester.
 
 Requester ``i`` is slice ``i`` for ``i < NUM_SLICES``, and requester ``NUM_SLICES`` is the

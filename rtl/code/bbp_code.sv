@@ -54,6 +54,8 @@ module bbp_code
   logic                                     read_bad;
   logic [       BANKS-1:0][CODE_WORD_W-1:0] bank_rdata;
   logic [ CODE_WORD_W-1:0]                  read_word;
+  logic [     NUM_REQ-1:0]                  return_valid;
+  logic [ CODE_WORD_W-1:0]                  return_word;
 
   // Host port
   logic                                     host_req;
@@ -188,14 +190,23 @@ module bbp_code
 
   assign read_word = read_bad ? '0 : bank_rdata[read_bank];
 
-  always_comb begin
-    fetch.rvalid = '0;
-    for (int p = 0; p < NUM_REQ; p++) begin
-      fetch.rvalid[p] = read_valid && (read_port == PORT_W'(p));
+  // Register the returned word once more, because it fans out to every slice across the die
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_valid <= '0;
+    end else begin
+      for (int p = 0; p < NUM_REQ; p++) begin
+        return_valid[p] <= read_valid && (read_port == PORT_W'(p));
+      end
     end
   end
 
-  assign fetch.rdata = read_word;
+  always_ff @(posedge clk) begin
+    return_word <= read_word;
+  end
+
+  assign fetch.rvalid = return_valid;
+  assign fetch.rdata  = return_word;
 
   // Measure waits and grants
   always_ff @(posedge clk) begin

@@ -49,6 +49,7 @@ module tb_code;
 
   // Behavioural memory, indexed by slot * 1024 + word
   logic [CODE_WORD_W-1:0] memory[CODE_SLOTS*SLOT_WORDS];
+  logic [CODE_WORD_W-1:0] overwritten[CODE_SLOTS*SLOT_WORDS];
   longint last_write_grant[CODE_SLOTS*SLOT_WORDS];
   longint last_fetch_grant[CODE_SLOTS*SLOT_WORDS];
   int hot_address[HOT_WORDS];
@@ -139,6 +140,7 @@ module tb_code;
               "host wait %0d within %0d cycles", grant - host_request_cycle - 1, PORTS));
         host_grants_m++;
         if (host_write) begin
+          overwritten[host_address] = memory[host_address];
           memory[host_address] = host_data;
           last_write_grant[host_address] = grant;
           if (grant - last_fetch_grant[host_address] <= 2 &&
@@ -196,12 +198,16 @@ module tb_code;
               item.address % SLOT_WORDS >= CODE_USED_WORDS) begin
             check(fetch.rdata == '0, "fetch outside the slot map returns zero");
           end else begin
-            check(fetch.rdata == memory[item.address], $sformatf(
+            // A fetch granted before a write returns the old word, even after the write's ack
+            logic [CODE_WORD_W-1:0] expected;
+            expected = (item.grant < last_write_grant[item.address]) ?
+                overwritten[item.address] : memory[item.address];
+            check(fetch.rdata == expected, $sformatf(
                   "requester %0d word %0d: 0x%08h, model 0x%08h",
                   r,
                   item.address,
                   fetch.rdata,
-                  memory[item.address]
+                  expected
                   ));
             if (item.grant > last_write_grant[item.address] &&
                 item.grant - last_write_grant[item.address] <= 2) begin
