@@ -40,7 +40,14 @@ rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
 rtl/loop/bbp_loop_done.sv
 rtl/loop/bbp_loop.sv
+rtl/lock/bbp_lock_pkg.sv
+rtl/lock/bbp_lock_est_if.sv
 rtl/lock/bbp_lock_sync.sv
+rtl/lock/bbp_lock_detect.sv
+rtl/lock/bbp_lock_update.sv
+rtl/lock/bbp_lock_query.sv
+rtl/lock/bbp_lock_done.sv
+rtl/lock/bbp_lock_regs.sv
 rtl/lock/bbp_lock.sv
 rtl/meas/bbp_meas_set.sv
 rtl/meas/bbp_meas.sv

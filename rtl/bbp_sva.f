@@ -9,5 +9,8 @@ rtl/loop/bbp_loop_done_sva.sv
 rtl/meas/bbp_meas_sva.sv
 rtl/host/bbp_host_sva.sv
 rtl/lock/bbp_lock_sva.sv
+rtl/lock/bbp_lock_update_sva.sv
+rtl/lock/bbp_lock_query_sva.sv
+rtl/lock/bbp_lock_done_sva.sv
 rtl/acq/bbp_acq_sva.sv
 rtl/acq/bbp_acq_reorder_sva.sv

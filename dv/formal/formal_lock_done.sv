@@ -85,7 +85,7 @@ module formal_lock_done
 
   // Count the cycles a drained block waits
   always_ff @(posedge clk) begin
-    if (!rst_n || !dut.done_held) begin
+    if (!rst_n || !dut.u_done.held) begin
       held_cycles <= '0;
     end else if (held_cycles != '1) begin
       held_cycles <= held_cycles + 1'b1;
@@ -93,7 +93,7 @@ module formal_lock_done
   end
 
   always_ff @(posedge clk) begin
-    arrive_idle_q  <= rst_n && dut.done_arrive && !dut.done_busy;
+    arrive_idle_q  <= rst_n && dut.u_done.arrive && !dut.u_done.busy;
     arrive_block_q <= done_block;
   end
 
@@ -104,7 +104,7 @@ module formal_lock_done
       if (arrive_idle_q) begin
         a_done_at_once : assert (query.done_valid && (query.done_block == arrive_block_q));
       end
-      if (dut.done_held) begin
+      if (dut.u_done.held) begin
         a_held_busy : assert (!lock.ready);
       end
     end
@@ -113,7 +113,7 @@ module formal_lock_done
   // Reach a block that waits for an update in progress
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      c_held : cover (dut.done_held && held_cycles == 8'd20);
+      c_held : cover (dut.u_done.held && held_cycles == 8'd20);
     end
   end
 

@@ -23,7 +23,14 @@ rtl/loop/bbp_loop_done.sv
 rtl/loop/bbp_loop.sv
 rtl/loop/bbp_loop_sva.sv
 rtl/loop/bbp_loop_done_sva.sv
+rtl/lock/bbp_lock_pkg.sv
+rtl/lock/bbp_lock_est_if.sv
 rtl/lock/bbp_lock_sync.sv
+rtl/lock/bbp_lock_detect.sv
+rtl/lock/bbp_lock_update.sv
+rtl/lock/bbp_lock_query.sv
+rtl/lock/bbp_lock_done.sv
+rtl/lock/bbp_lock_regs.sv
 rtl/lock/bbp_lock.sv
 +incdir+dv/model
 dv/units/loop/tb_loop_targets.sv

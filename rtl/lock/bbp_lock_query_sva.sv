@@ -1,0 +1,30 @@
+// Lock query checks
+
+module bbp_lock_query_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic query_req,
+    input logic query_ack,
+    input logic query_busy
+);
+
+  // Every accepted query is answered two cycles later
+  a_query_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (query_req && !query_busy) |-> ##2 query_ack);
+
+  a_ack_has_query :
+  assert property (@(posedge clk) disable iff (!rst_n) query_ack |-> $past(query_req, 2));
+
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) query_ack |=> !query_ack);
+
+endmodule
+
+bind bbp_lock_query bbp_lock_query_sva u_query_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .query_req (query.req),
+    .query_ack (query.ack),
+    .query_busy(query_compare || query.ack)
+);
