@@ -51,6 +51,7 @@ module bbp_lock_query
       .we   (pair_we),
       .waddr(pair_waddr),
       .wdata(pair_wdata),
+      .wmask('1),
       .re   (pair_re),
       .raddr(pair_raddr),
       .rdata(pair_rdata)

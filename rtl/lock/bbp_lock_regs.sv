@@ -76,6 +76,7 @@ module bbp_lock_regs
       .we   (cfg_we),
       .waddr(bus_index),
       .wdata(cfg_wdata),
+      .wmask('1),
       .re   (cfg_re),
       .raddr(cfg_raddr),
       .rdata(cfg_rdata)
