@@ -59,6 +59,11 @@ module bbp_lock_regs
   logic       [          31:0] time_high;
   logic       [           8:2] bus_offset;
   logic                        bus_hit;
+  // Offsets 0x66 and 0x67 read as zero, so their select bits are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [          15:0] bus_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [REG_DATA_W-1:0] bus_word;
 
   assign status_read = (bus_state == B_READ);
   assign status_channel = bus_index;
@@ -139,6 +144,57 @@ module bbp_lock_regs
       (int'(bus_channel) < NUM_CH) && (bus_status || bus_setting);
   assign bus_read_go = (bus_state == B_READ) && !query_read && !update_accept;
 
+  // Decode the word offset a cycle ahead, so the read mux starts from a register
+  always_ff @(posedge clk) begin
+    if (bus_state == B_DECODE) begin
+      bus_pick <= '0;
+      bus_pick[bus_offset[5:2]] <= (bus_offset[8:6] == 3'b110);
+    end
+  end
+
+  // Select the read word, the offsets being exclusive
+  always_comb begin
+    bus_word = '0;
+    if (started[bus_index]) begin
+      bus_word |= bus_pick[0] ? 32'(status.newest.state.cn0) : '0;
+      bus_word |= bus_pick[1] ? {
+        28'd0,
+        status.newest.valid,
+        status.newest.slips != reported_slips[bus_index],
+        status.newest.state.code_lock,
+        status.newest.state.phase_lock
+      } : '0;
+      bus_word |= bus_pick[2] ? 32'(status.newest.state.pli) : '0;
+      bus_word |= bus_pick[3] ? {status.slips, status.lates, status.updates} : '0;
+      bus_word |= bus_pick[4] ? status.newest.state.boundary_time[31:0] : '0;
+      bus_word |= bus_pick[13] ? {
+        11'd0,
+        status.newest.state.sym_offset,
+        3'd0,
+        status.newest.state.bit_offset,
+        6'd0,
+        status.newest.state.sym_lock,
+        status.newest.state.bit_sync
+      } : '0;
+      bus_word |= bus_pick[14] ? status.sym_epoch : '0;
+      bus_word |= bus_pick[15] ? 32'(status.sym_index) : '0;
+    end
+    bus_word |= bus_pick[5] ? time_high : '0;
+    bus_word |= bus_pick[8] ? {
+      19'd0,
+      cfg.sym_length,
+      4'd0,
+      cfg.sym_source,
+      sym_en[bus_index],
+      cfg.bit_source,
+      bit_en[bus_index]
+    } : '0;
+    bus_word |= bus_pick[9] ? cfg.pattern : '0;
+    bus_word |= bus_pick[10] ? {1'b0, cfg.bit_margin, 1'b0, cfg.bit_min, 5'd0, cfg.bit_window} : '0;
+    bus_word |= bus_pick[11] ? 32'(cfg.sym_window) : '0;
+    bus_word |= bus_pick[12] ? {5'd0, cfg.sym_margin, 5'd0, cfg.sym_min} : '0;
+  end
+
   always_ff @(posedge clk) begin
     if ((bus_state == B_IDLE) && regs.req) begin
       bus_addr  <= regs.addr[REG_ADDR_W-1:2];
@@ -176,61 +232,8 @@ module bbp_lock_regs
           end
         end
         B_DATA: begin
-          bus_state <= B_ACK;
-          if (started[bus_index]) begin
-            unique case (bus_offset)
-              7'h60:   regs.rdata <= 32'(status.newest.state.cn0);
-              7'h61: begin
-                regs.rdata <= {
-                  28'd0,
-                  status.newest.valid,
-                  status.newest.slips != reported_slips[bus_index],
-                  status.newest.state.code_lock,
-                  status.newest.state.phase_lock
-                };
-              end
-              7'h62:   regs.rdata <= 32'(status.newest.state.pli);
-              7'h63:   regs.rdata <= {status.slips, status.lates, status.updates};
-              7'h64:   regs.rdata <= status.newest.state.boundary_time[31:0];
-              7'h6D: begin
-                regs.rdata <= {
-                  11'd0,
-                  status.newest.state.sym_offset,
-                  3'd0,
-                  status.newest.state.bit_offset,
-                  6'd0,
-                  status.newest.state.sym_lock,
-                  status.newest.state.bit_sync
-                };
-              end
-              7'h6E:   regs.rdata <= status.sym_epoch;
-              7'h6F:   regs.rdata <= 32'(status.sym_index);
-              default: ;
-            endcase
-          end
-          unique case (bus_offset)
-            7'h68: begin
-              regs.rdata <= {
-                19'd0,
-                cfg.sym_length,
-                4'd0,
-                cfg.sym_source,
-                sym_en[bus_index],
-                cfg.bit_source,
-                bit_en[bus_index]
-              };
-            end
-            7'h69:   regs.rdata <= cfg.pattern;
-            7'h6A: begin
-              regs.rdata <= {1'b0, cfg.bit_margin, 1'b0, cfg.bit_min, 5'd0, cfg.bit_window};
-            end
-            7'h6B:   regs.rdata <= 32'(cfg.sym_window);
-            7'h6C:   regs.rdata <= {5'd0, cfg.sym_margin, 5'd0, cfg.sym_min};
-            default: ;
-          endcase
-          if (bus_offset == 7'h65) begin
-            regs.rdata <= time_high;
-          end
+          bus_state  <= B_ACK;
+          regs.rdata <= bus_word;
         end
         B_ACK: begin
           regs.ack <= 1'b1;
