@@ -1212,8 +1212,9 @@ Tracking slice
 ==============
 
 A tracking slice integrates one channel per replay round, one sample per core cycle. It contains
-the replica generator (``bbp_rep``), one correlator slice (``bbp_corr``) and a context RAM that
-holds the eight channels it serves. The arithmetic below is the whole definition of a channel's
+the round sequencer (``bbp_slice``), the replica generator (``bbp_rep``), one correlator slice
+(``bbp_corr``), the context store (``bbp_slice_context``) whose RAM holds the eight channels it
+serves, and the output stage (``bbp_slice_output``) that buffers dumps and snapshots. The arithmetic below is the whole definition of a channel's
 correlator sums, dumps and snapshots. It has no blocks, rounds or slices in it, so you can compute
 every channel continuously from its start sample, and the slice must give the same numbers bit for
 bit. Replay shows only in coasted blocks (see `Coasting`_) and in the choice of the shadow entry

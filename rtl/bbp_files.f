@@ -26,6 +26,8 @@ rtl/code/bbp_code.sv
 rtl/slice/bbp_rep_fetch.sv
 rtl/slice/bbp_rep.sv
 rtl/slice/bbp_corr.sv
+rtl/slice/bbp_slice_context.sv
+rtl/slice/bbp_slice_output.sv
 rtl/slice/bbp_slice.sv
 rtl/loop/bbp_loop_cordic.sv
 rtl/loop/bbp_loop_div.sv

@@ -18,27 +18,7 @@ module bbp_slice
 );
 
   localparam int unsigned NUM_REPLICAS = 7;
-  localparam int unsigned CTX_ADDR_W = ROUND_W + $clog2(CTX_WORDS);
-  localparam int unsigned CTX_BITS = CTX_WORDS * CTX_WORD_W;
-  localparam int unsigned CODE_STATE_BITS = $bits(code_state_t);
-  localparam int unsigned CORR_STATE_BITS = $bits(corr_state_t);
-  localparam int unsigned WINDOW_BITS = 1 + SEQ_W + CODE_FRAC_W + CODE_DIV_W;
-  localparam int unsigned CTX_USED = WINDOW_BITS + GEN_W + TAP_W + CODE_STATE_BITS + CORR_STATE_BITS;
   localparam int unsigned POS_W = BLOCK_POS_W + 2;
-  localparam int unsigned DUMP_DEPTH = 2;
-  localparam int unsigned DROP_W = 16;
-
-  typedef struct packed {
-    logic [CTX_BITS-CTX_USED-1:0] spare;
-    logic                         window_apply;
-    logic [SEQ_W-1:0]             window_seq;
-    logic [CODE_FRAC_W-1:0]       window_rate_int;
-    logic [CODE_DIV_W-1:0]        window_rate_rem;
-    logic [GEN_W-1:0]             gen;
-    logic [TAP_W-1:0]             prime_len;
-    code_state_t                  code;
-    corr_state_t                  corr;
-  } context_t;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -56,130 +36,109 @@ module bbp_slice
     ST_DONE
   } slice_state_e;
 
-  slice_state_e                                         slice_state;
+  slice_state_e                                      slice_state;
 
   // Round inputs of this slice
-  chan_cfg_t                                            cfg;
-  rep_profile_t                                         profile;
-  shadow_t                                              shadow;
-  logic         [            CHAN_W-1:0]                channel;
-  sample_t                                              band_sample;
+  chan_cfg_t                                         cfg;
+  rep_profile_t                                      profile;
+  shadow_t                                           shadow;
+  logic         [         CHAN_W-1:0]                channel;
+  sample_t                                           band_sample;
 
   // Round registers
-  logic         [           ROUND_W-1:0]                round_q;
-  logic         [       BLOCK_NUM_W-1:0]                block_q;
-  logic                                                 runs_q;
-  logic                                                 start_q;
-  logic                                                 coast_q;
-  logic                                                 armed_q;
-  logic         [            TIME_W-1:0]                latch_time_q;
-  logic         [            TIME_W-1:0]                block_base;
-  logic         [            TIME_W-1:0]                latch_diff;
-  logic                                                 latch_hit;
-  logic         [       BLOCK_POS_W-1:0]                latch_pos;
-  logic         [                   1:0]                calc_step;
-  logic         [   $clog2(CTX_WORDS):0]                word_count;
-  logic                                                 ready_q;
-  logic                                                 saved_q;
+  logic         [        ROUND_W-1:0]                round_q;
+  logic         [    BLOCK_NUM_W-1:0]                block_q;
+  logic                                              runs_q;
+  logic                                              start_q;
+  logic                                              coast_q;
+  logic                                              armed_q;
+  logic         [         TIME_W-1:0]                latch_time_q;
+  logic         [         TIME_W-1:0]                block_base;
+  logic         [         TIME_W-1:0]                latch_diff;
+  logic                                              latch_hit;
+  logic         [    BLOCK_POS_W-1:0]                latch_pos;
+  logic         [                1:0]                calc_step;
+  logic         [$clog2(CTX_WORDS):0]                word_count;
+  logic                                              ready_q;
+  logic                                              saved_q;
+  logic                                              take_sample;
+  logic                                              restoring;
+  logic                                              loading;
+  logic                                              streaming;
+  logic                                              closing;
 
   // Context
-  // The spare bits above the context are never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  context_t                                             ctx_in;
-  /* verilator lint_on UNUSEDSIGNAL */
-  context_t                                             ctx_out;
-  logic                                                 ram_en;
-  logic                                                 ram_we;
-  logic         [        CTX_ADDR_W-1:0]                ram_addr;
-  logic         [        CTX_WORD_W-1:0]                ram_wdata;
-  logic         [        CTX_WORD_W-1:0]                ram_rdata;
-  logic                                                 read_pending;
-  logic         [ $clog2(CTX_WORDS)-1:0]                read_word;
-  logic         [             GEN_W-1:0]                gen_q;
-  logic         [             TAP_W-1:0]                prime_len_q;
-  code_state_t                                          checkpoint;
-  logic                                                 checkpoint_taken;
-  logic                                                 window_apply;
-  logic         [             SEQ_W-1:0]                window_seq;
-  logic         [       CODE_FRAC_W-1:0]                window_rate_int;
-  logic         [        CODE_DIV_W-1:0]                window_rate_rem;
-  logic         [      CODE_BLOCK_W-1:0]                window_block_int;
-  logic         [        CODE_DIV_W-1:0]                window_block_rem;
-  logic                                                 window_ovl_set;
-  logic         [             OVL_W-1:0]                window_ovl_index;
-  logic                                                 saved_ovl_set     [CH_PER_SLICE];
-  logic         [             OVL_W-1:0]                saved_ovl_index   [CH_PER_SLICE];
-  logic                                                 load_set;
-  logic         [             OVL_W-1:0]                load_set_ovl;
-  logic                                                 replay_mode;
+  logic                                              context_read;
+  logic                                              context_save;
+  logic                                              read_pending;
+  logic                                              checkpoint_step;
+  logic         [          GEN_W-1:0]                gen;
+  logic         [          TAP_W-1:0]                prime_len;
+  logic                                              load_set;
+  logic         [          OVL_W-1:0]                load_set_ovl;
+  logic                                              replay_apply;
+  logic         [          SEQ_W-1:0]                replay_seq;
+  logic         [    CODE_FRAC_W-1:0]                replay_rate_int;
+  logic         [     CODE_DIV_W-1:0]                replay_rate_rem;
+  logic                                              replay_ovl_set;
+  logic         [          OVL_W-1:0]                replay_ovl_index;
+  logic                                              replay_mode;
 
   // Replica generator
-  logic                                                 rep_load;
-  code_state_t                                          rep_load_state;
-  code_state_t                                          rep_state;
-  logic                                                 window_ready;
-  logic                                                 rep_step;
-  logic                                                 rep_step_sample;
-  logic                                                 rep_step_bundle;
-  logic                                                 rep_jump;
-  logic                                                 rep_jump_done;
-  logic                                                 rep_jump_boundary;
-  logic                                                 rep_busy;
-  logic                                                 rep_valid;
-  sample_t                                              rep_iq;
-  logic                                                 rep_disc;
-  logic                                                 rep_late;
-  logic                                                 rep_apply;
-  logic                                                 rep_boundary;
-  logic         [       BLOCK_POS_W-1:0]                rep_pos;
-  logic         [      NUM_REPLICAS-1:0][REPLICA_W-1:0] rep_replica;
-  logic signed  [             POS_W-1:0]                nco_pos;
-  logic                                                 fetch_en;
+  logic                                              rep_load;
+  code_state_t                                       rep_load_state;
+  code_state_t                                       rep_state;
+  logic                                              window_ready;
+  logic                                              rep_step;
+  logic                                              rep_step_sample;
+  logic                                              rep_step_bundle;
+  logic                                              rep_jump;
+  logic                                              rep_jump_done;
+  logic                                              rep_jump_boundary;
+  logic                                              rep_busy;
+  logic                                              rep_valid;
+  sample_t                                           rep_iq;
+  logic                                              rep_disc;
+  logic                                              rep_late;
+  logic                                              rep_apply;
+  logic                                              rep_boundary;
+  logic         [    BLOCK_POS_W-1:0]                rep_pos;
+  logic         [   NUM_REPLICAS-1:0][REPLICA_W-1:0] rep_replica;
+  logic signed  [          POS_W-1:0]                nco_pos;
+  logic                                              fetch_en;
 
   // Correlators
-  logic                                                 corr_load;
-  corr_state_t                                          corr_load_state;
-  corr_state_t                                          corr_state;
-  logic                                                 corr_jump;
-  logic                                                 carrier_apply;
-  logic                                                 corr_end;
-  logic                                                 corr_done;
-  logic                                                 corr_busy;
-  logic                                                 corr_snap_valid;
-  logic         [        CARR_INT_W-1:0]                corr_snap_cycles;
-  logic         [       CARR_FRAC_W-1:0]                corr_snap_frac;
-  logic signed  [             FCW_W-1:0]                corr_snap_fcw;
-  logic                                                 corr_snap_disc;
-  logic                                                 corr_dump_valid;
-  corr_sum_t    [          NUM_CORR-1:0]                corr_dump_sums;
-  dump_flags_t                                          corr_dump_flags;
-  logic         [       BLOCK_POS_W-1:0]                corr_dump_pos;
+  logic                                              corr_load;
+  corr_state_t                                       corr_load_state;
+  corr_state_t                                       corr_state;
+  logic                                              corr_jump;
+  logic                                              carrier_apply;
+  logic                                              corr_end;
+  logic                                              corr_done;
+  logic                                              corr_busy;
+  logic                                              corr_snap_valid;
+  logic         [     CARR_INT_W-1:0]                corr_snap_cycles;
+  logic         [    CARR_FRAC_W-1:0]                corr_snap_frac;
+  logic signed  [          FCW_W-1:0]                corr_snap_fcw;
+  logic                                              corr_snap_disc;
+  logic                                              corr_dump_valid;
+  corr_sum_t    [       NUM_CORR-1:0]                corr_dump_sums;
+  dump_flags_t                                       corr_dump_flags;
+  logic         [    BLOCK_POS_W-1:0]                corr_dump_pos;
 
   // Coast and latch
-  logic                                                 coast_boundary;
-  logic                                                 code_taken;
-  logic         [            CHIP_W-1:0]                snap_chip;
-  logic         [       CODE_FRAC_W-1:0]                snap_code_frac;
-  logic         [             OVL_W-1:0]                snap_ovl;
-  logic         [           EPOCH_W-1:0]                snap_epoch;
+  logic                                              coast_boundary;
+  logic                                              code_taken;
+  logic         [         CHIP_W-1:0]                snap_chip;
+  logic         [    CODE_FRAC_W-1:0]                snap_code_frac;
+  logic         [          OVL_W-1:0]                snap_ovl;
+  logic         [        EPOCH_W-1:0]                snap_epoch;
 
-  // Dump buffer and snapshot register
-  logic                                                 dump_push;
-  logic                                                 dump_accept;
-  logic                                                 dump_pop;
-  dump_t                                                dump_entry;
-  dump_t                                                dump_buffer       [  DUMP_DEPTH];
-  logic         [$clog2(DUMP_DEPTH)-1:0]                dump_wr_ptr;
-  logic         [$clog2(DUMP_DEPTH)-1:0]                dump_rd_ptr;
-  logic         [  $clog2(DUMP_DEPTH):0]                dump_count;
-  logic         [            DROP_W-1:0]                dump_drops;
-  logic                                                 snap_push;
-  snapshot_t                                            snap_entry;
-  logic                                                 snap_valid_q;
-  snapshot_t                                            snap_q;
-  logic         [            DROP_W-1:0]                snap_drops;
-
-  logic                                                 take_sample;
+  // Dumps and snapshots
+  logic                                              dump_valid;
+  dump_t                                             dump_data;
+  logic                                              snap_valid;
+  snapshot_t                                         snap_data;
 
   // Check the slice index against the shared vectors
   if (SLICE_INDEX >= NUM_SLICES || SLICE_INDEX >= NUM_REQ) begin : g_index_check
@@ -198,7 +157,12 @@ module bbp_slice
   assign round.ready[SLICE_INDEX] = ready_q;
   assign round.saved[SLICE_INDEX] = saved_q;
 
+  // Decode the round steps
   assign take_sample = slice_state == ST_STREAM && replay.valid;
+  assign restoring = slice_state == ST_IDLE && round.restore;
+  assign loading = slice_state == ST_LOAD;
+  assign streaming = slice_state == ST_STREAM || slice_state == ST_DRAIN;
+  assign closing = slice_state == ST_CLOSE;
 
   // Sequence the round
   always_ff @(posedge clk) begin
@@ -206,15 +170,11 @@ module bbp_slice
       slice_state <= ST_IDLE;
       ready_q <= 1'b0;
       saved_q <= 1'b0;
-      read_pending <= 1'b0;
       fetch_en <= 1'b0;
-      checkpoint_taken <= 1'b0;
-      window_apply <= 1'b0;
       code_taken <= 1'b0;
       coast_boundary <= 1'b0;
     end else begin
       saved_q <= 1'b0;
-      read_pending <= 1'b0;
 
       unique case (slice_state)
         ST_IDLE: begin
@@ -228,9 +188,6 @@ module bbp_slice
             armed_q <= latch.armed;
             latch_time_q <= latch.time_index;
             calc_step <= '0;
-            checkpoint_taken <= 1'b0;
-            window_apply <= 1'b0;
-            window_ovl_set <= 1'b0;
             code_taken <= 1'b0;
             coast_boundary <= 1'b0;
             slice_state <= ST_CALC;
@@ -263,8 +220,6 @@ module bbp_slice
         ST_READ: begin
           if (word_count < ($clog2(CTX_WORDS) + 1)'(CTX_WORDS)) begin
             word_count <= word_count + 1'b1;
-            read_pending <= 1'b1;
-            read_word <= word_count[$clog2(CTX_WORDS)-1:0];
           end else if (!read_pending) begin
             slice_state <= ST_LOAD;
           end
@@ -354,35 +309,6 @@ module bbp_slice
         coast_boundary <= 1'b1;
       end
 
-      // Take the checkpoint for the next round's priming
-      if (runs_q && !checkpoint_taken &&
-          (slice_state == ST_STREAM || slice_state == ST_DRAIN) &&
-          nco_pos == POS_W'(BLOCK_SAMPLES) - POS_W'(profile.tap_very_late)) begin
-        checkpoint_taken <= 1'b1;
-        checkpoint <= rep_state;
-        prime_len_q <= profile.tap_very_late;
-      end
-      if (slice_state == ST_CLOSE && runs_q) begin
-        checkpoint <= rep_state;
-        prime_len_q <= '0;
-        window_apply <= 1'b0;
-        window_ovl_set <= 1'b0;
-      end
-
-      // Keep an apply that falls between the checkpoint and the block end
-      if (checkpoint_taken && !window_apply && rep_state.apply &&
-          (slice_state == ST_STREAM || slice_state == ST_DRAIN) &&
-          nco_pos != POS_W'(BLOCK_SAMPLES) - POS_W'(profile.tap_very_late)) begin
-        window_apply <= 1'b1;
-        window_seq <= rep_state.seq;
-        window_rate_int <= rep_state.rate_int;
-        window_rate_rem <= rep_state.rate_rem;
-        window_block_int <= rep_state.block_int;
-        window_block_rem <= rep_state.block_rem;
-        window_ovl_set <= shadow.kind == SH_UPDATE && shadow.ovl_set;
-        window_ovl_index <= shadow.ovl_index;
-      end
-
       // Take the prompt code phase for the latch
       if (runs_q && latch_hit && !code_taken &&
           (slice_state == ST_PRIME || slice_state == ST_WAIT_RUN || slice_state == ST_STREAM ||
@@ -401,54 +327,13 @@ module bbp_slice
     end
   end
 
-  // Build or unpack the context
-  always_comb begin
-    rep_load_state  = ctx_in.code;
-    corr_load_state = ctx_in.corr;
-    if (start_q) begin
-      rep_load_state = '0;
-      rep_load_state.chip = shadow.code_chip;
-      rep_load_state.frac = shadow.code_frac;
-      rep_load_state.rate_int = shadow.code_rate_int;
-      rep_load_state.rate_rem = shadow.code_rate_rem;
-      rep_load_state.block_int = shadow.code_block_int;
-      rep_load_state.block_rem = shadow.code_block_rem;
-      rep_load_state.seq = shadow.seq;
-      rep_load_state.ovl_index = shadow.ovl_index;
-      corr_load_state = '0;
-      corr_load_state.carr_fcw = shadow.carr_fcw;
-      corr_load_state.lfsr = 32'h5EED_0000 + LFSR_W'(channel);
-      corr_load_state.flags.start = 1'b1;
-    end
-  end
-
-  assign rep_load  = slice_state == ST_LOAD;
-  assign corr_load = slice_state == ST_LOAD;
-
-  // Name the overlay index that a boundary of this round may set
-  always_comb begin
-    load_set = 1'b0;
-    load_set_ovl = shadow.ovl_index;
-    if (!start_q && ctx_in.window_apply) begin
-      load_set = saved_ovl_set[round_q];
-      load_set_ovl = saved_ovl_index[round_q];
-    end else if (!start_q) begin
-      load_set = shadow.kind == SH_UPDATE && shadow.ovl_set && shadow.seq != ctx_in.code.seq &&
-          shadow.gen == ctx_in.gen;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slice_state == ST_LOAD) begin
-      gen_q <= start_q ? shadow.gen : ctx_in.gen;
-    end
-  end
+  assign rep_load  = loading;
+  assign corr_load = loading;
 
   // Count NCO steps relative to the block start
   always_ff @(posedge clk) begin
     if (slice_state == ST_LOAD) begin
-      nco_pos <= start_q ? -$signed(POS_W'(profile.tap_prompt)) :
-          -$signed(POS_W'(ctx_in.prime_len));
+      nco_pos <= start_q ? -$signed(POS_W'(profile.tap_prompt)) : -$signed(POS_W'(prime_len));
     end else if (rep_step) begin
       nco_pos <= nco_pos + 1'b1;
     end
@@ -477,19 +362,19 @@ module bbp_slice
       .cfg             (cfg),
       .profile         (profile),
       .shadow          (shadow),
-      .gen             (gen_q),
+      .gen             (gen),
       .load            (rep_load),
       .load_state      (rep_load_state),
       .load_set        (load_set),
       .load_set_ovl    (load_set_ovl),
       .fetch_en        (fetch_en),
       .replay_mode     (replay_mode),
-      .replay_apply    (ctx_in.window_apply && !start_q),
-      .replay_seq      (ctx_in.window_seq),
-      .replay_rate_int (ctx_in.window_rate_int),
-      .replay_rate_rem (ctx_in.window_rate_rem),
-      .replay_ovl_set  (saved_ovl_set[round_q]),
-      .replay_ovl_index(saved_ovl_index[round_q]),
+      .replay_apply    (replay_apply),
+      .replay_seq      (replay_seq),
+      .replay_rate_int (replay_rate_int),
+      .replay_rate_rem (replay_rate_rem),
+      .replay_ovl_set  (replay_ovl_set),
+      .replay_ovl_index(replay_ovl_index),
       .state           (rep_state),
       .window_ready    (window_ready),
       .step            (rep_step),
@@ -546,180 +431,88 @@ module bbp_slice
       .busy          (corr_busy)
   );
 
-  // Context RAM, eight channels of sixteen words
-  always_comb begin
-    ctx_out = '0;
-    ctx_out.gen = gen_q;
-    ctx_out.prime_len = prime_len_q;
-    ctx_out.code = checkpoint;
-    ctx_out.corr = corr_state;
+  // Save and restore the context
+  assign context_read = slice_state == ST_READ && word_count < ($clog2(CTX_WORDS) + 1)'(CTX_WORDS);
+  assign context_save = slice_state == ST_SAVE;
+  assign checkpoint_step = nco_pos == POS_W'(BLOCK_SAMPLES) - POS_W'(profile.tap_very_late);
 
-    // An entry applied at the step of the next block's first sample sets that sample's carrier
-    // word now, because the next round may present a newer entry.
-    if (rep_state.apply) begin
-      ctx_out.corr.carr_fcw = shadow.carr_fcw;
-    end
-    ctx_out.window_apply = window_apply;
-    if (window_apply) begin
-      ctx_out.code.block_int = window_block_int;
-      ctx_out.code.block_rem = window_block_rem;
-      ctx_out.window_seq = window_seq;
-      ctx_out.window_rate_int = window_rate_int;
-      ctx_out.window_rate_rem = window_rate_rem;
-    end
-    ram_en = 1'b0;
-    ram_we = 1'b0;
-    ram_addr = {round_q, word_count[$clog2(CTX_WORDS)-1:0]};
-    ram_wdata = ctx_out[word_count[$clog2(CTX_WORDS)-1:0]*CTX_WORD_W+:CTX_WORD_W];
-    if (slice_state == ST_READ && word_count < ($clog2(CTX_WORDS) + 1)'(CTX_WORDS)) begin
-      ram_en = 1'b1;
-    end else if (slice_state == ST_SAVE) begin
-      ram_en = 1'b1;
-      ram_we = 1'b1;
-    end
-  end
-
-  bbp_ram_sp #(
-      .DEPTH(CH_PER_SLICE * CTX_WORDS),
-      .WIDTH(CTX_WORD_W)
-  ) u_context (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+  bbp_slice_context u_context (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .round           (round_q),
+      .channel         (channel),
+      .start           (start_q),
+      .shadow          (shadow),
+      .tap_very_late   (profile.tap_very_late),
+      .runs            (runs_q),
+      .restore         (restoring),
+      .load            (loading),
+      .stream          (streaming),
+      .checkpoint_step (checkpoint_step),
+      .close           (closing),
+      .rep_state       (rep_state),
+      .corr_state      (corr_state),
+      .read            (context_read),
+      .save            (context_save),
+      .word            (word_count[$clog2(CTX_WORDS)-1:0]),
+      .read_pending    (read_pending),
+      .gen             (gen),
+      .prime_len       (prime_len),
+      .load_code       (rep_load_state),
+      .load_corr       (corr_load_state),
+      .load_set        (load_set),
+      .load_set_ovl    (load_set_ovl),
+      .replay_apply    (replay_apply),
+      .replay_seq      (replay_seq),
+      .replay_rate_int (replay_rate_int),
+      .replay_rate_rem (replay_rate_rem),
+      .replay_ovl_set  (replay_ovl_set),
+      .replay_ovl_index(replay_ovl_index)
   );
 
-  always_ff @(posedge clk) begin
-    if (read_pending) begin
-      ctx_in[read_word*CTX_WORD_W+:CTX_WORD_W] <= ram_rdata;
-    end
-  end
+  // Pass dumps and snapshots on
+  bbp_slice_output u_output (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .channel         (channel),
+      .gen             (gen),
+      .block_base      (block_base),
+      .runs            (runs_q),
+      .close           (closing),
+      .coast_boundary  (coast_boundary),
+      .rep_seq         (rep_state.seq),
+      .rep_epoch       (rep_state.epoch),
+      .rep_ovl         (rep_state.ovl_index),
+      .close_flags     (corr_state.flags),
+      .take_sample     (take_sample),
+      .sample_pos      (replay.pos),
+      .latch_hit       (latch_hit),
+      .latch_pos       (latch_pos),
+      .code_taken      (code_taken),
+      .code_chip       (snap_chip),
+      .code_frac       (snap_code_frac),
+      .code_ovl        (snap_ovl),
+      .code_epoch      (snap_epoch),
+      .corr_dump_valid (corr_dump_valid),
+      .corr_dump_sums  (corr_dump_sums),
+      .corr_dump_flags (corr_dump_flags),
+      .corr_dump_pos   (corr_dump_pos),
+      .corr_snap_valid (corr_snap_valid),
+      .corr_snap_cycles(corr_snap_cycles),
+      .corr_snap_frac  (corr_snap_frac),
+      .corr_snap_fcw   (corr_snap_fcw),
+      .corr_snap_disc  (corr_snap_disc),
+      .dump_valid      (dump_valid),
+      .dump_data       (dump_data),
+      .dump_ready      (dump.ready[SLICE_INDEX]),
+      .snap_valid      (snap_valid),
+      .snap_data       (snap_data),
+      .snap_ready      (latch.ready[SLICE_INDEX])
+  );
 
-  // Keep the overlay index of a window apply beside the RAM, whose words are full
-  always_ff @(posedge clk) begin
-    if (slice_state == ST_SAVE && word_count == '0) begin
-      saved_ovl_set[round_q]   <= window_apply && window_ovl_set;
-      saved_ovl_index[round_q] <= window_ovl_index;
-    end
-  end
-
-  // Form dumps from the correlators or from a coast
-  always_comb begin
-    dump_push = 1'b0;
-    dump_entry.channel = channel;
-    dump_entry.gen = gen_q;
-    dump_entry.seq = rep_state.seq;
-    dump_entry.epoch = rep_state.epoch;
-    dump_entry.ovl_index = rep_state.ovl_index;
-    dump_entry.boundary_time = block_base + TIME_W'(corr_dump_pos);
-    dump_entry.flags = corr_dump_flags;
-    dump_entry.sums = corr_dump_sums;
-    if (corr_dump_valid) begin
-      dump_push = 1'b1;
-    end else if (slice_state == ST_CLOSE && runs_q && coast_boundary) begin
-      dump_push = 1'b1;
-      dump_entry.boundary_time = block_base;
-      dump_entry.flags = corr_state.flags;
-      dump_entry.flags.overrun = 1'b1;
-      dump_entry.sums = '0;
-    end
-  end
-
-  // Keep the two-entry dump buffer
-  assign dump_pop = dump_count != '0 && dump.ready[SLICE_INDEX];
-  assign dump_accept = dump_push && (dump_count != ($clog2(
-      DUMP_DEPTH
-  ) + 1)'(DUMP_DEPTH) || dump_pop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dump_wr_ptr <= '0;
-      dump_rd_ptr <= '0;
-      dump_count  <= '0;
-      dump_drops  <= '0;
-    end else begin
-      if (dump_push && !dump_accept) begin
-        dump_drops <= dump_drops + 1'b1;
-      end
-      if (dump_accept) begin
-        dump_wr_ptr <= dump_wr_ptr + 1'b1;
-      end
-      if (dump_pop) begin
-        dump_rd_ptr <= dump_rd_ptr + 1'b1;
-      end
-      dump_count <= dump_count + dump_accept - dump_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dump_accept) begin
-      dump_buffer[dump_wr_ptr] <= dump_entry;
-    end
-  end
-
-  assign dump.valid[SLICE_INDEX] = dump_count != '0;
-  assign dump.dump[SLICE_INDEX]  = dump_buffer[dump_rd_ptr];
-
-  // Form snapshots
-  always_comb begin
-    snap_push = 1'b0;
-    snap_entry = '0;
-    snap_entry.channel = channel;
-    if (corr_snap_valid) begin
-      snap_push = 1'b1;
-      snap_entry.gen = gen_q;
-      snap_entry.active = 1'b1;
-      if (code_taken) begin
-        snap_entry.discontinuity = corr_snap_disc;
-        snap_entry.carr_cycles = corr_snap_cycles;
-        snap_entry.carr_frac = corr_snap_frac;
-        snap_entry.carr_fcw = corr_snap_fcw;
-        snap_entry.code_chip = snap_chip;
-        snap_entry.code_frac = snap_code_frac;
-        snap_entry.ovl_index = snap_ovl;
-        snap_entry.epoch = snap_epoch;
-      end else begin
-        snap_entry.overrun = 1'b1;
-      end
-    end else if (slice_state == ST_CLOSE && latch_hit) begin
-      snap_push = 1'b1;
-      if (runs_q) begin
-        snap_entry.gen = gen_q;
-        snap_entry.active = 1'b1;
-        snap_entry.overrun = 1'b1;
-      end
-    end else if (take_sample && !runs_q && latch_hit && replay.pos == latch_pos) begin
-      snap_push = 1'b1;
-    end
-  end
-
-  // Hold one snapshot until it is taken
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snap_valid_q <= 1'b0;
-      snap_drops   <= '0;
-    end else begin
-      if (snap_push) begin
-        if (snap_valid_q && !latch.ready[SLICE_INDEX]) begin
-          snap_drops <= snap_drops + 1'b1;
-        end else begin
-          snap_valid_q <= 1'b1;
-        end
-      end else if (latch.ready[SLICE_INDEX]) begin
-        snap_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (snap_push && (!snap_valid_q || latch.ready[SLICE_INDEX])) begin
-      snap_q <= snap_entry;
-    end
-  end
-
-  assign latch.valid[SLICE_INDEX] = snap_valid_q;
-  assign latch.snap[SLICE_INDEX]  = snap_q;
+  assign dump.valid[SLICE_INDEX]  = dump_valid;
+  assign dump.dump[SLICE_INDEX]   = dump_data;
+  assign latch.valid[SLICE_INDEX] = snap_valid;
+  assign latch.snap[SLICE_INDEX]  = snap_data;
 
 endmodule

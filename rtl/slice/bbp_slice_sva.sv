@@ -3,44 +3,36 @@
 module bbp_slice_sva
   import bbp_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        restore,
-    input logic                        run,
-    input logic                        ready,
-    input logic                        saved,
-    input logic                        take_sample,
-    input logic      [BLOCK_POS_W-1:0] pos,
-    input logic                        last,
-    input logic                        runs,
-    input logic                        coast,
-    input logic                        latch_hit,
-    input logic                        integrated,
-    input logic                        late,
-    input logic                        dump_push,
-    input logic                        dump_accept,
-    input logic                        dump_valid,
-    input logic                        dump_ready,
-    input dump_t                       dump_data,
-    input logic                        snap_push,
-    input logic                        snap_valid,
-    input logic                        snap_ready,
-    input snapshot_t                   snap_data,
-    input logic                        code_req,
-    input logic                        code_gnt,
-    input logic      [CODE_ADDR_W-1:0] code_addr,
-    input logic                        window_live,
-    input logic                        priming,
-    input logic                        index_step,
-    input logic                        index_set,
-    input logic      [      OVL_W-1:0] index_now,
-    input logic      [      OVL_W-1:0] data_base,
-    input logic      [            1:0] overlay_used,
-    input logic      [      OVL_W-1:0] window_pilot_ovl,
-    input logic      [      OVL_W-1:0] window_data_ovl,
-    input logic                        set_pending,
-    input logic      [            1:0] set_pilot_valid,
-    input logic      [            1:0] set_data_valid
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   restore,
+    input logic                   run,
+    input logic                   ready,
+    input logic                   saved,
+    input logic                   take_sample,
+    input logic [BLOCK_POS_W-1:0] pos,
+    input logic                   last,
+    input logic                   runs,
+    input logic                   coast,
+    input logic                   latch_hit,
+    input logic                   integrated,
+    input logic                   late,
+    input logic                   snap_push,
+    input logic                   code_req,
+    input logic                   code_gnt,
+    input logic [CODE_ADDR_W-1:0] code_addr,
+    input logic                   window_live,
+    input logic                   priming,
+    input logic                   index_step,
+    input logic                   index_set,
+    input logic [      OVL_W-1:0] index_now,
+    input logic [      OVL_W-1:0] data_base,
+    input logic [            1:0] overlay_used,
+    input logic [      OVL_W-1:0] window_pilot_ovl,
+    input logic [      OVL_W-1:0] window_data_ovl,
+    input logic                   set_pending,
+    input logic [            1:0] set_pilot_valid,
+    input logic [            1:0] set_data_valid
 );
 
   logic [BLOCK_POS_W:0] next_pos;
@@ -103,30 +95,11 @@ module bbp_slice_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     saved |-> snap_count == (latch_hit ? 2'd1 : 2'd0));
 
-  // No dump or snapshot is dropped
-  a_dump_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) dump_push |-> dump_accept);
-
-  a_snapshot_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_push |-> !snap_valid || snap_ready);
-
   // Code words are never late
   a_code_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !late);
 
-  // Handshakes hold until taken
-  a_dump_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dump_valid && !dump_ready |=> dump_valid && $stable(
-      dump_data
-  ));
-
-  a_snapshot_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    snap_valid && !snap_ready |=> snap_valid && $stable(
-      snap_data
-  ));
-
+  // Code requests hold until granted
   a_code_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     code_req && !code_gnt |=> code_req && $stable(
@@ -180,15 +153,7 @@ bind bbp_slice bbp_slice_sva u_slice_sva (
     .latch_hit       (latch_hit),
     .integrated      (u_corr.c3_valid),
     .late            (u_rep.s1_late),
-    .dump_push       (dump_push),
-    .dump_accept     (dump_accept),
-    .dump_valid      (dump.valid[SLICE_INDEX]),
-    .dump_ready      (dump.ready[SLICE_INDEX]),
-    .dump_data       (dump.dump[SLICE_INDEX]),
-    .snap_push       (snap_push),
-    .snap_valid      (snap_valid_q),
-    .snap_ready      (latch.ready[SLICE_INDEX]),
-    .snap_data       (snap_q),
+    .snap_push       (u_output.snap_push),
     .code_req        (code.req[SLICE_INDEX]),
     .code_gnt        (code.gnt[SLICE_INDEX]),
     .code_addr       (code.addr[SLICE_INDEX]),
