@@ -1203,43 +1203,25 @@ module tb_slice;
     return total;
   endfunction
 
+  // Compare one channel's records of one kind with its reference
+  class record_check #(
+      type T = dump_t
+  );
+    static task automatic compare(string label, int c, string kind, T got[$], T want[$]);
+      check(got.size() == want.size(), $sformatf(
+            "%s channel %0d: %0d %ss, expected %0d", label, c, got.size(), kind, want.size()));
+      for (int i = 0; i < got.size() && i < want.size(); i++) begin
+        check(got[i] == want[i], $sformatf(
+              "%s channel %0d %s %0d:\n  got  %p\n  want %p", label, c, kind, i, got[i], want[i]));
+      end
+    endtask
+  endclass
+
   // Compare every channel's dumps and snapshots with its reference
   task automatic compare_channels(string label);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      check(got_dumps[c].size() == models[c].dumps.size(), $sformatf(
-            "%s channel %0d: %0d dumps, expected %0d",
-            label,
-            c,
-            got_dumps[c].size(),
-            models[c].dumps.size()
-            ));
-      for (int i = 0; i < got_dumps[c].size() && i < models[c].dumps.size(); i++) begin
-        check(got_dumps[c][i] == models[c].dumps[i], $sformatf(
-              "%s channel %0d dump %0d:\n  got  %p\n  want %p",
-              label,
-              c,
-              i,
-              got_dumps[c][i],
-              models[c].dumps[i]
-              ));
-      end
-      check(got_snaps[c].size() == models[c].snaps.size(), $sformatf(
-            "%s channel %0d: %0d snapshots, expected %0d",
-            label,
-            c,
-            got_snaps[c].size(),
-            models[c].snaps.size()
-            ));
-      for (int i = 0; i < got_snaps[c].size() && i < models[c].snaps.size(); i++) begin
-        check(got_snaps[c][i] == models[c].snaps[i], $sformatf(
-              "%s channel %0d snapshot %0d:\n  got  %p\n  want %p",
-              label,
-              c,
-              i,
-              got_snaps[c][i],
-              models[c].snaps[i]
-              ));
-      end
+      record_check#(dump_t)::compare(label, c, "dump", got_dumps[c], models[c].dumps);
+      record_check#(snapshot_t)::compare(label, c, "snapshot", got_snaps[c], models[c].snaps);
     end
   endtask
 
