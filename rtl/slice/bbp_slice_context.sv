@@ -3,40 +3,40 @@
 module bbp_slice_context
   import bbp_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic [ROUND_W-1:0] round,
-    input logic [CHAN_W-1:0] channel,
-    input logic start,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic        [          ROUND_W-1:0] round,
+    input  logic        [           CHAN_W-1:0] channel,
+    input  logic                                start,
     // The start block is not part of the context
     /* verilator lint_off UNUSEDSIGNAL */
-    input shadow_t shadow,
+    input  shadow_t                             shadow,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [TAP_W-1:0] tap_very_late,
-    input logic runs,
-    input logic restore,
-    input logic load,
-    input logic stream,
-    input logic checkpoint_step,
-    input logic close,
-    input code_state_t rep_state,
-    input corr_state_t corr_state,
-    input logic read,
-    input logic save,
-    input logic [$clog2(CTX_WORDS)-1:0] word,
-    output logic read_pending,
-    output logic [GEN_W-1:0] gen,
-    output logic [TAP_W-1:0] prime_len,
-    output code_state_t load_code,
-    output corr_state_t load_corr,
-    output logic load_set,
-    output logic [OVL_W-1:0] load_set_ovl,
-    output logic replay_apply,
-    output logic [SEQ_W-1:0] replay_seq,
-    output logic [CODE_FRAC_W-1:0] replay_rate_int,
-    output logic [CODE_DIV_W-1:0] replay_rate_rem,
-    output logic replay_ovl_set,
-    output logic [OVL_W-1:0] replay_ovl_index
+    input  logic        [            TAP_W-1:0] tap_very_late,
+    input  logic                                runs,
+    input  logic                                restore,
+    input  logic                                load,
+    input  logic                                stream,
+    input  logic                                checkpoint_step,
+    input  logic                                close,
+    input  code_state_t                         rep_state,
+    input  corr_state_t                         corr_state,
+    input  logic                                read,
+    input  logic                                save,
+    input  logic        [$clog2(CTX_WORDS)-1:0] word,
+    output logic                                read_pending,
+    output logic        [            GEN_W-1:0] gen,
+    output logic        [            TAP_W-1:0] prime_len,
+    output code_state_t                         load_code,
+    output corr_state_t                         load_corr,
+    output logic                                load_set,
+    output logic        [            OVL_W-1:0] load_set_ovl,
+    output logic                                replay_apply,
+    output logic        [            SEQ_W-1:0] replay_seq,
+    output logic        [      CODE_FRAC_W-1:0] replay_rate_int,
+    output logic        [       CODE_DIV_W-1:0] replay_rate_rem,
+    output logic                                replay_ovl_set,
+    output logic        [            OVL_W-1:0] replay_ovl_index
 );
 
   localparam int unsigned WORD_W = $clog2(CTX_WORDS);
@@ -180,7 +180,7 @@ module bbp_slice_context
   assign replay_ovl_set = saved_ovl_set[round];
   assign replay_ovl_index = saved_ovl_index[round];
 
-  // Pack the context, eight channels of sixteen words
+  // Pack the context
   always_comb begin
     ctx_out = '0;
     ctx_out.gen = gen_q;
@@ -203,7 +203,7 @@ module bbp_slice_context
     end
   end
 
-  // Access one word per cycle
+  // Access the context RAM one word per cycle, eight channels of sixteen words
   assign ram_en = read || save;
   assign ram_we = save;
   assign ram_addr = {round, word};
@@ -212,7 +212,7 @@ module bbp_slice_context
   bbp_ram_sp #(
       .DEPTH(CH_PER_SLICE * CTX_WORDS),
       .WIDTH(CTX_WORD_W)
-  ) u_context (
+  ) u_ram (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_we),
@@ -221,6 +221,7 @@ module bbp_slice_context
       .rdata(ram_rdata)
   );
 
+  // Collect the words read for the restore
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pending <= 1'b0;
