@@ -64,7 +64,11 @@ module bbp_slice_context
   /* verilator lint_off UNUSEDSIGNAL */
   context_t                       ctx_in;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                           read_issued;
   logic        [      WORD_W-1:0] read_word;
+  logic                           read_data_valid;
+  logic        [      WORD_W-1:0] read_data_word;
+  logic        [  CTX_WORD_W-1:0] read_data;
   logic                           saved_ovl_set    [CH_PER_SLICE];
   logic        [       OVL_W-1:0] saved_ovl_index  [CH_PER_SLICE];
 
@@ -222,11 +226,15 @@ module bbp_slice_context
   );
 
   // Collect the words read for the restore
+  // The RAM output is registered before it is placed in the context, because the macro's read
+  // delay leaves too little of the cycle for the word select behind it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pending <= 1'b0;
+      read_issued <= 1'b0;
+      read_data_valid <= 1'b0;
     end else begin
-      read_pending <= read;
+      read_issued <= read;
+      read_data_valid <= read_issued;
     end
   end
 
@@ -234,13 +242,19 @@ module bbp_slice_context
     if (read) begin
       read_word <= word;
     end
+    if (read_issued) begin
+      read_data_word <= read_word;
+      read_data <= ram_rdata;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (read_pending) begin
-      ctx_in[read_word*CTX_WORD_W+:CTX_WORD_W] <= ram_rdata;
+    if (read_data_valid) begin
+      ctx_in[read_data_word*CTX_WORD_W+:CTX_WORD_W] <= read_data;
     end
   end
+
+  assign read_pending = read_issued || read_data_valid;
 
   // Keep the overlay index of a window apply beside the RAM, whose words are full
   always_ff @(posedge clk) begin
