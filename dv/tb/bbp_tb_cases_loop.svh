@@ -377,6 +377,32 @@
     end
   endtask
 
+  // Print a channel's loop state from its newest measurement record: carrier error against the
+  // generator, pli, C/N0 and the lock flags
+  task automatic note_loop_state(int unsigned channel, string label);
+    for (int k = env.board.history.size() - 1; k >= 0; k--) begin
+      if (env.board.history[k].channel == channel &&
+          env.board.history[k].beats[0][7:0] == REC_MEAS_CHANNEL) begin
+        acq_track_point_t point = acq_track_point(env.board.history[k]);
+        firmware::channel_t ch = fw.channels[channel];
+        real error_hz = real'(point.carr_fcw) * 40.92e6 / 281474976710656.0 -
+            (fw.band_if_hz[ch.band] + ch.doppler_hz);
+        tb_log::note($sformatf(
+                     "%s, channel %0d: carrier error %.2f Hz, pli %0d, cn0 %.1f, lock %0b%0b",
+                     label,
+                     channel,
+                     error_hz,
+                     point.pli,
+                     real'(point.cn0) / 256.0,
+                     point.code_lock,
+                     point.phase_lock
+                     ));
+        return;
+      end
+    end
+    tb_log::note($sformatf("%s, channel %0d: no measurement record yet", label, channel));
+  endtask
+
   // Bit synchronization on C/A-like channels with 20 ms data bits, then loss when the bits stop
   task bit_sync();
     int unsigned count = 2;
@@ -388,6 +414,7 @@
     logic [31:0] status;
     logic [31:0] lock;
     int unsigned unlocked_ms[2];
+    int unsigned windows = env.duration_ms / window < 5 ? 5 : env.duration_ms / window;
 
     bring_up(1);
     sync = firmware::sync_off();
@@ -413,15 +440,17 @@
                              offset[channel]));
     end
 
-    // Read the lock state every millisecond and the sync state after every window. A window
-    // that began before phase lock can count sign changes of the pull-in, so a declared offset
-    // is judged only once the channel has held phase lock for two whole windows.
+    // Read the lock state every millisecond and the sync state after every window, for the
+    // case's duration. A window that began before phase lock can count sign changes of the
+    // pull-in, so a declared offset is judged only once the channel has held phase lock for two
+    // whole windows. The 15 Hz PLL settles a 15 Hz start error in about 150 ms.
     for (int unsigned channel = 0; channel < count; channel++) unlocked_ms[channel] = 0;
-    for (int unsigned ms = 1; ms <= 5 * window; ms++) begin
+    for (int unsigned ms = 1; ms <= windows * window; ms++) begin
       env.cycles(368_280);
       for (int unsigned channel = 0; channel < count; channel++) begin
         env.rd(fw.page(channel) + 20'h184, lock);
         if (!lock[0]) unlocked_ms[channel] = ms;
+        if (ms % 10 == 0) note_loop_state(channel, $sformatf("%0d ms", ms));
       end
       if (ms % window != 0) continue;
       for (int unsigned channel = 0; channel < count; channel++) begin
