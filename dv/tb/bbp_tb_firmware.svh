@@ -157,9 +157,9 @@ class firmware;
 
   // Loop bandwidths in Hz. The PLL narrows with the integration time to keep its update rate
   // well above its bandwidth. The FLL assist stays on while tracking, as wide as the PLL's
-  // proportional gain allows once its term is folded in (below), because pull-in from a start
-  // error of 15 Hz then takes tens of milliseconds instead of hundreds. The wider pull-in FLL is
-  // used only for a hand-off from acquisition.
+  // proportional gain allows once its term is folded in (below), because it then removes a
+  // start error of 15 Hz in tens of milliseconds. The phase still takes 100 ms to 200 ms to
+  // settle. The wider pull-in FLL is used only for a hand-off from acquisition.
   static function real pll_bandwidth(real integration_s);
     return integration_s < 2.0e-3 ? 15.0 : integration_s < 8.0e-3 ? 10.0 : 5.0;
   endfunction
