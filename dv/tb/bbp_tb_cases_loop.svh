@@ -515,12 +515,22 @@
     return pattern;
   endfunction
 
+  // Pilot profile for the 1 ms BOC(1,1) code of sym_sync
+  static function firmware::loop_profile_t pilot_1ms_profile();
+    return firmware::loop_design(firmware::pll_bandwidth(1.0e-3),
+                                 firmware::fll_bandwidth(1.0e-3, 1'b0),
+                                 firmware::dll_bandwidth(), 1.0e-3,
+                                 firmware::code_slope(3.0, 0.2), 1'b0);
+  endfunction
+
   // Symbol synchronization on an E5a-like pilot (20 bits), its data (10 bits) and an E1-like
   // BOC(1,1) pilot of 1 ms periods with a 25-bit overlay, each started seven bits off its
   // overlay phase, then aligned with the secondary-index command from the phase it found
   task sym_sync();
     int unsigned window[3] = '{40, 30, 50};
     int unsigned length[3] = '{20, 10, 25};
+    int unsigned unlocked_ms[3];
+    int unsigned lock_limit_ms = 400;
     longint start_block;
     logic [31:0] status;
     logic [31:0] sym_epoch;
@@ -543,12 +553,16 @@
     fw.model_channel_set(1, "ovl_pilot_len", 10);
     fw.model_channel_set(1, "ovl_data_len", 10);
 
-    // Channel 2 carries a 1,023-chip BOC(1,1) code with a 25-bit pilot overlay
+    // Channel 2 carries a 1,023-chip BOC(1,1) code with a 25-bit pilot overlay, tracked on a
+    // pilot profile designed for 1 ms
     add_channel(2, 0, SIG_BOC11, 2, 50.0, random_doppler(), 500.2, 1'b0);
     tb_log::check(bbp_model_slot_codes(env.model, 2, 1023, 1023, 25, 0, 0) >= 0,
                   "model refused the codes");
     fw.load_codes(2);
     fw.channels[2].code_len = 1023;
+    fw.channels[2].loop_profile = 2;
+    firmware::note_profile(2, pilot_1ms_profile());
+    fw.set_loop_profile(2, pilot_1ms_profile());
     fw.configure_channel(2);
     overlay_override[2] = 25;
     env.wr(fw.page(2) + 20'h008, {4'd0, 12'd0, 4'd0, 12'd25});
@@ -584,8 +598,31 @@
       expect_result(channel, 1, "start seven overlay bits ahead");
     end
 
-    // After two whole windows each channel reports the offset, and is aligned from it
-    run_for_ms(2 * window[2] + 8);
+    // Wait until every channel has held phase lock for two whole windows, because the signs
+    // are only right once the carrier phase has settled (100 ms to 200 ms from a random phase)
+    for (int unsigned channel = 0; channel < 3; channel++) unlocked_ms[channel] = 0;
+    for (int unsigned ms = 1; ms <= lock_limit_ms; ms++) begin
+      bit settled = 1'b1;
+      env.cycles(368_280);
+      for (int unsigned channel = 0; channel < 3; channel++) begin
+        logic [31:0] lock;
+        env.rd(fw.page(channel) + 20'h184, lock);
+        if (!lock[0]) unlocked_ms[channel] = ms;
+        if (unlocked_ms[channel] + 2 * window[channel] + 8 > ms) settled = 1'b0;
+        if (ms % 20 == 0) note_loop_state(channel, $sformatf("%0d ms", ms));
+      end
+      if (settled) begin
+        tb_log::note($sformatf("every channel has held phase lock for two windows at %0d ms", ms));
+        break;
+      end
+    end
+    for (int unsigned channel = 0; channel < 3; channel++) begin
+      tb_log::check(unlocked_ms[channel] + 2 * window[channel] + 8 <= lock_limit_ms, $sformatf(
+                    "channel %0d last out of phase lock at %0d ms", channel, unlocked_ms[channel]));
+    end
+
+    // Each channel reports the offset, and is aligned from it ten epochs ahead of its newest
+    // record, because the reads of the channels before it take a few milliseconds
     for (int unsigned channel = 0; channel < 3; channel++) begin
       longint boundary;
       longint target;
@@ -619,7 +656,7 @@
                         channel, longint'(sym_epoch)
                     )
                     ));
-      target = last_epoch(channel, boundary) + 4;
+      target = last_epoch(channel, boundary) + 10;
       aligned = int'((longint'(sym_index) + target - longint'(sym_epoch)) %
                      longint'(length[channel]));
       fw.secondary(channel, target, aligned, resp);
