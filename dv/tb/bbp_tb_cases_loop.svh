@@ -515,12 +515,13 @@
     return pattern;
   endfunction
 
-  // Pilot profile for the 1 ms BOC(1,1) code of sym_sync
-  static function firmware::loop_profile_t pilot_1ms_profile();
+  // Costas profile for the 1 ms BOC(1,1) code of sym_sync. The replica starts off its overlay
+  // phase, so the prompt changes sign wherever the two overlays differ until it is aligned.
+  static function firmware::loop_profile_t boc_1ms_profile();
     return firmware::loop_design(firmware::pll_bandwidth(1.0e-3),
                                  firmware::fll_bandwidth(1.0e-3, 1'b0),
                                  firmware::dll_bandwidth(), 1.0e-3,
-                                 firmware::code_slope(3.0, 0.2), 1'b0);
+                                 firmware::code_slope(3.0, 0.2), 1'b1);
   endfunction
 
   // Symbol synchronization on an E5a-like pilot (20 bits), its data (10 bits) and an E1-like
@@ -554,15 +555,15 @@
     fw.model_channel_set(1, "ovl_data_len", 10);
 
     // Channel 2 carries a 1,023-chip BOC(1,1) code with a 25-bit pilot overlay, tracked on a
-    // pilot profile designed for 1 ms
+    // Costas profile designed for 1 ms
     add_channel(2, 0, SIG_BOC11, 2, 50.0, random_doppler(), 500.2, 1'b0);
     tb_log::check(bbp_model_slot_codes(env.model, 2, 1023, 1023, 25, 0, 0) >= 0,
                   "model refused the codes");
     fw.load_codes(2);
     fw.channels[2].code_len = 1023;
     fw.channels[2].loop_profile = 2;
-    firmware::note_profile(2, pilot_1ms_profile());
-    fw.set_loop_profile(2, pilot_1ms_profile());
+    firmware::note_profile(2, boc_1ms_profile());
+    fw.set_loop_profile(2, boc_1ms_profile());
     fw.configure_channel(2);
     overlay_override[2] = 25;
     env.wr(fw.page(2) + 20'h008, {4'd0, 12'd0, 4'd0, 12'd25});
