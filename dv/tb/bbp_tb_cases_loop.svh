@@ -409,7 +409,7 @@
     logic [31:0] status;
     logic [31:0] lock;
     int unsigned unlocked_ms[2];
-    int unsigned windows = env.duration_ms / window < 5 ? 5 : env.duration_ms / window;
+    int unsigned windows = env.duration_ms / window < 7 ? 5 : env.duration_ms / window - 2;
 
     bring_up(1);
     sync = firmware::sync_off();
@@ -436,7 +436,7 @@
     end
 
     // Read the lock state every millisecond and the sync state after every window, for the
-    // case's duration. A window that began before phase lock can count sign changes of the
+    // case's duration less the two windows of the loss test. A window that began before phase lock can count sign changes of the
     // pull-in, so a declared offset is judged only once the channel has held phase lock for two
     // whole windows. The 15 Hz PLL settles a 15 Hz start error in about 150 ms.
     for (int unsigned channel = 0; channel < count; channel++) unlocked_ms[channel] = 0;
