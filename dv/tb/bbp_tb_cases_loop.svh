@@ -622,8 +622,10 @@
                     "channel %0d last out of phase lock at %0d ms", channel, unlocked_ms[channel]));
     end
 
-    // Each channel reports the offset, and is aligned from it ten epochs ahead of its newest
-    // record, because the reads of the channels before it take a few milliseconds
+    // Each channel reports the offset, and is aligned from it three epochs after the one in
+    // progress, because its newest record lags and the reads of the channels before it take a
+    // few milliseconds. The overlay length goes with the command, because two channels have
+    // overlays that their code length does not imply.
     for (int unsigned channel = 0; channel < 3; channel++) begin
       longint boundary;
       longint target;
@@ -657,10 +659,11 @@
                         channel, longint'(sym_epoch)
                     )
                     ));
-      target = last_epoch(channel, boundary) + 10;
+      target = last_epoch(channel, boundary) + 3 +
+          longint'(real'(env.time_now() - boundary) / integration_samples(channel));
       aligned = int'((longint'(sym_index) + target - longint'(sym_epoch)) %
                      longint'(length[channel]));
-      fw.secondary(channel, target, aligned, resp);
+      fw.secondary(channel, target, aligned, resp, length[channel]);
       expect_result(channel, 1, "alignment from the symbol phase");
     end
 

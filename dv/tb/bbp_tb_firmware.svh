@@ -410,14 +410,16 @@ class firmware;
     end
   endtask
 
-  // Name the overlay index that a channel must have at an epoch count
+  // Name the overlay index that a channel must have at an epoch count. The overlay length is
+  // the usual one for the code length unless the caller names the configured one.
   task automatic secondary(input int unsigned channel, input longint epoch,
-                           input int unsigned index, output logic [1:0] resp);
+                           input int unsigned index, output logic [1:0] resp,
+                           input int unsigned overlay_len = 0);
     channel_t ch = channels[channel];
+    int unsigned length = overlay_len != 0 ? overlay_len : ovl_pilot_len(ch.code_len);
     env.wr(page(channel) + R_ARG_EPOCH, 32'(epoch));
     env.wr(page(channel) + R_ARG_CODE, {5'd0, 11'(index), 16'd0});
-    env.wr(page(channel) + R_ARG_OVERLAY, {
-           8'd0, 8'(ch.int_periods), 4'd0, 12'(ovl_pilot_len(ch.code_len))});
+    env.wr(page(channel) + R_ARG_OVERLAY, {8'd0, 8'(ch.int_periods), 4'd0, 12'(length)});
     command(channel, OP_SECONDARY, resp);
     if (resp == AXI_RESP_OKAY) begin
       tb_log::check(bbp_model_command(
