@@ -157,9 +157,9 @@ class firmware;
 
   // Loop bandwidths in Hz. The PLL narrows with the integration time to keep its update rate
   // well above its bandwidth. The FLL assist stays on while tracking, as wide as the PLL's
-  // proportional gain allows once its term is folded in (below), because pull-in from a start
-  // error of 15 Hz then takes tens of milliseconds instead of hundreds. The wider pull-in FLL is
-  // used only for a hand-off from acquisition.
+  // proportional gain allows once its term is folded in (below), because it then removes a
+  // start error of 15 Hz in tens of milliseconds. The phase still takes 100 ms to 200 ms to
+  // settle. The wider pull-in FLL is used only for a hand-off from acquisition.
   static function real pll_bandwidth(real integration_s);
     return integration_s < 2.0e-3 ? 15.0 : integration_s < 8.0e-3 ? 10.0 : 5.0;
   endfunction
@@ -410,14 +410,16 @@ class firmware;
     end
   endtask
 
-  // Name the overlay index that a channel must have at an epoch count
+  // Name the overlay index that a channel must have at an epoch count. The overlay length is
+  // the usual one for the code length unless the caller names the configured one.
   task automatic secondary(input int unsigned channel, input longint epoch,
-                           input int unsigned index, output logic [1:0] resp);
+                           input int unsigned index, output logic [1:0] resp,
+                           input int unsigned overlay_len = 0);
     channel_t ch = channels[channel];
+    int unsigned length = overlay_len != 0 ? overlay_len : ovl_pilot_len(ch.code_len);
     env.wr(page(channel) + R_ARG_EPOCH, 32'(epoch));
     env.wr(page(channel) + R_ARG_CODE, {5'd0, 11'(index), 16'd0});
-    env.wr(page(channel) + R_ARG_OVERLAY, {
-           8'd0, 8'(ch.int_periods), 4'd0, 12'(ovl_pilot_len(ch.code_len))});
+    env.wr(page(channel) + R_ARG_OVERLAY, {8'd0, 8'(ch.int_periods), 4'd0, 12'(length)});
     command(channel, OP_SECONDARY, resp);
     if (resp == AXI_RESP_OKAY) begin
       tb_log::check(bbp_model_command(
