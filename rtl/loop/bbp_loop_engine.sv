@@ -100,40 +100,10 @@ module bbp_loop_engine
     output logic        irq_loop_late
 );
 
-  localparam logic [1:0] CH_STOPPED = 2'd0;
-  localparam logic [1:0] CH_STARTING = 2'd1;
-  localparam logic [1:0] CH_RUNNING = 2'd2;
-  localparam logic [2:0] OP_START = 3'd1;
-  localparam logic [2:0] OP_STOP = 3'd2;
-  localparam logic [2:0] OP_RETUNE = 3'd3;
-  localparam logic [2:0] OP_SECONDARY = 3'd4;
-  localparam logic [2:0] OP_PROFILE = 3'd5;
-  localparam logic [1:0] RESULT_DONE = 2'd1;
-  localparam logic [1:0] RESULT_REFUSED = 2'd3;
-
   localparam int unsigned SUM_W = LOOP_MAG_W + 1;
 
-  typedef enum logic [1:0] {
-    JOB_DUMP,
-    JOB_START,
-    JOB_STOP
-  } job_e;
-
-  typedef struct packed {
-    logic signed [FCW_W-1:0]        rate;
-    logic signed [FCW_W-1:0]        w;
-    logic signed [LOOP_PHASE_W-1:0] prev_phase;
-    logic                           have_prev;
-    logic [SEQ_W-1:0]               seq;
-    logic [LOOP_PROFILE_W-1:0]      profile;
-    logic [BAND_W-1:0]              band;
-    logic [CODE_DIV_W-1:0]          div;
-  } loop_state_t;
-
-  localparam int unsigned STATE_W = $bits(loop_state_t);
-
   loop_step_e                         state;
-  job_e                               job;
+  loop_job_e                          job;
   logic          [        CHAN_W-1:0] channel;
   logic          [      CH_IDX_W-1:0] channel_index;
   logic          [      CH_IDX_W-1:0] imm_index;
@@ -143,7 +113,6 @@ module bbp_loop_engine
   dump_t                              dump;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [         TAG_W-1:0] tag;
-  loop_state_t                        chan_loop;
   loop_profile_t                      prof;
   logic                               cmd_serve;
   logic          [               2:0] cmd_op;
@@ -169,6 +138,7 @@ module bbp_loop_engine
   logic                               cmd_complete;
   logic          [               1:0] cmd_result;
   logic                               entry_written;
+  logic          [         SEQ_W-1:0] entry_seq;
   corr_sum_t                          sum_cboc;
 
   // CORDIC chain
@@ -199,13 +169,14 @@ module bbp_loop_engine
   logic          [  CODE_BLOCK_W-1:0] block_int;
   logic          [    CODE_DIV_W-1:0] block_rem;
 
-  // State RAM
-  logic                               ram_en;
-  logic                               ram_we;
-  logic          [      CH_IDX_W-1:0] ram_addr;
-  loop_state_t                        ram_wdata;
-  logic          [       STATE_W-1:0] ram_rdata;
-  loop_state_t                        ram_state;
+  // Channel state
+  logic          [LOOP_PROFILE_W-1:0] read_profile;
+  logic signed   [         FCW_W-1:0] chan_w;
+  logic signed   [         FCW_W-1:0] chan_rate;
+  logic signed   [  LOOP_PHASE_W-1:0] chan_prev_phase;
+  logic                               chan_have_prev;
+  logic          [        BAND_W-1:0] chan_band;
+  logic          [    CODE_DIV_W-1:0] chan_div;
 
   logic                               deferred_op;
   logic                               imm_ok;
@@ -410,8 +381,7 @@ module bbp_loop_engine
       channel <= queue_dump.channel;
     end
     if ((state == E_STATE_WAIT) || (state == E_STOP_WAIT)) begin
-      chan_loop <= ram_state;
-      prof <= profile[ram_state.profile];
+      prof <= profile[read_profile];
       cmd_serve <= (state == E_STATE_WAIT) && deferred_op;
       flagged_dump <= (state == E_STATE_WAIT) && flagged;
       cmd_op <= chan_op[channel_index];
@@ -419,10 +389,6 @@ module bbp_loop_engine
     end
     if ((state == E_SHADOW) && (job == JOB_DUMP)) begin
       late <= late_now;
-    end
-    if (state == E_START_CHECK) begin
-      chan_loop.band <= arg_band;
-      chan_loop.div  <= arg_div;
     end
   end
 
@@ -479,8 +445,8 @@ module bbp_loop_engine
       .prompt_cn0  (prof.prompt_cn0),
       .weight_v    (prof.cboc_v),
       .weight_w    (prof.cboc_w),
-      .prev_phase  (chan_loop.prev_phase),
-      .have_prev   (chan_loop.have_prev),
+      .prev_phase  (chan_prev_phase),
+      .have_prev   (chan_have_prev),
       .prompt_done (prompt_done),
       .chain_done  (chain_done),
       .phase_prompt(phase_prompt),
@@ -508,8 +474,8 @@ module bbp_loop_engine
       .mag_late    (mag_late),
       .phase_disc  (phase_disc),
       .freq_disc   (freq_disc),
-      .chan_w      (chan_loop.w),
-      .chan_rate   (chan_loop.rate),
+      .chan_w      (chan_w),
+      .chan_rate   (chan_rate),
       .retune      (cmd_serve && (cmd_op == OP_RETUNE)),
       .arg_fcw     (arg_fcw),
       .dll_direct  (dll_direct),
@@ -528,8 +494,8 @@ module bbp_loop_engine
       .clk             (clk),
       .rst_n           (rst_n),
       .step            (state),
-      .band            (chan_loop.band),
-      .code_div        (chan_loop.div),
+      .band            (chan_band),
+      .code_div        (chan_div),
       .fcw_if          (fcw_if),
       .fcw             (fcw),
       .dll_term        (dll_term),
@@ -543,134 +509,70 @@ module bbp_loop_engine
       .block_rem       (block_rem)
   );
 
-  // Write the shadow entry
-  always_comb begin
-    shadow_entry = '0;
-    shadow_entry.gen = chan_gen[channel_index];
-    shadow_entry.seq = chan_loop.seq + 1'b1;
-    if ((job == JOB_STOP) || (cmd_serve && (cmd_op == OP_STOP))) begin
-      shadow_entry.kind = SH_STOP;
-    end else begin
-      shadow_entry.kind = SH_UPDATE;
-      shadow_entry.carr_fcw = fcw;
-      shadow_entry.code_rate_int = rate_int;
-      shadow_entry.code_rate_rem = rate_r;
-      shadow_entry.code_block_int = block_int;
-      shadow_entry.code_block_rem = block_rem;
-      if (cmd_index && !index_wait && !index_refused) begin
-        shadow_entry.ovl_set   = 1'b1;
-        shadow_entry.ovl_index = index_value;
-      end
-    end
-    if (job == JOB_START) begin
-      shadow_entry.kind = SH_START;
-      shadow_entry.gen = chan_gen[channel_index] + 1'b1;
-      shadow_entry.seq = '0;
-      shadow_entry.start_block = arg_start_block;
-      shadow_entry.code_chip = arg_chip;
-      shadow_entry.code_frac = arg_frac;
-      shadow_entry.ovl_index = arg_ovl;
-    end
-  end
-
-  assign shadow_valid   = (state == E_SHADOW) && !((job == JOB_DUMP) && late_now);
-  assign shadow_channel = channel;
-
-  // Read and write the loop state
-  always_comb begin
-    ram_en = 1'b0;
-    ram_we = 1'b0;
-    ram_addr = channel_index;
-    ram_wdata = chan_loop;
-    ram_wdata.seq = chan_loop.seq + 1'b1;
-    if ((state == E_IDLE) && imm_ok) begin
-      ram_en   = 1'b1;
-      ram_addr = imm_index;
-    end else if (state == E_DUMP_WAIT) begin
-      ram_en   = 1'b1;
-      ram_addr = head_index;
-    end else if ((state == E_COMMIT) && !late) begin
-      ram_en = 1'b1;
-      ram_we = 1'b1;
-      if (job == JOB_START) begin
-        ram_wdata.w = arg_fcw;
-        ram_wdata.rate = '0;
-        ram_wdata.prev_phase = '0;
-        ram_wdata.have_prev = 1'b0;
-        ram_wdata.seq = '0;
-        ram_wdata.profile = arg_profile;
-        ram_wdata.band = arg_band;
-        ram_wdata.div = arg_div;
-      end else if (job == JOB_DUMP) begin
-        ram_wdata.w = w_next;
-        ram_wdata.rate = rate_next;
-        ram_wdata.prev_phase = phase_prompt;
-        ram_wdata.have_prev = !(cmd_serve && (cmd_op == OP_RETUNE));
-        if (cmd_serve && (cmd_op == OP_PROFILE)) begin
-          ram_wdata.profile = arg_profile;
-        end
-      end
-    end
-  end
-
-  bbp_ram_sp #(
-      .DEPTH(NUM_CH),
-      .WIDTH(STATE_W)
-  ) u_state (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+  // Keep the channel state and write it back
+  bbp_loop_writeback #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_writeback (
+      .clk            (clk),
+      .step           (state),
+      .job            (job),
+      .imm_ok         (imm_ok),
+      .imm_index      (imm_index),
+      .head_index     (head_index),
+      .channel_index  (channel_index),
+      .channel_gen    (chan_gen[channel_index]),
+      .late           (late),
+      .cmd_serve      (cmd_serve),
+      .cmd_op         (cmd_op),
+      .cmd_index      (cmd_index),
+      .cmd_complete   (cmd_complete),
+      .cmd_result     (cmd_result),
+      .start_refused  (start_refused),
+      .index_refused  (index_refused),
+      .index_wait     (index_wait),
+      .index_value    (index_value),
+      .dump_epoch     (dump.epoch),
+      .arg_start_block(arg_start_block),
+      .arg_chip       (arg_chip),
+      .arg_ovl        (arg_ovl),
+      .arg_frac       (arg_frac),
+      .arg_fcw        (arg_fcw),
+      .arg_div        (arg_div),
+      .arg_band       (arg_band),
+      .arg_profile    (arg_profile),
+      .phase_prompt   (phase_prompt),
+      .w_next         (w_next),
+      .rate_next      (rate_next),
+      .fcw            (fcw),
+      .rate_int       (rate_int),
+      .rate_rem       (rate_r),
+      .block_int      (block_int),
+      .block_rem      (block_rem),
+      .read_profile   (read_profile),
+      .chan_w         (chan_w),
+      .chan_rate      (chan_rate),
+      .chan_prev_phase(chan_prev_phase),
+      .chan_have_prev (chan_have_prev),
+      .chan_band      (chan_band),
+      .chan_div       (chan_div),
+      .entry_seq      (entry_seq),
+      .shadow_entry   (shadow_entry),
+      .event_valid    (event_valid),
+      .event_channel  (event_channel),
+      .event_state_we (event_state_we),
+      .event_state    (event_state),
+      .event_gen_inc  (event_gen_inc),
+      .event_complete (event_complete),
+      .event_result   (event_result),
+      .event_entry    (event_entry),
+      .event_by_update(event_by_update),
+      .event_seq      (event_seq),
+      .event_epoch    (event_epoch)
   );
 
-  assign ram_state = loop_state_t'(ram_rdata);
+  assign shadow_valid = (state == E_SHADOW) && !((job == JOB_DUMP) && late_now);
+  assign shadow_channel = channel;
   assign queue_pop = (state == E_IDLE) && !imm_ok && queue_not_empty;
-
-  // Report command events
-  always_comb begin
-    event_valid = 1'b0;
-    event_channel = channel_index;
-    event_state_we = 1'b0;
-    event_state = CH_RUNNING;
-    event_gen_inc = 1'b0;
-    event_complete = 1'b0;
-    event_result = RESULT_DONE;
-    event_entry = 1'b0;
-    event_by_update = 1'b0;
-    event_seq = shadow_entry.seq;
-    event_epoch = '0;
-    if ((state == E_START_CHECK) && start_refused) begin
-      event_valid = 1'b1;
-      event_complete = 1'b1;
-      event_result = RESULT_REFUSED;
-    end else if ((state == E_COMMIT) && !late) begin
-      event_valid = 1'b1;
-      event_state_we = 1'b1;
-      event_entry = 1'b1;
-      unique case (job)
-        JOB_START: begin
-          event_state = CH_STARTING;
-          event_gen_inc = 1'b1;
-          event_complete = 1'b1;
-        end
-        JOB_STOP: begin
-          event_state = CH_STOPPED;
-          event_complete = 1'b1;
-        end
-        default: begin
-          event_complete = cmd_complete;
-          event_result = cmd_result;
-          event_by_update = 1'b1;
-          event_epoch = dump.epoch;
-          if (cmd_serve && (cmd_op == OP_STOP)) begin
-            event_state = CH_STOPPED;
-          end
-        end
-      endcase
-    end
-  end
 
   // Hand the update to the lock engine
   assign lock_valid = (state == E_LOCK);
@@ -679,7 +581,7 @@ module bbp_loop_engine
   assign lock_time = dump.boundary_time;
   assign lock_phase = phase_disc;
   assign lock_dphase = freq_disc;
-  assign lock_dphase_valid = chan_loop.have_prev;
+  assign lock_dphase_valid = chan_have_prev;
   assign lock_mag_prompt = mag_prompt;
   assign lock_mag_noise = mag_noise;
   assign lock_late = late;
@@ -706,7 +608,7 @@ module bbp_loop_engine
   assign record_time = dump.boundary_time;
   assign record_sums = dump.sums;
   assign entry_written = (job == JOB_DUMP) && !late && !flagged_dump;
-  assign record_entry_seq = entry_written ? chan_loop.seq + 1'b1 : '0;
+  assign record_entry_seq = entry_written ? entry_seq : '0;
   assign record_gen = dump.gen;
   assign record_dump_seq = dump.seq;
   assign record_cmd_op = (cmd_complete && !late && !flagged_dump) ? cmd_op : '0;

@@ -55,11 +55,6 @@ module bbp_loop_regs
     output logic irq_cmd_done
 );
 
-  localparam logic [1:0] CH_STOPPED = 2'd0;
-  localparam logic [1:0] CH_STARTING = 2'd1;
-  localparam logic [2:0] OP_START = 3'd1;
-  localparam logic [2:0] OP_STOP = 3'd2;
-  localparam logic [1:0] RESULT_REJECTED = 2'd2;
   localparam int unsigned PROFILE_WORDS = 8;
   localparam int unsigned ARG_WORDS = 16;
   localparam int unsigned SERVED_W = 1 + SEQ_W + EPOCH_W;

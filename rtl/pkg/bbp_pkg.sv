@@ -347,6 +347,25 @@ package bbp_pkg;
     E_RECORD
   } loop_step_e;
 
+  typedef enum logic [1:0] {
+    JOB_DUMP,
+    JOB_START,
+    JOB_STOP
+  } loop_job_e;
+
+  // Channel command states, operations and results
+  localparam logic [1:0] CH_STOPPED = 2'd0;
+  localparam logic [1:0] CH_STARTING = 2'd1;
+  localparam logic [1:0] CH_RUNNING = 2'd2;
+  localparam logic [2:0] OP_START = 3'd1;
+  localparam logic [2:0] OP_STOP = 3'd2;
+  localparam logic [2:0] OP_RETUNE = 3'd3;
+  localparam logic [2:0] OP_SECONDARY = 3'd4;
+  localparam logic [2:0] OP_PROFILE = 3'd5;
+  localparam logic [1:0] RESULT_DONE = 2'd1;
+  localparam logic [1:0] RESULT_REJECTED = 2'd2;
+  localparam logic [1:0] RESULT_REFUSED = 2'd3;
+
   typedef struct packed {
     logic [CN0_W-1:0]               cn0;
     logic signed [PLI_W-1:0]        pli;

@@ -17,6 +17,7 @@ rtl/loop/bbp_loop_regs.sv
 rtl/loop/bbp_loop_command.sv
 rtl/loop/bbp_loop_filter.sv
 rtl/loop/bbp_loop_aid.sv
+rtl/loop/bbp_loop_writeback.sv
 rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
 rtl/loop/bbp_loop_done.sv
