@@ -7,6 +7,7 @@ rtl/if/bbp_round_if.sv
 rtl/if/bbp_code_if.sv
 rtl/if/bbp_dump_if.sv
 rtl/if/bbp_shadow_if.sv
+rtl/if/bbp_loop_event_if.sv
 rtl/if/bbp_latch_if.sv
 rtl/if/bbp_lock_if.sv
 rtl/if/bbp_lockq_if.sv

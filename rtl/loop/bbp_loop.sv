@@ -29,73 +29,63 @@ module bbp_loop
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned ARG_ADDR_W = $clog2(NUM_CH) + 4;
 
-  loop_profile_t [ LOOP_PROFILES-1:0]            profile;
-  logic          [     MAX_BANDS-1:0][FCW_W-1:0] fcw_if;
-  logic          [        NUM_CH-1:0][GEN_W-1:0] chan_gen;
-  logic          [        NUM_CH-1:0][      1:0] chan_state;
-  logic          [        NUM_CH-1:0]            chan_pending;
-  logic          [        NUM_CH-1:0][      2:0] chan_op;
-  logic          [        NUM_CH-1:0]            chan_rec_en;
-  logic                                          imm_valid;
-  logic          [        CHAN_W-1:0]            imm_channel;
+  loop_profile_t [LOOP_PROFILES-1:0]            profile;
+  logic          [    MAX_BANDS-1:0][FCW_W-1:0] fcw_if;
+  logic          [       NUM_CH-1:0][GEN_W-1:0] chan_gen;
+  logic          [       NUM_CH-1:0][      1:0] chan_state;
+  logic          [       NUM_CH-1:0]            chan_pending;
+  logic          [       NUM_CH-1:0][      2:0] chan_op;
+  logic          [       NUM_CH-1:0]            chan_rec_en;
+  logic                                         imm_valid;
+  logic          [       CHAN_W-1:0]            imm_channel;
 
-  logic                                          event_valid;
-  logic          [$clog2(NUM_CH)-1:0]            event_channel;
-  logic                                          event_state_we;
-  logic          [               1:0]            event_state;
-  logic                                          event_gen_inc;
-  logic                                          event_complete;
-  logic          [               1:0]            event_result;
-  logic                                          event_entry;
-  logic                                          event_by_update;
-  logic          [         SEQ_W-1:0]            event_seq;
-  logic          [       EPOCH_W-1:0]            event_epoch;
+  bbp_loop_event_if #(.NUM_SLICES(NUM_SLICES)) events ();
 
-  logic                                          arg_req;
-  logic          [    ARG_ADDR_W-1:0]            arg_addr;
-  logic          [    REG_DATA_W-1:0]            arg_rdata;
+  logic                                   arg_req;
+  logic      [ ARG_ADDR_W-1:0]            arg_addr;
+  logic      [ REG_DATA_W-1:0]            arg_rdata;
 
-  logic                                          count_update;
-  logic                                          count_stale;
-  logic                                          count_late;
-  logic                                          record_busy;
-  logic                                          cycles_valid;
-  logic          [              15:0]            cycles;
+  logic                                   count_update;
+  logic                                   count_stale;
+  logic                                   count_late;
+  logic                                   record_busy;
+  logic                                   cycles_valid;
+  logic      [           15:0]            cycles;
 
-  logic                                          queue_pop;
-  logic                                          queue_not_empty;
+  logic                                   queue_pop;
+  logic                                   queue_not_empty;
   // The queue's inflight flag served the old idle test and now only feeds its proof.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                          queue_inflight;
+  logic                                   queue_inflight;
   /* verilator lint_on UNUSEDSIGNAL */
-  dump_t                                         queue_dump;
-  logic          [         TAG_W-1:0]            queue_tag;
-  logic          [       COUNT_W-1:0]            queue_count;
-  logic          [       COUNT_W-1:0]            queue_peak;
+  dump_t                                  queue_dump;
+  logic      [      TAG_W-1:0]            queue_tag;
+  logic      [    COUNT_W-1:0]            queue_count;
+  logic      [    COUNT_W-1:0]            queue_peak;
 
-  logic                                          record_push;
-  logic          [               7:0]            record_flags;
-  logic          [        CHAN_W-1:0]            record_channel;
-  logic          [       EPOCH_W-1:0]            record_epoch;
-  logic          [        TIME_W-1:0]            record_time;
-  corr_sum_t     [      NUM_CORR-1:0]            record_sums;
-  logic          [         SEQ_W-1:0]            record_entry_seq;
-  logic          [         GEN_W-1:0]            record_gen;
-  logic          [         SEQ_W-1:0]            record_dump_seq;
-  logic          [               2:0]            record_cmd_op;
-  logic          [               1:0]            record_cmd_result;
-  logic          [         OVL_W-1:0]            record_ovl_index;
-  corr_sum_t                                     record_cboc;
+  logic                                   record_push;
+  logic      [            7:0]            record_flags;
+  logic      [     CHAN_W-1:0]            record_channel;
+  logic      [    EPOCH_W-1:0]            record_epoch;
+  logic      [     TIME_W-1:0]            record_time;
+  corr_sum_t [   NUM_CORR-1:0]            record_sums;
+  logic      [      SEQ_W-1:0]            record_entry_seq;
+  logic      [      GEN_W-1:0]            record_gen;
+  logic      [      SEQ_W-1:0]            record_dump_seq;
+  logic      [            2:0]            record_cmd_op;
+  logic      [            1:0]            record_cmd_result;
+  logic      [      OVL_W-1:0]            record_ovl_index;
+  corr_sum_t                              record_cboc;
 
-  logic                                          engine_idle;
+  logic                                   engine_idle;
 
   // Round monitor
-  logic                                          restore_q;
-  logic                                          restore_edge;
-  logic          [        ROUNDS-1:0][TAG_W-1:0] restore_count;
-  logic          [        ROUNDS-1:0][TAG_W-1:0] restore_count_now;
-  logic                                          block_valid;
-  logic          [   BLOCK_NUM_W-1:0]            block_plus_two;
+  logic                                   restore_q;
+  logic                                   restore_edge;
+  logic      [     ROUNDS-1:0][TAG_W-1:0] restore_count;
+  logic      [     ROUNDS-1:0][TAG_W-1:0] restore_count_now;
+  logic                                   block_valid;
+  logic      [BLOCK_NUM_W-1:0]            block_plus_two;
 
   // Count restores per round
   assign restore_edge = round.restore && !restore_q;
@@ -166,35 +156,25 @@ module bbp_loop
   bbp_loop_regs #(
       .NUM_SLICES(NUM_SLICES)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs           (regs),
-      .profile        (profile),
-      .fcw_if         (fcw_if),
-      .chan_gen       (chan_gen),
-      .chan_state     (chan_state),
-      .chan_pending   (chan_pending),
-      .chan_op        (chan_op),
-      .chan_rec_en    (chan_rec_en),
-      .imm_valid      (imm_valid),
-      .imm_channel    (imm_channel),
-      .event_valid    (event_valid),
-      .event_channel  (event_channel),
-      .event_state_we (event_state_we),
-      .event_state    (event_state),
-      .event_gen_inc  (event_gen_inc),
-      .event_complete (event_complete),
-      .event_result   (event_result),
-      .event_entry    (event_entry),
-      .event_by_update(event_by_update),
-      .event_seq      (event_seq),
-      .event_epoch    (event_epoch),
-      .arg_req        (arg_req),
-      .arg_addr       (arg_addr),
-      .arg_rdata      (arg_rdata),
-      .count_update   (count_update),
-      .count_stale    (count_stale),
-      .count_late     (count_late),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .regs        (regs),
+      .profile     (profile),
+      .fcw_if      (fcw_if),
+      .chan_gen    (chan_gen),
+      .chan_state  (chan_state),
+      .chan_pending(chan_pending),
+      .chan_op     (chan_op),
+      .chan_rec_en (chan_rec_en),
+      .imm_valid   (imm_valid),
+      .imm_channel (imm_channel),
+      .events      (events),
+      .arg_req     (arg_req),
+      .arg_addr    (arg_addr),
+      .arg_rdata   (arg_rdata),
+      .count_update(count_update),
+      .count_stale (count_stale),
+      .count_late  (count_late),
 
       .cycles_valid(cycles_valid),
       .cycles      (cycles),
@@ -242,17 +222,7 @@ module bbp_loop
       .chan_rec_en        (chan_rec_en),
       .imm_valid          (imm_valid),
       .imm_channel        (imm_channel),
-      .event_valid        (event_valid),
-      .event_channel      (event_channel),
-      .event_state_we     (event_state_we),
-      .event_state        (event_state),
-      .event_gen_inc      (event_gen_inc),
-      .event_complete     (event_complete),
-      .event_result       (event_result),
-      .event_entry        (event_entry),
-      .event_by_update    (event_by_update),
-      .event_seq          (event_seq),
-      .event_epoch        (event_epoch),
+      .events             (events),
       .arg_req            (arg_req),
       .arg_addr           (arg_addr),
       .arg_rdata          (arg_rdata),

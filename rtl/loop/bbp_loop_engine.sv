@@ -33,17 +33,7 @@ module bbp_loop_engine
     input logic          [       CHAN_W-1:0]            imm_channel,
 
     // events to the command state
-    output logic                event_valid,
-    output logic [CH_IDX_W-1:0] event_channel,
-    output logic                event_state_we,
-    output logic [         1:0] event_state,
-    output logic                event_gen_inc,
-    output logic                event_complete,
-    output logic [         1:0] event_result,
-    output logic                event_entry,
-    output logic                event_by_update,
-    output logic [   SEQ_W-1:0] event_seq,
-    output logic [ EPOCH_W-1:0] event_epoch,
+    bbp_loop_event_if.engine events,
 
     // argument RAM
     output logic                  arg_req,
@@ -557,17 +547,7 @@ module bbp_loop_engine
       .chan_div       (chan_div),
       .entry_seq      (entry_seq),
       .shadow_entry   (shadow_entry),
-      .event_valid    (event_valid),
-      .event_channel  (event_channel),
-      .event_state_we (event_state_we),
-      .event_state    (event_state),
-      .event_gen_inc  (event_gen_inc),
-      .event_complete (event_complete),
-      .event_result   (event_result),
-      .event_entry    (event_entry),
-      .event_by_update(event_by_update),
-      .event_seq      (event_seq),
-      .event_epoch    (event_epoch)
+      .events         (events)
   );
 
   assign shadow_valid = (state == E_SHADOW) && !((job == JOB_DUMP) && late_now);

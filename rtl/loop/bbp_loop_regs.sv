@@ -26,17 +26,7 @@ module bbp_loop_regs
     output logic [CHAN_W-1:0]            imm_channel,
 
     // engine events
-    input logic                event_valid,
-    input logic [CH_IDX_W-1:0] event_channel,
-    input logic                event_state_we,
-    input logic [         1:0] event_state,
-    input logic                event_gen_inc,
-    input logic                event_complete,
-    input logic [         1:0] event_result,
-    input logic                event_entry,
-    input logic                event_by_update,
-    input logic [   SEQ_W-1:0] event_seq,
-    input logic [ EPOCH_W-1:0] event_epoch,
+    bbp_loop_event_if.regs events,
 
     // argument RAM port of the engine
     input  logic                  arg_req,
@@ -147,7 +137,7 @@ module bbp_loop_regs
   assign page_channel = bus_addr[15:9];
   assign page_offset = bus_addr[8:0];
   assign page_index = CH_IDX_W'(page_channel);
-  assign event_index = event_channel;
+  assign event_index = events.channel;
   assign page_hit = (bus_addr[REG_ADDR_W-1:16] == REG_CHAN_BASE[REG_ADDR_W-1:16]) &&
       (int'(page_channel) < NUM_CH) && (page_offset[8:7] == 2'b10);
   assign arg_hit = page_hit && ((page_offset[6:5] == 2'b00) || (page_offset[6:0] == 7'h20));
@@ -408,7 +398,7 @@ module bbp_loop_regs
       last_result <= '0;
       irq_cmd_done <= 1'b0;
     end else begin
-      irq_cmd_done <= (event_valid && event_complete) || issue_complete;
+      irq_cmd_done <= (events.valid && events.complete) || issue_complete;
 
       if (issue_valid) begin
         if (issue_pending) begin
@@ -424,17 +414,17 @@ module bbp_loop_regs
         chan_rec_en[page_index] <= bus_wdata[0];
       end
 
-      if (event_valid) begin
-        if (event_state_we) begin
-          chan_state[event_index] <= event_state;
+      if (events.valid) begin
+        if (events.state_we) begin
+          chan_state[event_index] <= events.state;
         end
-        if (event_gen_inc) begin
+        if (events.gen_inc) begin
           chan_gen[event_index] <= chan_gen[event_index] + 1'b1;
         end
-        if (event_complete) begin
+        if (events.complete) begin
           chan_pending[event_index] <= 1'b0;
           last_op[event_index] <= chan_op[event_index];
-          last_result[event_index] <= event_result;
+          last_result[event_index] <= events.result;
         end
       end
     end
@@ -449,8 +439,8 @@ module bbp_loop_regs
       if (issue_valid && !issue_pending) begin
         served_valid[page_index] <= 1'b0;
       end
-      if (event_valid && event_complete) begin
-        served_valid[event_index] <= event_entry;
+      if (events.valid && events.complete) begin
+        served_valid[event_index] <= events.entry;
       end
       if (bus_state == BUS_DECODE) begin
         served_read_valid <= served_valid[page_index];
@@ -463,9 +453,9 @@ module bbp_loop_regs
       .WIDTH(SERVED_W)
   ) u_served (
       .clk  (clk),
-      .we   (event_valid && event_complete && event_entry),
+      .we   (events.valid && events.complete && events.entry),
       .waddr(event_index),
-      .wdata({event_by_update, event_seq, event_epoch}),
+      .wdata({events.by_update, events.seq, events.epoch}),
       .re   (bus_state == BUS_DECODE),
       .raddr(page_index),
       .rdata(served_rdata)

@@ -121,7 +121,7 @@ bind bbp_loop bbp_loop_sva #(
     .shadow_kind       (shadow.entry.kind),
     .shadow_gen        (shadow.entry.gen),
     .engine_dump_gen   (u_engine.dump.gen),
-    .engine_dump_job   (u_engine.job == 2'd0),
+    .engine_dump_job   (u_engine.job == JOB_DUMP),
     .chan_gen          (chan_gen),
     .lock_valid        (lock.valid),
     .lock_ready        (lock.ready),

@@ -65,17 +65,7 @@ module bbp_loop_writeback
     output shadow_t shadow_entry,
 
     // events to the command state
-    output logic                event_valid,
-    output logic [CH_IDX_W-1:0] event_channel,
-    output logic                event_state_we,
-    output logic [         1:0] event_state,
-    output logic                event_gen_inc,
-    output logic                event_complete,
-    output logic [         1:0] event_result,
-    output logic                event_entry,
-    output logic                event_by_update,
-    output logic [   SEQ_W-1:0] event_seq,
-    output logic [ EPOCH_W-1:0] event_epoch
+    bbp_loop_event_if.engine events
 );
 
   typedef struct packed {
@@ -207,42 +197,42 @@ module bbp_loop_writeback
 
   // Report command events
   always_comb begin
-    event_valid = 1'b0;
-    event_channel = channel_index;
-    event_state_we = 1'b0;
-    event_state = CH_RUNNING;
-    event_gen_inc = 1'b0;
-    event_complete = 1'b0;
-    event_result = RESULT_DONE;
-    event_entry = 1'b0;
-    event_by_update = 1'b0;
-    event_seq = shadow_entry.seq;
-    event_epoch = '0;
+    events.valid = 1'b0;
+    events.channel = channel_index;
+    events.state_we = 1'b0;
+    events.state = CH_RUNNING;
+    events.gen_inc = 1'b0;
+    events.complete = 1'b0;
+    events.result = RESULT_DONE;
+    events.entry = 1'b0;
+    events.by_update = 1'b0;
+    events.seq = shadow_entry.seq;
+    events.epoch = '0;
     if ((step == E_START_CHECK) && start_refused) begin
-      event_valid = 1'b1;
-      event_complete = 1'b1;
-      event_result = RESULT_REFUSED;
+      events.valid = 1'b1;
+      events.complete = 1'b1;
+      events.result = RESULT_REFUSED;
     end else if (commit) begin
-      event_valid = 1'b1;
-      event_state_we = 1'b1;
-      event_entry = 1'b1;
+      events.valid = 1'b1;
+      events.state_we = 1'b1;
+      events.entry = 1'b1;
       unique case (job)
         JOB_START: begin
-          event_state = CH_STARTING;
-          event_gen_inc = 1'b1;
-          event_complete = 1'b1;
+          events.state = CH_STARTING;
+          events.gen_inc = 1'b1;
+          events.complete = 1'b1;
         end
         JOB_STOP: begin
-          event_state = CH_STOPPED;
-          event_complete = 1'b1;
+          events.state = CH_STOPPED;
+          events.complete = 1'b1;
         end
         default: begin
-          event_complete = cmd_complete;
-          event_result = cmd_result;
-          event_by_update = 1'b1;
-          event_epoch = dump_epoch;
+          events.complete = cmd_complete;
+          events.result = cmd_result;
+          events.by_update = 1'b1;
+          events.epoch = dump_epoch;
           if (cmd_serve && (cmd_op == OP_STOP)) begin
-            event_state = CH_STOPPED;
+            events.state = CH_STOPPED;
           end
         end
       endcase

@@ -2,6 +2,7 @@ rtl/pkg/bbp_pkg.sv
 rtl/if/bbp_regbus_if.sv
 rtl/if/bbp_dump_if.sv
 rtl/if/bbp_shadow_if.sv
+rtl/if/bbp_loop_event_if.sv
 rtl/if/bbp_round_if.sv
 rtl/if/bbp_lock_if.sv
 rtl/if/bbp_lockq_if.sv
