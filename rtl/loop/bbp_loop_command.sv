@@ -20,14 +20,7 @@ module bbp_loop_command
     input logic [EPOCH_W-1:0] dump_epoch,
 
     // arguments
-    output logic        [   BLOCK_NUM_W-1:0] arg_start_block,
-    output logic        [        CHIP_W-1:0] arg_chip,
-    output logic        [         OVL_W-1:0] arg_ovl,
-    output logic        [   CODE_FRAC_W-1:0] arg_frac,
-    output logic signed [         FCW_W-1:0] arg_fcw,
-    output logic        [    CODE_DIV_W-1:0] arg_div,
-    output logic        [        BAND_W-1:0] arg_band,
-    output logic        [LOOP_PROFILE_W-1:0] arg_profile,
+    output loop_args_t args,
 
     // outcomes
     output logic             start_refused,
@@ -60,19 +53,19 @@ module bbp_loop_command
   always_ff @(posedge clk) begin
     if (arg_capture) begin
       unique case (arg_capture_index)
-        4'd0: arg_start_block <= arg_rdata;
+        4'd0: args.start_block <= arg_rdata;
         4'd1: begin
-          arg_chip <= arg_rdata[CHIP_W-1:0];
-          arg_ovl  <= arg_rdata[16+:OVL_W];
+          args.chip <= arg_rdata[CHIP_W-1:0];
+          args.ovl  <= arg_rdata[16+:OVL_W];
         end
-        4'd2: arg_frac[31:0] <= arg_rdata;
-        4'd3: arg_frac[CODE_FRAC_W-1:32] <= arg_rdata[CODE_FRAC_W-33:0];
-        4'd4: arg_fcw[31:0] <= arg_rdata;
-        4'd5: arg_fcw[FCW_W-1:32] <= arg_rdata[FCW_W-33:0];
+        4'd2: args.frac[31:0] <= arg_rdata;
+        4'd3: args.frac[CODE_FRAC_W-1:32] <= arg_rdata[CODE_FRAC_W-33:0];
+        4'd4: args.fcw[31:0] <= arg_rdata;
+        4'd5: args.fcw[FCW_W-1:32] <= arg_rdata[FCW_W-33:0];
         4'd6: begin
-          arg_div <= arg_rdata[CODE_DIV_W-1:0];
-          arg_band <= arg_rdata[16+:BAND_W];
-          arg_profile <= arg_rdata[24+:LOOP_PROFILE_W];
+          args.div <= arg_rdata[CODE_DIV_W-1:0];
+          args.band <= arg_rdata[16+:BAND_W];
+          args.profile <= arg_rdata[24+:LOOP_PROFILE_W];
         end
         4'd7: arg_epoch <= arg_rdata;
         4'd8: begin
@@ -85,14 +78,14 @@ module bbp_loop_command
   end
 
   // Check the start
-  assign start_margin = arg_start_block - block_plus_two;
-  assign start_refused = (arg_div == '0) || (arg_band == 2'd3) ||
+  assign start_margin = args.start_block - block_plus_two;
+  assign start_refused = (args.div == '0) || (args.band == 2'd3) ||
       (block_valid && start_margin[BLOCK_NUM_W-1]);
 
   // Place the named epoch against the landing boundary
   assign periods = (arg_periods == '0) ? INT_PERIODS_W'(1) : arg_periods;
 
-  assign refuse = (arg_ovl_len == '0) || ({1'b0, arg_ovl} >= arg_ovl_len) ||
+  assign refuse = (arg_ovl_len == '0) || ({1'b0, args.ovl} >= arg_ovl_len) ||
       (distance[EPOCH_W-1:16] != '0);
 
   always_ff @(posedge clk) begin
@@ -126,7 +119,7 @@ module bbp_loop_command
   );
 
   // Step the index back by the remainder
-  assign index_raw = $signed({2'b00, arg_ovl}) - $signed({1'b0, div_remainder});
+  assign index_raw = $signed({2'b00, args.ovl}) - $signed({1'b0, div_remainder});
 
   always_ff @(posedge clk) begin
     if (div_done) begin

@@ -113,14 +113,7 @@ module bbp_loop_engine
   logic          [               3:0] arg_index;
   logic                               arg_capture;
   logic          [               3:0] arg_capture_index;
-  logic          [   BLOCK_NUM_W-1:0] arg_start_block;
-  logic          [        CHIP_W-1:0] arg_chip;
-  logic          [         OVL_W-1:0] arg_ovl;
-  logic          [   CODE_FRAC_W-1:0] arg_frac;
-  logic signed   [         FCW_W-1:0] arg_fcw;
-  logic          [    CODE_DIV_W-1:0] arg_div;
-  logic          [        BAND_W-1:0] arg_band;
-  logic          [LOOP_PROFILE_W-1:0] arg_profile;
+  loop_args_t                         args;
   logic                               index_refused;
   logic                               index_wait;
   logic          [         OVL_W-1:0] index_value;
@@ -406,14 +399,7 @@ module bbp_loop_engine
       .block_valid      (block_valid),
       .block_plus_two   (block_plus_two),
       .dump_epoch       (dump.epoch),
-      .arg_start_block  (arg_start_block),
-      .arg_chip         (arg_chip),
-      .arg_ovl          (arg_ovl),
-      .arg_frac         (arg_frac),
-      .arg_fcw          (arg_fcw),
-      .arg_div          (arg_div),
-      .arg_band         (arg_band),
-      .arg_profile      (arg_profile),
+      .args             (args),
       .start_refused    (start_refused),
       .index_refused    (index_refused),
       .index_wait       (index_wait),
@@ -467,7 +453,7 @@ module bbp_loop_engine
       .chan_w      (chan_w),
       .chan_rate   (chan_rate),
       .retune      (cmd_serve && (cmd_op == OP_RETUNE)),
-      .arg_fcw     (arg_fcw),
+      .arg_fcw     (args.fcw),
       .dll_direct  (dll_direct),
       .dll_abs     (dll_abs),
       .dll_den     (dll_den),
@@ -522,14 +508,7 @@ module bbp_loop_engine
       .index_wait     (index_wait),
       .index_value    (index_value),
       .dump_epoch     (dump.epoch),
-      .arg_start_block(arg_start_block),
-      .arg_chip       (arg_chip),
-      .arg_ovl        (arg_ovl),
-      .arg_frac       (arg_frac),
-      .arg_fcw        (arg_fcw),
-      .arg_div        (arg_div),
-      .arg_band       (arg_band),
-      .arg_profile    (arg_profile),
+      .args           (args),
       .phase_prompt   (phase_prompt),
       .w_next         (w_next),
       .rate_next      (rate_next),

@@ -31,15 +31,8 @@ module bbp_loop_writeback
     input logic [  OVL_W-1:0] index_value,
     input logic [EPOCH_W-1:0] dump_epoch,
 
-    // start arguments
-    input logic        [   BLOCK_NUM_W-1:0] arg_start_block,
-    input logic        [        CHIP_W-1:0] arg_chip,
-    input logic        [         OVL_W-1:0] arg_ovl,
-    input logic        [   CODE_FRAC_W-1:0] arg_frac,
-    input logic signed [         FCW_W-1:0] arg_fcw,
-    input logic        [    CODE_DIV_W-1:0] arg_div,
-    input logic        [        BAND_W-1:0] arg_band,
-    input logic        [LOOP_PROFILE_W-1:0] arg_profile,
+    // command arguments
+    input loop_args_t args,
 
     // loop results
     input logic signed [LOOP_PHASE_W-1:0] phase_prompt,
@@ -100,8 +93,8 @@ module bbp_loop_writeback
       chan_loop <= ram_state;
     end
     if (step == E_START_CHECK) begin
-      chan_loop.band <= arg_band;
-      chan_loop.div  <= arg_div;
+      chan_loop.band <= args.band;
+      chan_loop.div  <= args.div;
     end
   end
 
@@ -137,10 +130,10 @@ module bbp_loop_writeback
       shadow_entry.kind = SH_START;
       shadow_entry.gen = channel_gen + 1'b1;
       shadow_entry.seq = '0;
-      shadow_entry.start_block = arg_start_block;
-      shadow_entry.code_chip = arg_chip;
-      shadow_entry.code_frac = arg_frac;
-      shadow_entry.ovl_index = arg_ovl;
+      shadow_entry.start_block = args.start_block;
+      shadow_entry.code_chip = args.chip;
+      shadow_entry.code_frac = args.frac;
+      shadow_entry.ovl_index = args.ovl;
     end
   end
 
@@ -161,21 +154,21 @@ module bbp_loop_writeback
       ram_en = 1'b1;
       ram_we = 1'b1;
       if (job == JOB_START) begin
-        ram_wdata.w = arg_fcw;
+        ram_wdata.w = args.fcw;
         ram_wdata.rate = '0;
         ram_wdata.prev_phase = '0;
         ram_wdata.have_prev = 1'b0;
         ram_wdata.seq = '0;
-        ram_wdata.profile = arg_profile;
-        ram_wdata.band = arg_band;
-        ram_wdata.div = arg_div;
+        ram_wdata.profile = args.profile;
+        ram_wdata.band = args.band;
+        ram_wdata.div = args.div;
       end else if (job == JOB_DUMP) begin
         ram_wdata.w = w_next;
         ram_wdata.rate = rate_next;
         ram_wdata.prev_phase = phase_prompt;
         ram_wdata.have_prev = !retune;
         if (cmd_serve && (cmd_op == OP_PROFILE)) begin
-          ram_wdata.profile = arg_profile;
+          ram_wdata.profile = args.profile;
         end
       end
     end

@@ -366,6 +366,18 @@ package bbp_pkg;
   localparam logic [1:0] RESULT_REJECTED = 2'd2;
   localparam logic [1:0] RESULT_REFUSED = 2'd3;
 
+  // Command arguments captured by the loop engine
+  typedef struct packed {
+    logic [BLOCK_NUM_W-1:0]         start_block;
+    logic [CHIP_W-1:0]              chip;
+    logic [OVL_W-1:0]               ovl;
+    logic [CODE_FRAC_W-1:0]         frac;
+    logic signed [FCW_W-1:0]        fcw;
+    logic [CODE_DIV_W-1:0]          div;
+    logic [BAND_W-1:0]              band;
+    logic [LOOP_PROFILE_W-1:0]      profile;
+  } loop_args_t;
+
   typedef struct packed {
     logic [CN0_W-1:0]               cn0;
     logic signed [PLI_W-1:0]        pli;
