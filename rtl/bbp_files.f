@@ -8,13 +8,13 @@ rtl/if/bbp_code_if.sv
 rtl/if/bbp_dump_if.sv
 rtl/if/bbp_shadow_if.sv
 rtl/if/bbp_loop_event_if.sv
+rtl/if/bbp_sched_cfg_if.sv
 rtl/if/bbp_latch_if.sv
 rtl/if/bbp_lock_if.sv
 rtl/if/bbp_lockq_if.sv
 rtl/if/bbp_record_if.sv
 rtl/lib/bbp_ram_sp.sv
 rtl/lib/bbp_ram_1r1w.sv
-rtl/lib/bbp_ram_1r1w_mask.sv
 rtl/lib/bbp_sync.sv
 rtl/lib/bbp_rst_sync.sv
 rtl/lib/bbp_afifo.sv
@@ -22,6 +22,8 @@ rtl/fe/bbp_fe.sv
 rtl/fe/bbp_frontend.sv
 rtl/ring/bbp_ring.sv
 rtl/ring/bbp_ring_bank.sv
+rtl/sched/bbp_sched_store.sv
+rtl/sched/bbp_sched_regs.sv
 rtl/sched/bbp_sched.sv
 rtl/code/bbp_code.sv
 rtl/slice/bbp_rep_fetch.sv

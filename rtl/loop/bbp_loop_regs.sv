@@ -456,6 +456,7 @@ module bbp_loop_regs
       .we   (events.valid && events.complete && events.entry),
       .waddr(event_index),
       .wdata({events.by_update, events.seq, events.epoch}),
+      .wmask('1),
       .re   (bus_state == BUS_DECODE),
       .raddr(page_index),
       .rdata(served_rdata)
