@@ -246,6 +246,10 @@ module bbp_loop
       .lock_cn0_threshold (lock.cn0_threshold),
       .lock_pli_threshold (lock.pli_threshold),
       .lock_slip_threshold(lock.slip_threshold),
+      .lock_epoch         (lock.epoch),
+      .lock_ovl_index     (lock.ovl_index),
+      .lock_sign_p        (lock.sign_p),
+      .lock_sign_dp       (lock.sign_dp),
       .record_busy        (record_busy),
       .record_push        (record_push),
       .record_flags       (record_flags),
@@ -268,13 +272,6 @@ module bbp_loop
       .idle               (engine_idle),
       .irq_loop_late      (irq_loop_late)
   );
-
-  // Pass the counters and prompt signs of the dump in progress, which the queue head holds
-  // until the next pop
-  assign lock.epoch = queue_dump.epoch;
-  assign lock.ovl_index = queue_dump.ovl_index;
-  assign lock.sign_p = queue_dump.sums[CORR_P].i[ACC_W-1];
-  assign lock.sign_dp = queue_dump.sums[CORR_DP].i[ACC_W-1];
 
   bbp_loop_record #(
       .PROD_INDEX(PROD_INDEX)

@@ -63,6 +63,10 @@ module bbp_loop_engine
     output logic        [       CN0_W-1:0] lock_cn0_threshold,
     output logic        [       PLI_W-1:0] lock_pli_threshold,
     output logic        [LOOP_PHASE_W-1:0] lock_slip_threshold,
+    output logic        [     EPOCH_W-1:0] lock_epoch,
+    output logic        [       OVL_W-1:0] lock_ovl_index,
+    output logic                           lock_sign_p,
+    output logic                           lock_sign_dp,
 
     // correlation records
     input  logic                     record_busy,
@@ -549,6 +553,10 @@ module bbp_loop_engine
   assign lock_cn0_threshold = prof.cn0_threshold;
   assign lock_pli_threshold = prof.pli_threshold;
   assign lock_slip_threshold = prof.slip_threshold;
+  assign lock_epoch = dump.epoch;
+  assign lock_ovl_index = dump.ovl_index;
+  assign lock_sign_p = dump.sums[CORR_P].i[ACC_W-1];
+  assign lock_sign_dp = dump.sums[CORR_DP].i[ACC_W-1];
 
   // Offer the correlation record
   assign record_push = chan_rec_en[channel_index] && (state == E_RECORD) && !record_busy;
