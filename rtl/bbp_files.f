@@ -7,6 +7,7 @@ rtl/if/bbp_round_if.sv
 rtl/if/bbp_code_if.sv
 rtl/if/bbp_dump_if.sv
 rtl/if/bbp_shadow_if.sv
+rtl/if/bbp_loop_event_if.sv
 rtl/if/bbp_sched_cfg_if.sv
 rtl/if/bbp_latch_if.sv
 rtl/if/bbp_lock_if.sv
@@ -40,6 +41,7 @@ rtl/loop/bbp_loop_disc.sv
 rtl/loop/bbp_loop_command.sv
 rtl/loop/bbp_loop_filter.sv
 rtl/loop/bbp_loop_aid.sv
+rtl/loop/bbp_loop_writeback.sv
 rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
 rtl/loop/bbp_loop_done.sv

@@ -2,6 +2,7 @@ rtl/pkg/bbp_pkg.sv
 rtl/if/bbp_regbus_if.sv
 rtl/if/bbp_dump_if.sv
 rtl/if/bbp_shadow_if.sv
+rtl/if/bbp_loop_event_if.sv
 rtl/if/bbp_round_if.sv
 rtl/if/bbp_lock_if.sv
 rtl/if/bbp_lockq_if.sv
@@ -17,6 +18,7 @@ rtl/loop/bbp_loop_regs.sv
 rtl/loop/bbp_loop_command.sv
 rtl/loop/bbp_loop_filter.sv
 rtl/loop/bbp_loop_aid.sv
+rtl/loop/bbp_loop_writeback.sv
 rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
 rtl/loop/bbp_loop_done.sv
