@@ -35,17 +35,15 @@ list carries the same entry.
        state, writes a start shadow entry and increments the channel's generation number, which
        tags dumps, commands and shadow entries. Older generations are dropped.
      - ``tb_loop`` (stale dump after a restart, stop cancelling a waiting start); top-level case
-       ``restart``, which fails today because the reference model mishandles a stop written
-       before a channel's first boundary
+       ``restart``
    * - R3
      - Overrun skipped whole blocks although replay runs in rounds. Channels of rounds already run
        coasted twice, or the writer overwrote a block under a later round with no flag.
      - high
      - Overrun is decided per round. A round starts on a block only if the writer has not entered
        its slot, otherwise that round's channels coast.
-     - ``tb_sched``, ``tb_ring``; top-level case ``corner_overrun`` (sample clock 12.4% fast),
-       which fails today because the scheduler checker ``a_round_ends`` fires before any round
-       coasts
+     - ``tb_sched``, ``tb_ring``; top-level case ``corner_overrun`` (sample clock 12.4% fast, long
+       suite)
    * - R4
      - Two blocks skipped in a row, or a boundary or latch inside a skipped block, were not
        covered by a one-block coast.
@@ -53,7 +51,7 @@ list carries the same entry.
      - The slice coasts any number of blocks in closed form, and every boundary and latch inside a
        coasted block gives a dump or snapshot flagged overrun.
      - ``tb_slice`` (two coasted blocks with a boundary and a latch inside); top-level case
-       ``corner_overrun``, which fails today (see R3). A fast sample clock coasts a channel for
+       ``corner_overrun``. A fast sample clock coasts a channel for
        single blocks only, because the ring is written at most once every 8 cycles and a coasted
        round wins back more than the round overhead lost in a block.
    * - R5
@@ -86,7 +84,7 @@ list carries the same entry.
        refused.
      - ``tb_loop`` (secondary index waiting for its boundary, served and refused); ``tb_slice``
        (index set at a block boundary, in priming and on a short data overlay); top-level case
-       ``sec_index`` (see the README's known issues)
+       ``sec_index``
    * - R9
      - Acquisition surfaces are far larger than the record FIFO, so the drop rule made the
        diagnostic mode impossible.
@@ -100,8 +98,8 @@ list carries the same entry.
      - medium
      - The result carries both neighbouring bins at the peak code phase, the snapshot's start
        sample and the resampler phase.
-     - ``tb_acq``; top-level case ``acq_handoff`` (long suite), which fails without phase lock
-       (see the README's known issues)
+     - ``tb_acq``; top-level case ``acq_handoff`` (long suite), which has not been run to its end
+       with the testbench's designed loop profiles (see the README's known issues)
    * - R11
      - The overhead cap was stated as 11.1% of slice time, which replay spends idle by
        construction, and the prefetch cost was undercounted.
@@ -125,7 +123,7 @@ list carries the same entry.
      - medium
      - The acquisition input takes one sample per cycle, so its unit testbench runs the seeds nine
        times faster, split across jobs.
-     - ``tb_acq`` and its long run ``long_acq`` (46 of 50 seeds, below the required 48)
+     - ``tb_acq`` and its long run ``long_acq`` (47 of 50 seeds, below the required 48)
    * - S1
      - An overlay sign change inside a 4 ms acquisition block moves power into the neighbouring
        Doppler bins, so about 6% of searches report a bin 250 Hz off.

@@ -62,11 +62,11 @@ keeps the review of the architecture.
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
 | `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each |
 | `make synth` | Yosys synthesis and timing of the large build unit by unit, acquisition whole |
-| `make pnr` | the OpenROAD flow on the whole small build, to global placement (outside CI) |
+| `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
 
-CI runs `.ci/run`, which installs the Debian packages it uses and then runs `make lint`,
-`make elab`, `make test`, `make formal`, `make mutants` and `make coverage`. It takes about an
-hour on eight cores, against an aim of half an hour. Verilator 5.052, slang, SymbiYosys and
+CI runs `.ci/run`, which installs the Debian packages it uses and then runs `make lint` and
+`make elab`, then `make test` and `make mutants` with `make formal` and `make coverage` running
+beside them. Verilator 5.052, slang, SymbiYosys and
 Yosys with `read_slang` are expected on the path. The register header for software is
 `include/bbp_regs.h`.
 
@@ -98,14 +98,14 @@ repository. A miss is stated as a miss.
 | E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,713 cycles (9.84 ms) in the unit bench, 3,623,451 cycles at the top level | `make test-units` (`tb_acq`), `make test-top` (case `acq_search`) |
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,575 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
-| Refined acquisition code phase and Doppler, same seeds | none stated | 0.133 sample RMS (0.343 largest), 47.6 Hz RMS (122.3 Hz largest) | `make test-long` (`long_acq`) |
-| Records against the C model | bit for bit | every record matched in `track_one`, `capacity`, `cboc_prompt`, `sig_l1ca`, `sig_e1_cboc`, `sig_l1c_tmboc`, `sig_l2`, `sig_mixed`, `sig_l5`, `sec_index`, the `corner_*` cases except `corner_overrun`, and `acq_search` (acquisition records against the generator's truth) | `make test-top`, `make test-top-long` |
+| Refined acquisition code phase and Doppler, same seeds | none stated | 0.130 sample RMS (0.343 largest), 48.8 Hz RMS (122.25 Hz largest) | `make test-long` (`long_acq`) |
+| Records against the C model | bit for bit | every record matched in `track_one`, `capacity`, `cboc_prompt`, `sig_l1ca`, `sig_e1_cboc`, `sig_l1c_tmboc`, `sig_l2`, `sig_mixed`, `sig_l5`, `sec_index`, `cmd_random`, the `corner_*` cases, and `acq_search` (acquisition records against the generator's truth) | `make test-top`, `make test-top-long` |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
 | Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.5% of lines, 97.7% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission and the lock engine's drained-block hand-over; record FIFO order bounded to depth 10, band FIFO order and no loss to depth 36, drained-block order and bound to depth 30 | `make formal` |
-| Scheduler size, large build | none stated | 53,422 cells and 9,288 flops with seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops | `make synth` (unit `sched`) |
-| Unit timing at 2,715 ps, ASAP7 slow corner, no wires | no negative slack | met by every unit timed after this round of changes: scheduler +999 ps, loop +450 ps (`dump.valid` to grant +924 ps), lock +1,282 ps, slice +929 ps, ring +1,555 ps, front end +854 ps, acquisition synthesized whole +525 ps; the code store, measurement and host units were last timed before it | `syn/run_unit_timing.sh` (`make synth`) |
-| Whole small build, synthesis and floorplan, no wires | no negative slack after placement | 523,436 cells; +308 ps worst core setup slack (port to port), +741 ps register to register; placement not reached | `make pnr` (stopped at floorplan) |
+| Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
+| Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +376 ps, lock +1,282 ps, slice +831 ps, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +78 ps, host +440 ps, acquisition synthesized whole +370 ps (275,887 cells) | `syn/run_unit_timing.sh` (`make synth`) |
+| Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
 signal the coherent PLL correlates. Read as the total CBOC signal C/N0 instead, the pilot-prompt
@@ -120,50 +120,69 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path acquisition search of the small build takes 19.67 ms, against the 10 ms target,
   because one path needs twice the transform time.
-- `acq_handoff` (long suite) fails: the channel started from the search result holds frequency
-  and code lock but reaches no phase lock in 25 updates of 4 ms. The cause is not found. The
-  testbench's tracking profile may be too stiff for 4 ms integrations.
-- `bit_sync` (long suite) fails: the design matches the model, but one channel declares a bit
-  offset one epoch off the generator's bit edges and another never syncs, likely because the
-  carrier loop of the test profile is not phase-locked.
-- `sym_sync` (long suite) has not been run to its end at the top level.
-- `corner_overrun` (long suite) fails: with the sample clock 12.4% fast, one channel's records
-  run one behind the model after an unexpected record, and one E1 channel loses its prompt power.
-- `cmd_random` fails 20 checks: one field of a channel 0 correlation record differs from the
-  model by one, and channel 101's measurement records run one set behind it. This is not
-  analysed yet; the model still estimates when a stop served by an update takes effect.
-- `retune_mid` fails: one channel counts two slips while retunes are written, against the case's
-  expectation of none. Records and carrier phase match the model.
-- `sig_mixed` fails: the C/A channel's BOC(6,1)-only prompt reads 2.38 times the noise
-  correlator, above the case's bound. Every record matches the model.
-- The top-level testbench's tracking profile (`firmware::tracking_profile`) has a proportional
-  PLL gain about 73 times, and an integral gain about 180 times, that of the 10 Hz loop in
-  `tb_loop_targets`, so top-level channels do not hold phase lock. This is the likely cause of the
-  `acq_handoff`, `bit_sync`, `retune_mid` and `sig_mixed` failures. The design and the model agree
-  on every record of these cases.
+- `acq_handoff` (long suite) has not been run to its end with the testbench's designed loop
+  profiles (about 2.5 hours on the large build). With the earlier profile it reached no phase lock.
+- `bit_sync` (long suite): both channels declare the offset of the generator's bit edges once
+  phase-locked, but the 440 ms version with the loss-of-sync test has not been run to its end.
+- `sym_sync` (long suite) reaches symbol lock and alignment on all three channels with no failed
+  check, but its windows after alignment have not been run to the end.
+- `corner_doppler_zero` fails: its C/A channels must slew 20 Hz within a 10 ms run for the carrier
+  word to change sign, which a designed 15 Hz loop cannot do. The case needs a longer run or a
+  retune across zero.
+- The top-level testbench derives its loop profiles from loop bandwidths and the integration time
+  (`firmware::loop_design`). From a 15 Hz start error, phase lock takes 150 to 170 ms
+  (`bit_sync`, seed 7753).
+- The C/A channel's BOC(6,1)-only prompt bound in `sig_mixed` (2.0 over 8 records) is exceeded by
+  noise alone about 9% of the time, so that check is weak.
+- `retune_mid` compares its slip counts with the model rather than expecting none, because the
+  loops are still pulling in during its 10 ms run.
+- The DLL coefficient of `tb_loop_targets` gives about 0.09 Hz by the specification's equations at
+  its 0.05-chip spacing, not the 1 Hz its comment states.
 - A fast sample clock coasts single blocks only at the top level, because the ring is written at
   most once every 8 cycles. Several coasted blocks in a row are covered by `tb_sched` and
   `tb_slice` only.
-- Coasted rounds reach the model from a monitor of the scheduler's round interface, because the
-  model cannot predict a coast that depends on cycle timing.
+- Coasted rounds, and the stops the scheduler delivers, reach the model from a monitor of the
+  scheduler's round interface, because the model cannot predict timing at the cycle level. The
+  monitor also checks every stop served by an update against its window.
+- The model still takes each dump no earlier than an estimated time, and refuses a start whose
+  block is below the write's block plus 2 where the loop engine compares with the latest
+  restore's block plus 2. A command served with a dump the model had already taken is reported as
+  an error. No case has shown either.
+- The testbench's stop monitor keeps only the latest stop of a channel between record checks, so
+  two stops of one channel in that time would fail a check.
 - In `corner_doppler_zero` the E1 channel is only required to latch at least one negative carrier
   word, because its 4 ms loop swings across zero and the specification gives no bound on it.
 - The refined acquisition Doppler leans toward the stronger neighbour bin near a bin centre
   (about 48 Hz RMS at 40 dB-Hz), because each neighbour value is one noisy cell.
-- The FFT rounds half up at every stage, which biases cells by about half an LSB. Surface values
-  of the top-level `acq_surface` case differ from NumPy by up to 0.043 of the peak, and the case
-  prints that figure rather than checking it.
-- The whole small build has been synthesized but not placed, so its timing after placement and
-  `make pnr` to the end have not been run. The large build was synthesized unit by unit, and only
-  the scheduler and acquisition were resynthesized after this round of changes.
+- The acquisition product alignment shift still rounds half up. Its offset at code phase 0 is
+  part of the stated surface bound.
+- The whole small build misses 2,715 ps after global placement (-2,411.5 ps worst, 6,132 failing
+  register endpoints) in its second attempt. The worst paths were the loop's dump queue RAM output
+  to the correlation record sums, the lock engine and measurement inputs (-2,411 ps to -650 ps,
+  one to three gates, mostly wire from macros placed on edge shelves), the code store read data
+  fanning out to the slices and acquisition (-2,065 ps), the lock engine's register read
+  multiplexer (-887 ps) and query answer (-839 ps), acquisition paths (-957 ps to -157 ps) and
+  two slice replica paths (-69 ps and -29 ps). The code store's returned word, the lock engine's
+  register read and the slice's context RAM output have since been registered, and placement has
+  not been run again.
+- The host's AXI4-Lite ready outputs depend combinationally on the valid inputs, a port-to-port
+  path of -1,259 ps after placement. The DMA write data misses by -1,960 ps and `m_axi_bready`,
+  driven from reset, by -1,092 ps.
+- The loop state RAM's address comes from the dump queue RAM's output (the head entry's channel)
+  in the cycle after a pop, a macro-to-macro path that missed 2,715 ps by about 0.5 ns after
+  placement. Registering it adds a cycle to every update; keeping the entries' channel numbers in
+  flops beside the queue RAM would not. Neither is done.
+- The lock engine's query answer (results RAM through two 64-bit time compares) needs one more
+  register stage, which moves its acknowledge from two to three cycles after the request and
+  changes the measurement unit's wait. It is not done.
+- `make pnr` stops at global placement. Macros are placed by script on shelves along two core
+  edges and pins by name on the left and right edges. Detailed placement, clock tree synthesis,
+  routing and the fast corner have not been run. The timed netlist predates the mapping of a
+  4,992-bit FFT delay line to one macro, so those bits were flops in that run.
+- The large build was synthesized unit by unit, not whole.
 - The drained-block order and bound proof (`loop_done`) is bounded to depth 30; an unbounded
   attempt did not finish in 25 minutes.
-- `rtl/lock/bbp_lock.sv` (775 lines of logic), `rtl/sched/bbp_sched.sv` (654),
-  `rtl/loop/bbp_loop_engine.sv` (643), `rtl/slice/bbp_slice.sv` (629) and `rtl/acq/bbp_acq.sv`
-  (622) are over the split guide of about 600 lines of logic.
 - CI takes about an hour on eight cores (lint, elaboration and tests 31 minutes, then formal,
   coverage and mutants side by side in 27), against the aim of half an hour.
-- `rtl/lib/bbp_ram_1r1w_mask.sv` and its macro wrapper in `syn/lib` repeat most of the plain
-  1R1W wrapper instead of adding a write mask to it.
 - The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
   must be stored repeated to the pilot length.
