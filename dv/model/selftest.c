@@ -1393,12 +1393,10 @@ static void test_commands(void) {
   bbp_model_destroy(model);
 }
 
-/* Restart then stop a running channel */
+/* A model with one 4,092-chip code at 40 samples a chip on channel ch */
 
-static void test_cancel_start(void) {
-  printf("cancelled restart: a stop served at once stops the running generation\n");
-  const int ch = 5;
-  void *model = bbp_model_create((long long)SEED_NOISE + 13, 1);
+static void *command_model(long long seed, int ch) {
+  void *model = bbp_model_create(seed, 1);
   bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
   bbp_model_time_map(model, 0, 0);
   bbp_model_profile_set(model, 0, "tap_prompt", 2);
@@ -1406,6 +1404,15 @@ static void test_cancel_start(void) {
   bbp_model_profile_set(model, 0, "tap_very_late", 6);
   bbp_model_channel_set(model, ch, "code_len", 4092);
   bbp_model_channel_set(model, ch, "code_div", 1540);
+  return model;
+}
+
+/* Restart then stop a running channel */
+
+static void test_cancel_start(void) {
+  printf("cancelled restart: a stop served at once stops the running generation\n");
+  const int ch = 5;
+  void *model = command_model((long long)SEED_NOISE + 13, ch);
   bbp_model_meas_set(model, "period_ms", 1);
   bbp_model_meas_set(model, "offset_blocks", 4);
   bbp_model_meas_set(model, "enable_time", 0);
@@ -1471,14 +1478,7 @@ static void test_stop_before_update(void) {
   const int ch = 4;
   const long long start_block = 6;
   const long long t1 = 4092 * (start_block + 3) + 2000;
-  void *model = bbp_model_create((long long)SEED_NOISE + 15, 1);
-  bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
-  bbp_model_time_map(model, 0, 0);
-  bbp_model_profile_set(model, 0, "tap_prompt", 2);
-  bbp_model_profile_set(model, 0, "tap_late", 4);
-  bbp_model_profile_set(model, 0, "tap_very_late", 6);
-  bbp_model_channel_set(model, ch, "code_len", 4092);
-  bbp_model_channel_set(model, ch, "code_div", 1540);
+  void *model = command_model((long long)SEED_NOISE + 15, ch);
   bbp_model_channel_set(model, ch, "corr_rec_en", 1);
 
   /* Place the first prompt epoch at t1: 356.9 chips of 40 samples after the start */
@@ -1501,14 +1501,7 @@ static void test_stop_seen_first(void) {
   const int ch = 4;
   const long long start_block = 6;
   const long long t1 = 4092 * (start_block + 3) + 2000;
-  void *model = bbp_model_create((long long)SEED_NOISE + 19, 1);
-  bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
-  bbp_model_time_map(model, 0, 0);
-  bbp_model_profile_set(model, 0, "tap_prompt", 2);
-  bbp_model_profile_set(model, 0, "tap_late", 4);
-  bbp_model_profile_set(model, 0, "tap_very_late", 6);
-  bbp_model_channel_set(model, ch, "code_len", 4092);
-  bbp_model_channel_set(model, ch, "code_div", 1540);
+  void *model = command_model((long long)SEED_NOISE + 19, ch);
   bbp_model_channel_set(model, ch, "corr_rec_en", 1);
   long long frac = (long long)(0.1 * 281474976710656.0);
   check(bbp_model_channel_start(model, ch, 100, start_block, 3735, frac, 0, 0) == 0, "start");
@@ -1532,14 +1525,7 @@ static void test_stop_by_update(void) {
   printf("stop served by an update: the channel stops at the block after the dump's block\n");
   const int ch = 12;
   const long long start_block = 6;
-  void *model = bbp_model_create((long long)SEED_NOISE + 17, 1);
-  bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
-  bbp_model_time_map(model, 0, 0);
-  bbp_model_profile_set(model, 0, "tap_prompt", 2);
-  bbp_model_profile_set(model, 0, "tap_late", 4);
-  bbp_model_profile_set(model, 0, "tap_very_late", 6);
-  bbp_model_channel_set(model, ch, "code_len", 4092);
-  bbp_model_channel_set(model, ch, "code_div", 1540);
+  void *model = command_model((long long)SEED_NOISE + 17, ch);
   bbp_model_channel_set(model, ch, "corr_rec_en", 1);
   bbp_model_meas_set(model, "period_ms", 1);
   bbp_model_meas_set(model, "offset_sample", 100);
