@@ -31,6 +31,7 @@ module formal_code
   logic [NUM_REQ-1:0][CODE_ADDR_W-1:0] addr_held;
   logic [NUM_REQ-1:0]                  grant_1;
   logic [NUM_REQ-1:0]                  grant_2;
+  logic [NUM_REQ-1:0]                  grant_3;
   logic [NUM_REQ-1:0][     WAIT_W-1:0] waited;
   logic [ WAIT_W-1:0]                  reg_waited;
   logic [  PORTS-1:0]                  port_req;
@@ -117,6 +118,7 @@ module formal_code
   always_ff @(posedge clk) begin
     grant_1 <= rst_n ? fetch.gnt : '0;
     grant_2 <= rst_n ? grant_1 : '0;
+    grant_3 <= rst_n ? grant_2 : '0;
   end
 
   // Count waits
@@ -141,7 +143,7 @@ module formal_code
       a_one_grant : assert ((port_gnt & (port_gnt - 1'b1)) == '0);
       a_grant_requested : assert ((port_gnt & ~port_req) == '0);
       a_grant_when_requested : assert (!(rst_n && rst_n_q) || port_req == '0 || port_gnt != '0);
-      a_rvalid_after_grant : assert (fetch.rvalid == grant_2);
+      a_rvalid_after_grant : assert (fetch.rvalid == grant_3);
       a_reg_answer : assert (!rst_n || reg_waited <= WAIT_W'(ANSWER_BOUND));
       a_reg_ack_requested : assert (!regs.ack || reg_busy);
       a_host_stage : assert (reg_busy == (host_stage != '0));
