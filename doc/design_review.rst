@@ -106,7 +106,7 @@ list carries the same entry.
      - medium
      - Overhead counts only in-round restore, save, prefetch, priming, fill and drain cycles
        (cap 506 per round), and idle is counted apart.
-     - top-level case ``capacity`` on the large build (4.07% overhead, worst round 217 cycles);
+     - top-level case ``capacity`` on the large build (4.12% overhead, worst round 220 cycles);
        ``tb_sched`` counters
    * - R12
      - At exactly 40 samples per chip and zero code Doppler the replica's chip edges stay on the

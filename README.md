@@ -90,18 +90,18 @@ repository. A miss is stated as a miss.
 
 | Figure | Requirement | Measured | Make target (testbench) |
 | --- | --- | --- | --- |
-| Scheduler overhead, large build at full load (128 channels, three bands, 20 blocks) | at most 11% of slice cycles (506 cycles a round) | 4.07% (1,499 cycles a block), worst round 218 cycles; idle reported apart | `make test-top` (case `capacity`) |
+| Scheduler overhead, large build at full load (128 channels, three bands, 20 blocks) | at most 11% of slice cycles (506 cycles a round) | 4.12% (1,517 cycles a block), worst round 220 cycles; idle reported apart | `make test-top` (case `capacity`) |
 | Loop engine throughput | one update per 255 cycles at most | 145 cycles an update with a full queue, 160 when the PLL uses the CBOC-matched prompt | `make test-units` (`tb_loop`) |
 | Carrier phase jitter, coherent pilot PLL, B_PLL 10 Hz, 45 dB-Hz, 20,000 1-ms epochs | within 10% of formula (13) of the RTK tracking paper | 0.961 of formula (13) on the pilot prompt and 0.959 on the CBOC-matched prompt, CBOC with TM6(0.5), C/N0 taken at the prompt the PLL correlates | `make test-long` (`tb_loop_targets`) |
 | Cycle slips at 27 dB-Hz, 20,000 epochs | none | none on either prompt | as above |
 | DLL bias on CBOC with TM6(0.5), one 3 dB reflection at 12 delays, against the model's floating-point envelope | within 2 cm | worst 1.2 mm | `make test-long` (`tb_loop_targets`) |
-| E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,713 cycles (9.84 ms) in the unit bench, 3,623,451 cycles at the top level | `make test-units` (`tb_acq`), `make test-top` (case `acq_search`) |
+| E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,713 cycles (9.84 ms) in the unit bench, 3,623,452 cycles at the top level | `make test-units` (`tb_acq`), `make test-top` (case `acq_search`) |
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,575 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.130 sample RMS (0.343 largest), 48.8 Hz RMS (122.25 Hz largest) | `make test-long` (`long_acq`) |
-| Records against the C model | bit for bit | every record matched in `track_one`, `capacity`, `cboc_prompt`, `sig_l1ca`, `sig_e1_cboc`, `sig_l1c_tmboc`, `sig_l2`, `sig_mixed`, `sig_l5`, `sec_index`, `cmd_random`, the `corner_*` cases, and `acq_search` (acquisition records against the generator's truth) | `make test-top`, `make test-top-long` |
+| Records against the C model | bit for bit | every record matched in every case of the CI suite (among them `track_one`, `capacity`, `cmd_random`, `retune_mid`, `sec_index`, the `sig_*` cases and the `corner_*` cases, where `corner_doppler_zero` fails only its sign check), and in `corner_overrun` of the long suite; `acq_search` checks acquisition records against the generator's truth; the long-suite cases `cboc_prompt`, `sig_l2` and `corner_drift` last matched with the earlier testbench loop profile | `make test-top`, `make test-top-long` |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
-| Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.5% of lines, 97.7% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
+| Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.4% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission and the lock engine's drained-block hand-over; record FIFO order bounded to depth 10, band FIFO order and no loss to depth 36, drained-block order and bound to depth 30 | `make formal` |
 | Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
 | Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +376 ps, lock +1,282 ps, slice +831 ps, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +78 ps, host +440 ps, acquisition synthesized whole +370 ps (275,887 cells) | `syn/run_unit_timing.sh` (`make synth`) |
@@ -182,7 +182,7 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 - The large build was synthesized unit by unit, not whole.
 - The drained-block order and bound proof (`loop_done`) is bounded to depth 30; an unbounded
   attempt did not finish in 25 minutes.
-- CI takes about an hour on eight cores (lint, elaboration and tests 31 minutes, then formal,
-  coverage and mutants side by side in 27), against the aim of half an hour.
+- CI took 47 minutes (2,796 s) on eight cores in its last full run, against the aim of half an
+  hour.
 - The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
   must be stored repeated to the pilot length.
