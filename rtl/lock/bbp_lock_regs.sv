@@ -30,6 +30,26 @@ module bbp_lock_regs
 
   localparam int unsigned CFG_W = $bits(sync_cfg_t);
 
+  // Word offsets 0x60 to 0x6F of the channel page, by their low four bits
+  localparam logic [2:0] WORD_GROUP = 3'b110;
+
+  typedef enum logic [3:0] {
+    W_CN0         = 4'h0,
+    W_LOCK        = 4'h1,
+    W_PLI         = 4'h2,
+    W_COUNTS      = 4'h3,
+    W_TIME_LO     = 4'h4,
+    W_TIME_HI     = 4'h5,
+    W_SYNC_CTRL   = 4'h8,
+    W_PATTERN     = 4'h9,
+    W_BIT         = 4'hA,
+    W_SYM_WINDOW  = 4'hB,
+    W_SYM_THRESH  = 4'hC,
+    W_SYNC_STATUS = 4'hD,
+    W_SYM_EPOCH   = 4'hE,
+    W_SYM_INDEX   = 4'hF
+  } lock_word_e;
+
   typedef enum logic [2:0] {
     B_IDLE,
     B_DECODE,
@@ -148,7 +168,7 @@ module bbp_lock_regs
   always_ff @(posedge clk) begin
     if (bus_state == B_DECODE) begin
       bus_pick <= '0;
-      bus_pick[bus_offset[5:2]] <= (bus_offset[8:6] == 3'b110);
+      bus_pick[bus_offset[5:2]] <= (bus_offset[8:6] == WORD_GROUP);
     end
   end
 
@@ -156,18 +176,18 @@ module bbp_lock_regs
   always_comb begin
     bus_word = '0;
     if (started[bus_index]) begin
-      bus_word |= bus_pick[0] ? 32'(status.newest.state.cn0) : '0;
-      bus_word |= bus_pick[1] ? {
+      bus_word |= bus_pick[W_CN0] ? 32'(status.newest.state.cn0) : '0;
+      bus_word |= bus_pick[W_LOCK] ? {
         28'd0,
         status.newest.valid,
         status.newest.slips != reported_slips[bus_index],
         status.newest.state.code_lock,
         status.newest.state.phase_lock
       } : '0;
-      bus_word |= bus_pick[2] ? 32'(status.newest.state.pli) : '0;
-      bus_word |= bus_pick[3] ? {status.slips, status.lates, status.updates} : '0;
-      bus_word |= bus_pick[4] ? status.newest.state.boundary_time[31:0] : '0;
-      bus_word |= bus_pick[13] ? {
+      bus_word |= bus_pick[W_PLI] ? 32'(status.newest.state.pli) : '0;
+      bus_word |= bus_pick[W_COUNTS] ? {status.slips, status.lates, status.updates} : '0;
+      bus_word |= bus_pick[W_TIME_LO] ? status.newest.state.boundary_time[31:0] : '0;
+      bus_word |= bus_pick[W_SYNC_STATUS] ? {
         11'd0,
         status.newest.state.sym_offset,
         3'd0,
@@ -176,11 +196,11 @@ module bbp_lock_regs
         status.newest.state.sym_lock,
         status.newest.state.bit_sync
       } : '0;
-      bus_word |= bus_pick[14] ? status.sym_epoch : '0;
-      bus_word |= bus_pick[15] ? 32'(status.sym_index) : '0;
+      bus_word |= bus_pick[W_SYM_EPOCH] ? status.sym_epoch : '0;
+      bus_word |= bus_pick[W_SYM_INDEX] ? 32'(status.sym_index) : '0;
     end
-    bus_word |= bus_pick[5] ? time_high : '0;
-    bus_word |= bus_pick[8] ? {
+    bus_word |= bus_pick[W_TIME_HI] ? time_high : '0;
+    bus_word |= bus_pick[W_SYNC_CTRL] ? {
       19'd0,
       cfg.sym_length,
       4'd0,
@@ -189,10 +209,10 @@ module bbp_lock_regs
       cfg.bit_source,
       bit_en[bus_index]
     } : '0;
-    bus_word |= bus_pick[9] ? cfg.pattern : '0;
-    bus_word |= bus_pick[10] ? {1'b0, cfg.bit_margin, 1'b0, cfg.bit_min, 5'd0, cfg.bit_window} : '0;
-    bus_word |= bus_pick[11] ? 32'(cfg.sym_window) : '0;
-    bus_word |= bus_pick[12] ? {5'd0, cfg.sym_margin, 5'd0, cfg.sym_min} : '0;
+    bus_word |= bus_pick[W_PATTERN] ? cfg.pattern : '0;
+    bus_word |= bus_pick[W_BIT] ? {1'b0, cfg.bit_margin, 1'b0, cfg.bit_min, 5'd0, cfg.bit_window} : '0;
+    bus_word |= bus_pick[W_SYM_WINDOW] ? 32'(cfg.sym_window) : '0;
+    bus_word |= bus_pick[W_SYM_THRESH] ? {5'd0, cfg.sym_margin, 5'd0, cfg.sym_min} : '0;
   end
 
   always_ff @(posedge clk) begin
