@@ -6,6 +6,7 @@ rtl/sched/bbp_sched_store_sva.sv
 rtl/code/bbp_code_sva.sv
 rtl/slice/bbp_slice_sva.sv
 rtl/slice/bbp_slice_output_sva.sv
+rtl/loop/bbp_loop_queue_sva.sv
 rtl/loop/bbp_loop_sva.sv
 rtl/loop/bbp_loop_done_sva.sv
 rtl/meas/bbp_meas_sva.sv

@@ -44,6 +44,8 @@ module formal_loop_queue
   logic                        track_accepted;
   logic                        track_popped;
   logic                        track_done;
+  logic  [   COUNT_W-1:0]      track_ram;
+  logic                        track_head;
   logic  [NUM_SLICES-1:0][3:0] waited;
   logic  [NUM_SLICES-1:0]      offer_past;
   logic  [NUM_SLICES-1:0]      grant_past;
@@ -156,6 +158,10 @@ module formal_loop_queue
     end
   end
 
+  // Find the stage that holds the followed dump
+  assign track_head = track_ahead < COUNT_W'(dut.head_valid);
+  assign track_ram  = track_ahead - COUNT_W'(dut.head_valid) - COUNT_W'(dut.fetch_valid);
+
   // Remember the offers, grants and room of the previous cycle
   always_ff @(posedge clk) begin
     offer_past <= rst_n ? valid : '0;
@@ -182,22 +188,34 @@ module formal_loop_queue
       a_grant_registered : assert ((dump.ready & ~offer_past) == '0);
       a_grant_single : assert ((dump.ready & grant_past) == '0);
       a_room : assert (count <= COUNT_W'(DEPTH));
+      a_grant_room : assert (dump.ready == '0 || count < COUNT_W'(DEPTH));
       a_last_grant : assert (dut.last_grant < 2'(NUM_SLICES));
       a_count : assert (count == COUNT_W'(accept_count - pop_count));
       a_grant_with_room : assert ((offer_past & ~grant_past) == '0 || !room_past || taken != '0);
       a_pop_accepted : assert (!pop || INDEX_W'(accept_count - pop_count) > INDEX_W'(inflight));
-      a_write_pointer : assert (dut.write_ptr == PTR_W'(accept_count - INDEX_W'(dut.write_valid)));
-      a_read_pointer : assert (dut.read_ptr == PTR_W'(pop_count));
+      a_occupancy :
+      assert (count == COUNT_W'(dut.write_valid) + dut.stored + COUNT_W'(dut.fetch_valid) +
+                       COUNT_W'(dut.head_valid));
+      a_stored_bound : assert (dut.stored <= count);
+      a_pointers : assert (PTR_W'(dut.write_ptr - dut.read_ptr) == PTR_W'(dut.stored));
+      a_not_empty : assert (not_empty == dut.head_valid);
       if (track_accepted && !track_done) begin
         a_ahead : assert (track_ahead < count);
-        if (!(inflight && track_ahead == count - 1'b1)) begin
+        if (track_head) begin
+          a_in_head : assert (dut.head_entry == {track_tag, track_dump});
+        end else if (track_ahead < COUNT_W'(dut.head_valid) + COUNT_W'(dut.fetch_valid)) begin
+          a_in_fetch : assert (dut.read_entry == {track_tag, track_dump});
+        end else if (track_ram < dut.stored) begin
           a_stored :
-          assert (dut.u_entries.mem[PTR_W'(dut.read_ptr + PTR_W'(track_ahead))] ==
+          assert (dut.u_entries.mem[PTR_W'(dut.read_ptr + PTR_W'(track_ram))] ==
                             {track_tag, track_dump});
+        end else begin
+          a_in_write :
+          assert (inflight && dut.write_dump == track_dump && dut.write_tag == track_tag);
         end
-      end
-      if (track_popped) begin
-        a_order : assert (track_accepted && head_dump == track_dump && head_tag == track_tag);
+        if (pop && track_ahead == '0) begin
+          a_order : assert (head_dump == track_dump && head_tag == track_tag);
+        end
       end
     end
   end

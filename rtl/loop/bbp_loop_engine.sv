@@ -101,7 +101,6 @@ module bbp_loop_engine
   logic          [        CHAN_W-1:0] channel;
   logic          [      CH_IDX_W-1:0] channel_index;
   logic          [      CH_IDX_W-1:0] imm_index;
-  logic          [      CH_IDX_W-1:0] head_index;
   // The dump is held whole, but its channel copy goes unused.
   /* verilator lint_off UNUSEDSIGNAL */
   dump_t                              dump;
@@ -176,7 +175,6 @@ module bbp_loop_engine
   // Decide job checks
   assign channel_index = CH_IDX_W'(channel);
   assign imm_index = CH_IDX_W'(imm_channel);
-  assign head_index = CH_IDX_W'(queue_dump.channel);
   assign imm_ok = imm_valid && chan_pending[imm_index] &&
       ((chan_op[imm_index] == OP_START) ||
        ((chan_op[imm_index] == OP_STOP) && (chan_state[imm_index] == CH_STARTING)));
@@ -362,7 +360,9 @@ module bbp_loop_engine
         channel <= imm_channel;
       end
     end
-    if (state == E_DUMP_WAIT) begin
+    // Take the dump in the pop cycle, while the queue still shows it, so that the state RAM is
+    // addressed from the channel register and never from the queue RAM.
+    if (queue_pop) begin
       dump <= queue_dump;
       tag <= queue_tag;
       channel <= queue_dump.channel;
@@ -498,7 +498,6 @@ module bbp_loop_engine
       .job            (job),
       .imm_ok         (imm_ok),
       .imm_index      (imm_index),
-      .head_index     (head_index),
       .channel_index  (channel_index),
       .channel_gen    (chan_gen[channel_index]),
       .late           (late),

@@ -42,6 +42,17 @@ module bbp_loop_queue
   logic                    accept;
   dump_t                   granted_dump;
 
+  // Output stages
+  logic  [    COUNT_W-1:0] stored;
+  logic                    fetch;
+  logic                    fetch_valid;
+  logic                    head_valid;
+  logic  [    ENTRY_W-1:0] head_entry;
+  logic                    head_free;
+  logic                    head_load;
+  logic                    bypass;
+  logic                    ram_write;
+
   // Pick the next slice after the last grant for the following cycle. The room check counts the
   // grant now on ready rather than the transfer, to keep valid out of that path.
   assign candidates = dump.valid & ~grant;
@@ -103,21 +114,58 @@ module bbp_loop_queue
     end
   end
 
+  // Fill the head register from the RAM's read stage, or straight from the write stage when
+  // nothing older is queued. The head entry is then shown from a flop, and the RAM read data never
+  // leaves the queue in the cycle it arrives.
+  assign head_free = !head_valid || pop;
+  assign head_load = fetch_valid && head_free;
+  assign bypass = write_valid && (stored == '0) && !fetch_valid && head_free;
+  assign ram_write = write_valid && !bypass;
+  assign fetch = (stored != '0) && (!fetch_valid || head_load);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      head_valid  <= 1'b0;
+    end else begin
+      if (fetch) begin
+        fetch_valid <= 1'b1;
+      end else if (head_load) begin
+        fetch_valid <= 1'b0;
+      end
+      if (head_load || bypass) begin
+        head_valid <= 1'b1;
+      end else if (pop) begin
+        head_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_entry <= read_entry;
+    end else if (bypass) begin
+      head_entry <= {write_tag, write_dump};
+    end
+  end
+
   // Track pointers and occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ptr <= '0;
       read_ptr <= '0;
+      stored <= '0;
       count <= '0;
       peak <= '0;
     end else begin
-      if (write_valid) begin
+      if (ram_write) begin
         write_ptr <= write_ptr + 1'b1;
       end
-      if (pop) begin
+      if (fetch) begin
         read_ptr <= read_ptr + 1'b1;
       end
-      count <= count + COUNT_W'(accept) - COUNT_W'(pop);
+      stored <= stored + COUNT_W'(ram_write) - COUNT_W'(fetch);
+      count  <= count + COUNT_W'(accept) - COUNT_W'(pop);
       if (count > peak) begin
         peak <= count;
       end
@@ -130,20 +178,18 @@ module bbp_loop_queue
       .WIDTH(ENTRY_W)
   ) u_entries (
       .clk  (clk),
-      .we   (write_valid),
+      .we   (ram_write),
       .waddr(write_ptr),
       .wdata({write_tag, write_dump}),
       .wmask('1),
-      .re   (pop),
+      .re   (fetch),
       .raddr(read_ptr),
       .rdata(read_entry)
   );
 
-  // The engine pops only entries already written, so a grant still in its register stage counts
-  // toward the full check but not toward not_empty.
-  assign not_empty = (count > COUNT_W'(write_valid));
+  assign not_empty = head_valid;
   assign inflight  = write_valid;
-  assign head_dump = read_entry[$bits(dump_t)-1:0];
-  assign head_tag  = read_entry[ENTRY_W-1:$bits(dump_t)];
+  assign head_dump = head_entry[$bits(dump_t)-1:0];
+  assign head_tag  = head_entry[ENTRY_W-1:$bits(dump_t)];
 
 endmodule

@@ -14,7 +14,6 @@ module bbp_loop_writeback
     // state reads
     input logic                imm_ok,
     input logic [CH_IDX_W-1:0] imm_index,
-    input logic [CH_IDX_W-1:0] head_index,
     input logic [CH_IDX_W-1:0] channel_index,
     input logic [   GEN_W-1:0] channel_gen,
     input logic                late,
@@ -148,8 +147,7 @@ module bbp_loop_writeback
       ram_en   = 1'b1;
       ram_addr = imm_index;
     end else if (step == E_DUMP_WAIT) begin
-      ram_en   = 1'b1;
-      ram_addr = head_index;
+      ram_en = 1'b1;
     end else if (commit) begin
       ram_en = 1'b1;
       ram_we = 1'b1;

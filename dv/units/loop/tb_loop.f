@@ -23,6 +23,7 @@ rtl/loop/bbp_loop_engine.sv
 rtl/loop/bbp_loop_record.sv
 rtl/loop/bbp_loop_done.sv
 rtl/loop/bbp_loop.sv
+rtl/loop/bbp_loop_queue_sva.sv
 rtl/loop/bbp_loop_sva.sv
 rtl/loop/bbp_loop_done_sva.sv
 rtl/lock/bbp_lock_pkg.sv
