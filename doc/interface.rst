@@ -113,7 +113,8 @@ Ports
 
 Both resets are asserted asynchronously and released synchronously by a synchronizer inside the
 block. Each reset may be asserted alone. What a reset of each domain does is given in the sample
-path and host sections. No port accepts a transfer while the logic behind it is in reset.
+path and host sections. From the first clock edge at which the logic behind a port is in reset
+until that reset ends, the port accepts no transfer.
 
 Register space
 --------------
@@ -3295,31 +3296,43 @@ bits 1:0 are ignored. ``AWPROT`` and ``ARPROT`` are ignored. Write strobes are f
 units with the access and are honoured byte by byte in the host's own registers. Each unit section
 states how that unit treats partial writes.
 
-The port serves one transaction at a time, from acceptance to the response handshake. A write is
-accepted when ``AWVALID`` and ``WVALID`` are both high, and ``AWREADY`` and ``WREADY`` are then
-asserted together in that cycle. A read is accepted when ``ARVALID`` is high and no write is
-offered. The response is held until ``BREADY`` or ``RREADY``, and the next transaction can be
-accepted in the cycle after the response handshake.
+The port serves one transaction at a time, from the start of its access to the response
+handshake. Each of the AW, W and AR channels has a one-entry holding register, and its ready output
+is a register that is high while that holding register is empty, so ``AWREADY``, ``WREADY`` and
+``ARREADY`` never depend on a valid input in the same cycle. The address and the data of a write
+are accepted independently, in the same cycle or in different cycles, and the write can start once
+both are accepted. A read can start once its address is accepted.
 
-When a write and a read are both offered in the same cycle, the write is served first. The read is
-accepted after the write response handshake, so a read of the register just written returns the
-written value. This holds for any pair of addresses, in the host's own regions and in every unit.
+An access starts in the cycle in which its last part is accepted if the port is free then, and
+otherwise in the cycle after the response handshake of the access before it. The response is held
+until ``BREADY`` or ``RREADY``. Because the next request is accepted into the holding registers
+while the current access is served, a master that keeps its requests and ``BREADY`` or ``RREADY``
+high gets one access every three cycles on the host's own registers, the same rate as a port
+without holding registers.
 
-A register in the host's own regions answers two cycles after acceptance (the ``BVALID`` or
-``RVALID`` cycle). An access forwarded to a unit is requested on the register bus in the cycle after
-acceptance and answers in the cycle after the unit's acknowledge. A unit must acknowledge within 31
-cycles of the request. If it does not, the host answers SLVERR with the response valid 32 cycles
-after the request. This indicates a design error and fires an assertion in simulation. An address
-that no region decodes, an unused offset inside a region and any access that a unit refuses answer
-SLVERR. A read answered with SLVERR returns zero, and a write answered with SLVERR changes nothing.
+Whenever the port is free and holds both a whole write and a read, it starts the write. A write and
+a read offered in the same cycle are therefore both accepted, and the read starts after the write
+response handshake, so a read of the register just written returns the written value. This holds
+for any pair of addresses, in the host's own regions and in every unit. Note that a read waits for
+as long as a new write is held each time the port becomes free.
 
-While the core is in reset every ready output (``AWREADY``, ``WREADY``, ``ARREADY``) is low and
-``BVALID`` and ``RVALID`` are low. The core reset ends two ``clk`` edges after the ``rst_n`` pin
-rises, because the release passes a two-stage synchronizer. Counting the first rising edge of
-``clk`` after the pin rises as edge 1, an access that is offered from the pin release on is accepted
-in the cycle that begins at edge 2, the first cycle after reset ends. A transaction in progress when
-reset is asserted is lost and has no response. All registers of the host return to their reset
-values.
+A register in the host's own regions answers two cycles after its access starts (the ``BVALID`` or
+``RVALID`` cycle). An access forwarded to a unit is requested on the register bus in the cycle
+after it starts and answers in the cycle after the unit's acknowledge. A unit must acknowledge
+within 31 cycles of the request. If it does not, the host answers SLVERR with the response valid 32
+cycles after the request. This indicates a design error and fires an assertion in simulation. An
+address that no region decodes, an unused offset inside a region and any access that a unit refuses
+answer SLVERR. A read answered with SLVERR returns zero, and a write answered with SLVERR changes
+nothing.
+
+From the first ``clk`` edge at which the core is in reset, every ready output (``AWREADY``,
+``WREADY``, ``ARREADY``) is low and ``BVALID`` and ``RVALID`` are low. The core reset ends two
+``clk`` edges after the ``rst_n`` pin rises, because the release passes a two-stage synchronizer,
+and the ready outputs rise at the first edge after that. Counting the first rising edge of ``clk``
+after the pin rises as edge 1, an access that is offered from the pin release on is accepted in the
+cycle that begins at edge 3, the second cycle after reset ends. A transaction in progress when
+reset is asserted, including a request in a holding register, is lost and has no response. All
+registers of the host return to their reset values.
 
 Region map
 ----------
@@ -3462,6 +3475,12 @@ ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL``. A record is writ
 bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address boundary
 and at the end of the buffer. Several records can be outstanding, and ``AWVALID`` can lead, follow
 or coincide with ``WVALID``.
+
+The write data leaves through a two-entry skid buffer, so ``WVALID``, ``WDATA`` and ``WLAST`` are
+driven from registers and ``WREADY`` reaches nothing but that buffer. A beat reaches the port at
+the earliest in the cycle after it leaves the record FIFO, and the DMA sends one beat per cycle
+while ``WREADY`` stays high. ``BREADY`` is a register that is high in every cycle from the first
+edge after reset, so every write response is taken in the cycle it is offered.
 
 ``DMA_WR_INDEX`` moves past a record only when every write response of that record has returned
 OKAY, and only after every earlier record has been published or dropped. The record is then

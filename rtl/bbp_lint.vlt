@@ -5,3 +5,4 @@
 // shared reset net under whichever top-level name it merges it with.
 lint_off -rule SYNCASYNCNET -file "*rtl/top/bbp_top.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/bbp_afifo.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/bbp_rst_sync.sv"

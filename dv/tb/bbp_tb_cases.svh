@@ -106,7 +106,8 @@ class tb_cases;
   endtask
 
   // Offer a read from the cycle in which a reset pin rises and check when it is taken. The core
-  // reset passes a two-stage synchronizer, so the read is taken two cycles after the pin.
+  // reset passes a two-stage synchronizer and the ready outputs are registers, so the read is
+  // taken three cycles after the pin.
   task automatic first_cycle_read(logic [19:0] addr, logic [31:0] value, string after,
                                   int unsigned accept_wait);
     logic [31:0] data;
@@ -210,7 +211,7 @@ class tb_cases;
       end
     join
     env.core_reset_release(16);
-    first_cycle_read(R_SCRATCH, 32'd0, "a core reset", 2);
+    first_cycle_read(R_SCRATCH, 32'd0, "a core reset", 3);
     env.model_core_reset();
     expect_value(R_ID, ID_VALUE, "ID after the core reset");
     expect_value(R_SCRATCH, 32'd0, "SCRATCH after the core reset");
@@ -782,7 +783,7 @@ class tb_cases;
       end
     join
     env.core_reset_release(12);
-    first_cycle_read(R_SCRATCH, 32'd0, "a core reset", 2);
+    first_cycle_read(R_SCRATCH, 32'd0, "a core reset", 3);
     env.model_core_reset();
     finish_core_restart(count, band_mask);
   endtask

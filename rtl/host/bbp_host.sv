@@ -111,8 +111,31 @@ module bbp_host
   logic                                         err_q;
   logic        [   TIMER_W-1:0]                 timer_q;
   logic        [   NUM_BUS-1:0]                 bus_q;
-  logic                                         write_take;
-  logic                                         read_take;
+  logic                                         port_free;
+  logic                                         write_start;
+  logic                                         read_start;
+
+  // Request holding registers
+  logic                                         awready_q;
+  logic                                         wready_q;
+  logic                                         arready_q;
+  logic                                         aw_full_q;
+  logic                                         w_full_q;
+  logic                                         ar_full_q;
+  logic        [REG_ADDR_W-1:0]                 aw_addr_q;
+  logic        [REG_DATA_W-1:0]                 w_data_q;
+  logic        [           3:0]                 w_strb_q;
+  logic        [REG_ADDR_W-1:0]                 ar_addr_q;
+  logic                                         aw_take;
+  logic                                         w_take;
+  logic                                         ar_take;
+  logic                                         aw_held;
+  logic                                         w_held;
+  logic                                         ar_held;
+  logic        [REG_ADDR_W-1:0]                 aw_addr;
+  logic        [REG_DATA_W-1:0]                 w_data;
+  logic        [           3:0]                 w_strb;
+  logic        [REG_ADDR_W-1:0]                 ar_addr;
 
   target_e                                      target;
   logic        [   NUM_BUS-1:0]                 bus_sel;
@@ -174,13 +197,60 @@ module bbp_host
   logic                                         status_clear_we;
   logic        [IRQ_CAUSES-1:0]                 status_clear;
 
-  // Accept a write before a read offered in the same cycle
-  assign write_take = rst_n && (state_q == S_IDLE) && s_axil_awvalid && s_axil_wvalid;
-  assign read_take = rst_n && (state_q == S_IDLE) && s_axil_arvalid && !write_take;
+  // Take requests into the holding registers
+  assign aw_take = s_axil_awvalid && awready_q;
+  assign w_take = s_axil_wvalid && wready_q;
+  assign ar_take = s_axil_arvalid && arready_q;
 
-  assign s_axil_awready = write_take;
-  assign s_axil_wready = write_take;
-  assign s_axil_arready = read_take;
+  assign aw_held = aw_full_q || aw_take;
+  assign w_held = w_full_q || w_take;
+  assign ar_held = ar_full_q || ar_take;
+
+  assign aw_addr = aw_full_q ? aw_addr_q : {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
+  assign w_data = w_full_q ? w_data_q : s_axil_wdata;
+  assign w_strb = w_full_q ? w_strb_q : s_axil_wstrb;
+  assign ar_addr = ar_full_q ? ar_addr_q : {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
+
+  // Start a held write before a held read
+  assign port_free = (state_q == S_IDLE);
+  assign write_start = port_free && aw_held && w_held;
+  assign read_start = port_free && ar_held && !write_start;
+
+  // Keep what the port cannot start yet, and take more only into an empty register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_full_q <= 1'b0;
+      w_full_q  <= 1'b0;
+      ar_full_q <= 1'b0;
+      awready_q <= 1'b0;
+      wready_q  <= 1'b0;
+      arready_q <= 1'b0;
+    end else begin
+      aw_full_q <= aw_held && !write_start;
+      w_full_q  <= w_held && !write_start;
+      ar_full_q <= ar_held && !read_start;
+      awready_q <= !(aw_held && !write_start);
+      wready_q  <= !(w_held && !write_start);
+      arready_q <= !(ar_held && !read_start);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      aw_addr_q <= {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
+    end
+    if (w_take) begin
+      w_data_q <= s_axil_wdata;
+      w_strb_q <= s_axil_wstrb;
+    end
+    if (ar_take) begin
+      ar_addr_q <= {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
+    end
+  end
+
+  assign s_axil_awready = awready_q;
+  assign s_axil_wready = wready_q;
+  assign s_axil_arready = arready_q;
 
   // Decode the region of the held address
   assign chan_index = addr_q[15:9];
@@ -336,15 +406,15 @@ module bbp_host
     end else begin
       case (state_q)
         S_IDLE: begin
-          if (write_take) begin
+          if (write_start) begin
             write_q <= 1'b1;
-            addr_q  <= {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
-            wdata_q <= s_axil_wdata;
-            wstrb_q <= s_axil_wstrb;
+            addr_q  <= aw_addr;
+            wdata_q <= w_data;
+            wstrb_q <= w_strb;
             state_q <= S_ACCESS;
-          end else if (read_take) begin
+          end else if (read_start) begin
             write_q <= 1'b0;
-            addr_q  <= {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
+            addr_q  <= ar_addr;
             wstrb_q <= '0;
             state_q <= S_ACCESS;
           end

@@ -103,8 +103,19 @@ module bbp_host_dma
   logic                          aw_free;
   logic                          aw_load;
   logic                          aw_take;
-  logic                          w_take;
+  logic                          w_send;
   logic                          b_take;
+  logic                          bready_q;
+
+  // Write data skid buffer
+  logic                          w_out_valid_q;
+  logic         [AXI_DATA_W-1:0] w_out_data_q;
+  logic                          w_out_last_q;
+  logic                          w_skid_valid_q;
+  logic         [AXI_DATA_W-1:0] w_skid_data_q;
+  logic                          w_skid_last_q;
+  logic                          w_send_last;
+  logic                          w_out_free;
   logic         [   COUNT_W-1:0] outstanding_q;
   logic         [   COUNT_W-1:0] b_count_q;
 
@@ -138,7 +149,7 @@ module bbp_host_dma
   assign aw_free = !awvalid_q || m_axi_awready;
   assign aw_load = (state_q == F_BURST) && aw_free;
   assign aw_take = m_axi_awvalid && m_axi_awready;
-  assign w_take  = m_axi_wvalid && m_axi_wready;
+  assign w_send  = (state_q == F_DATA) && head_valid && !w_skid_valid_q;
   assign b_take  = m_axi_bvalid && m_axi_bready;
   assign restart = error_clear && stopped;
 
@@ -206,7 +217,7 @@ module bbp_host_dma
           end
         end
         F_DATA: begin
-          if (w_take) begin
+          if (w_send) begin
             w_left_q <= w_left_q - BEATS_W'(1);
             if (w_left_q == BEATS_W'(1)) begin
               if (remaining_q == '0) begin
@@ -266,13 +277,62 @@ module bbp_host_dma
   assign m_axi_awcache = awcache_q;
   assign m_axi_awprot = awprot_q;
 
-  assign m_axi_wvalid = (state_q == F_DATA) && head_valid;
-  assign m_axi_wdata = head_data;
-  assign m_axi_wstrb = '1;
-  assign m_axi_wlast = (w_left_q == BEATS_W'(1));
-  assign m_axi_bready = rst_n;
+  // Send beats through a skid buffer
+  // Beats are sent while the skid entry is empty, so WREADY reaches only the buffer and never
+  // the record FIFO or the burst state.
+  assign w_send_last = (w_left_q == BEATS_W'(1));
+  assign w_out_free = !w_out_valid_q || m_axi_wready;
 
-  assign head_pop = w_take || ((state_q == F_DROP) && head_valid);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_out_valid_q  <= 1'b0;
+      w_skid_valid_q <= 1'b0;
+    end else if (w_skid_valid_q) begin
+      if (m_axi_wready) begin
+        w_skid_valid_q <= 1'b0;
+      end
+    end else if (w_send) begin
+      w_out_valid_q  <= 1'b1;
+      w_skid_valid_q <= !w_out_free;
+    end else if (m_axi_wready) begin
+      w_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_skid_valid_q) begin
+      if (m_axi_wready) begin
+        w_out_data_q <= w_skid_data_q;
+        w_out_last_q <= w_skid_last_q;
+      end
+    end else if (w_send) begin
+      if (w_out_free) begin
+        w_out_data_q <= head_data;
+        w_out_last_q <= w_send_last;
+      end else begin
+        w_skid_data_q <= head_data;
+        w_skid_last_q <= w_send_last;
+      end
+    end
+  end
+
+  assign m_axi_wvalid = w_out_valid_q;
+  assign m_axi_wdata  = w_out_data_q;
+  assign m_axi_wstrb  = '1;
+  assign m_axi_wlast  = w_out_last_q;
+
+  // Take every response once out of reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_bready = bready_q;
+
+  assign head_pop = w_send || ((state_q == F_DROP) && head_valid);
 
   // Queue records until their responses are in
   always_comb begin
@@ -284,7 +344,7 @@ module bbp_host_dma
   end
 
   assign rq_push = ((state_q == F_DROP) && head_valid && (drop_left_q == BEATS_W'(1))) ||
-                   ((state_q == F_DATA) && w_take && (w_left_q == BEATS_W'(1)) &&
+                   ((state_q == F_DATA) && w_send && (w_left_q == BEATS_W'(1)) &&
                     (remaining_q == '0));
   assign rq_head = rq_q[rq_rd_q];
   assign retire = (rq_count_q != '0) && !error_q &&
@@ -350,7 +410,9 @@ module bbp_host_dma
   assign write_index = published_q;
   assign error = error_q;
   assign error_resp = error_resp_q;
-  assign stopped = error_q && (state_q == F_IDLE) && (outstanding_q == '0) && !awvalid_q;
-  assign busy = (state_q != F_IDLE) || (outstanding_q != '0) || awvalid_q || (rq_count_q != '0);
+  assign stopped = error_q && (state_q == F_IDLE) && (outstanding_q == '0) && !awvalid_q &&
+                   !w_out_valid_q;
+  assign busy = (state_q != F_IDLE) || (outstanding_q != '0) || awvalid_q || w_out_valid_q ||
+                (rq_count_q != '0);
 
 endmodule

@@ -385,31 +385,45 @@ module tb_host;
   longint unsigned last_read_resp_cycle;
   longint unsigned last_write_resp_cycle;
 
+  // With skew, either the address or the data is offered up to two cycles after the other
   task automatic axil_write(input logic [19:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp, input bit skew = 1'b1);
-    int unsigned lag;
+    int unsigned aw_lag;
+    int unsigned w_lag;
     int unsigned waited;
+    bit aw_done;
+    bit w_done;
     bit done;
-    lag = skew ? rnd_range(0, 2) : 0;
+    aw_lag = 0;
+    w_lag  = 0;
+    if (skew) begin
+      if (rnd_range(0, 1) == 0) w_lag = rnd_range(0, 2);
+      else aw_lag = rnd_range(0, 2);
+    end
     s_axil_awaddr  <= addr;
-    s_axil_awvalid <= 1'b1;
+    s_axil_awvalid <= (aw_lag == 0);
     s_axil_wdata   <= data;
     s_axil_wstrb   <= strb;
-    s_axil_wvalid  <= (lag == 0);
-    waited = 0;
-    done   = 1'b0;
-    while (!done) begin
+    s_axil_wvalid  <= (w_lag == 0);
+    waited  = 0;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    while (!(aw_done && w_done)) begin
       @(posedge clk);
       if (s_axil_awvalid && s_axil_awready) begin
-        check(s_axil_wvalid && s_axil_wready, "AWREADY without WREADY");
         s_axil_awvalid <= 1'b0;
-        s_axil_wvalid  <= 1'b0;
+        aw_done = 1'b1;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        s_axil_wvalid <= 1'b0;
+        w_done = 1'b1;
+      end
+      if (aw_done && w_done) begin
         last_write_take_cycle = cycle;
-        done = 1'b1;
       end else begin
-        check(!s_axil_wready, "WREADY without AWREADY");
         waited++;
-        if (waited >= lag) s_axil_wvalid <= 1'b1;
+        if (!aw_done && waited >= aw_lag) s_axil_awvalid <= 1'b1;
+        if (!w_done && waited >= w_lag) s_axil_wvalid <= 1'b1;
         if (waited > 2000) begin
           check(1'b0, $sformatf("write 0x%05h not accepted", addr));
           s_axil_awvalid <= 1'b0;
@@ -1184,7 +1198,7 @@ module tb_host;
         axil_read(pairs[i+1], read_data, read_resp);
       join
       check(write_resp == AXI_RESP_OKAY && read_resp == AXI_RESP_OKAY, "same-cycle responses");
-      check(last_write_take_cycle < last_read_take_cycle,
+      check(last_write_resp_cycle < last_read_resp_cycle,
             "write not served before the same-cycle read");
       if (pairs[i] == pairs[i+1]) begin
         check(read_data == value, $sformatf(
@@ -1523,7 +1537,15 @@ module tb_host;
     fork
       reg_write(A_IRQ_STATUS, 32'h1 << IRQ_CMD_DONE);
       begin
-        while (!(s_axil_awvalid && s_axil_awready)) @(posedge clk);
+        bit aw_seen;
+        bit w_seen;
+        aw_seen = 1'b0;
+        w_seen  = 1'b0;
+        while (!(aw_seen && w_seen)) begin
+          @(posedge clk);
+          if (s_axil_awvalid && s_axil_awready) aw_seen = 1'b1;
+          if (s_axil_wvalid && s_axil_wready) w_seen = 1'b1;
+        end
         irq_event[IRQ_CMD_DONE] <= 1'b1;
         @(posedge clk);
         irq_event[IRQ_CMD_DONE] <= 1'b0;
@@ -1645,6 +1667,104 @@ module tb_host;
     reg_write(A_DMA_WR_INDEX, 32'h0);
   endtask
 
+  // Requests are held while the port serves another, and a held write goes before a held read
+  task automatic test_held_requests();
+    longint unsigned write_take[3];
+    longint unsigned read_take;
+    longint unsigned b_cycle[3];
+    longint unsigned r_cycle;
+    logic [31:0] r_data;
+    logic [1:0] b_resp[3];
+    logic [1:0] r_resp;
+    bit first_taken;
+    $display("[%0d] requests held while the port is busy", cycle);
+    wait_cycles(2);
+    check(s_axil_awready && s_axil_wready && s_axil_arready, "ready low on an idle port");
+    first_taken = 1'b0;
+    read_take   = 0;
+    fork
+      // Offer three writes of SCRATCH back to back
+      begin
+        s_axil_awaddr  <= A_SCRATCH;
+        s_axil_awvalid <= 1'b1;
+        s_axil_wstrb   <= 4'hF;
+        s_axil_wvalid  <= 1'b1;
+        for (int i = 0; i < 3; i++) begin
+          int unsigned waited;
+          s_axil_wdata <= 32'h1111_1111 * (i + 1);
+          waited = 0;
+          do begin
+            @(posedge clk);
+            waited++;
+          end while (!(s_axil_awready && s_axil_wready) && waited < 200);
+          write_take[i] = cycle;
+          first_taken   = 1'b1;
+          check(waited < 200, $sformatf("write %0d of 3 not taken", i + 1));
+          check(i != 0 || waited == 1, "first write not taken in the cycle it was offered");
+        end
+        s_axil_awvalid <= 1'b0;
+        s_axil_wvalid  <= 1'b0;
+      end
+
+      // Offer a read once the first write is in
+      begin
+        int unsigned waited;
+        wait (first_taken);
+        s_axil_araddr  <= A_SCRATCH;
+        s_axil_arvalid <= 1'b1;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!s_axil_arready && waited < 200);
+        read_take = cycle;
+        s_axil_arvalid <= 1'b0;
+      end
+
+      // Hold the responses off for a while, then take them in order
+      begin
+        int unsigned b_count;
+        bit r_seen;
+        wait (first_taken);
+        wait_cycles(8);
+        s_axil_bready <= 1'b1;
+        s_axil_rready <= 1'b1;
+        b_count = 0;
+        r_seen  = 1'b0;
+        for (int waited = 0; waited < 400 && !(b_count == 3 && r_seen); waited++) begin
+          @(posedge clk);
+          if (s_axil_bvalid && s_axil_bready && b_count < 3) begin
+            b_cycle[b_count] = cycle;
+            b_resp[b_count]  = s_axil_bresp;
+            b_count++;
+          end
+          if (s_axil_rvalid && s_axil_rready) begin
+            r_cycle = cycle;
+            r_data  = s_axil_rdata;
+            r_resp  = s_axil_rresp;
+            r_seen  = 1'b1;
+          end
+        end
+        s_axil_bready <= 1'b0;
+        s_axil_rready <= 1'b0;
+        check(b_count == 3 && r_seen, $sformatf(
+              "%0d write and %0d read responses of 3 and 1", b_count, r_seen));
+      end
+    join
+    check(write_take[1] < b_cycle[0], "second write not held while the first was served");
+    check(write_take[2] > b_cycle[0], "third write taken while the holding registers were full");
+    check(read_take < b_cycle[0], "read not held while the first write was served");
+    check(b_cycle[0] < b_cycle[1] && b_cycle[1] < b_cycle[2] && b_cycle[2] < r_cycle,
+          "held read served before a held write");
+    check(
+        b_resp[0] == AXI_RESP_OKAY && b_resp[1] == AXI_RESP_OKAY && b_resp[2] == AXI_RESP_OKAY &&
+          r_resp == AXI_RESP_OKAY,
+        "responses of the held requests");
+    check(r_data == 32'h3333_3333, $sformatf("held read returns 0x%08h, expected 0x33333333", r_data
+          ));
+    reg_expect(A_SCRATCH, 32'h3333_3333, "SCRATCH after the held writes");
+  endtask
+
   task automatic test_config_lock();
     $display("[%0d] buffer registers locked while enabled", cycle);
     reg_write(A_DMA_CTRL, 32'h31);
@@ -1697,12 +1817,15 @@ module tb_host;
     w_ready_pct = 100;
     b_delay_max = 2;
 
-    // Offer a read in the first cycle out of reset
+    // Offer a read in the first cycle out of reset, which the registered ready takes a cycle later
     s_axil_araddr  <= A_SCRATCH;
     s_axil_arvalid <= 1'b1;
     rst_n          <= 1'b1;
     @(posedge clk);
-    check(s_axil_arready, "read not accepted in the first cycle after reset");
+    check(!s_axil_arready && !s_axil_awready && !s_axil_wready,
+          "ready high in the first cycle after reset");
+    @(posedge clk);
+    check(s_axil_arready, "read not accepted in the second cycle after reset");
     s_axil_arvalid <= 1'b0;
     s_axil_rready  <= 1'b1;
     do @(posedge clk); while (!s_axil_rvalid);
@@ -1755,6 +1878,7 @@ module tb_host;
     test_unmapped();
     test_no_acquisition();
     test_same_cycle();
+    test_held_requests();
     test_config_lock();
     test_fifo_full();
     test_surface_share();
