@@ -217,6 +217,8 @@ module bbp_host
   assign read_start = port_free && ar_held && !write_start;
 
   // Keep what the port cannot start yet, and take more only into an empty register
+  // Each ready output has its own flop beside the full flag, so the port is driven from a
+  // register with no gate between.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_full_q <= 1'b0;
