@@ -106,6 +106,8 @@ module bbp_host_dma
   logic                          w_send;
   logic                          b_take;
   logic                          bready_q;
+  logic         [   COUNT_W-1:0] outstanding_q;
+  logic         [   COUNT_W-1:0] b_count_q;
 
   // Write data skid buffer
   logic                          w_out_valid_q;
@@ -116,8 +118,6 @@ module bbp_host_dma
   logic                          w_skid_last_q;
   logic                          w_send_last;
   logic                          w_out_free;
-  logic         [   COUNT_W-1:0] outstanding_q;
-  logic         [   COUNT_W-1:0] b_count_q;
 
   rq_entry_t    [  RQ_DEPTH-1:0] rq_q;
   logic         [  RQ_PTR_W-1:0] rq_wr_q;
