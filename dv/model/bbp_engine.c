@@ -1,5 +1,6 @@
 /* Bobr-BBP engine model: slices, latch and records */
 
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -135,7 +136,7 @@ bbp_engine *bbp_engine_create(bbp_model *model) {
   engine->fe_word_breaks = 0;
   for (int c = 0; c < BBP_CHANNELS; c++) {
     engine->channels[c].stop_block = -1;
-    engine->channels[c].stop_expect = -1;
+    engine->channels[c].design_done = -1;
     engine->channels[c].stop_seen = -1;
     engine->channels[c].stop_open = -1;
     engine->channels[c].start_sample = -1;
@@ -382,29 +383,35 @@ static const int8_t *tap_value_at(const bbp_channel *ch, long long step) {
 
 /* Dumps */
 
-/* Return the time index at which the loop engine takes the dump of a boundary. Block k is
- * replayed while block k + 1 is written, round r starts about 472 samples of time after the
- * block, a round reads nine samples per sample period, and the update itself takes a few. */
-static long long loop_time(int channel, long long boundary) {
-  long long block = boundary / BBP_BLOCK_SAMPLES;
-  long long position = boundary % BBP_BLOCK_SAMPLES;
-  long long round_start = BBP_BLOCK_SAMPLES * (block + 1) + 472 * (channel % 8);
-  return round_start + position / 9 + 20 + BBP_LOOP_SLACK;
+/* Return the last sample the slice can reach while a dump waits for the loop engine, which is
+ * before the step of the next boundary, because the code period is at least 8,192 samples. */
+static long long dump_limit(const bbp_dump *dump) {
+  return dump->boundary_time + 8192 - BBP_TAP_LINE;
+}
+
+/* Return the time at which the loop engine takes a dump. With the design's reports, a full
+ * update waits for the report of its dump, while a flagged or stale dump changes nothing but its
+ * record and is taken at once. Without them the engine takes each dump as late as the slice
+ * allows. */
+static long long dump_due(const bbp_engine *engine, const bbp_channel *ch, const bbp_dump *dump) {
+  if (!engine->design_reports) return dump_limit(dump);
+  int stale = dump->gen != ch->loop_gen || ch->loop_state == BBP_LOOP_STOPPED;
+  if (stale || (dump->flags & 0xe) || dump->boundary_time <= ch->design_done) {
+    return dump->boundary_time;
+  }
+  return LLONG_MAX;
 }
 
 /* Run the loop engine on the queued dumps of a channel due by time now, or with a boundary
  * before limit. Returns 1 when the next dump waits for the design's decision on a command. */
 static int loop_process(bbp_engine *engine, int channel, long long now, long long limit) {
   bbp_channel *ch = &engine->channels[channel];
-  while (ch->loop_count > 0 &&
-         (ch->loop_due[0] <= now || ch->loop_queue[0].boundary_time < limit)) {
+  while (ch->loop_count > 0 && (dump_due(engine, ch, &ch->loop_queue[0]) <= now ||
+                                ch->loop_queue[0].boundary_time < limit)) {
     bbp_dump dump = ch->loop_queue[0];
     ch->loop_blocked = bbp_loop_dump(engine, channel, &dump);
     if (ch->loop_blocked) return 1;
-    for (int k = 1; k < ch->loop_count; k++) {
-      ch->loop_queue[k - 1] = ch->loop_queue[k];
-      ch->loop_due[k - 1] = ch->loop_due[k];
-    }
+    for (int k = 1; k < ch->loop_count; k++) ch->loop_queue[k - 1] = ch->loop_queue[k];
     ch->loop_count--;
   }
   return 0;
@@ -414,12 +421,6 @@ static int loop_catch_up(bbp_engine *engine, int channel, long long now) {
   return loop_process(engine, channel, now, -1);
 }
 
-/* Return the last sample the slice can reach while a dump waits for a decision, which is before
- * the step of the next boundary, because the code period is at least 8,192 samples. */
-static long long blocked_limit(const bbp_channel *ch) {
-  return ch->loop_queue[0].boundary_time + 8192 - BBP_TAP_LINE;
-}
-
 /* Count the channels whose loop waits for the design's decision on a command */
 int bbp_engine_waiting(const bbp_engine *engine) {
   int count = 0;
@@ -427,7 +428,7 @@ int bbp_engine_waiting(const bbp_engine *engine) {
     const bbp_channel *ch = &engine->channels[c];
     if (ch->loop_blocked) count++;
   }
-  return count;
+  return count + engine->meas_waiting;
 }
 
 /* Take the queued dumps of a channel one by one while its command is pending and the design's
@@ -472,11 +473,7 @@ static void emit_dump(bbp_engine *engine, int channel, int overrun) {
   ch->dump_count++;
 
   /* Hand it to the loop engine when replay has produced it */
-  if (ch->loop_count < BBP_LOOP_QUEUE) {
-    ch->loop_queue[ch->loop_count] = dump;
-    ch->loop_due[ch->loop_count] = loop_time(channel, dump.boundary_time);
-    ch->loop_count++;
-  }
+  if (ch->loop_count < BBP_LOOP_QUEUE) ch->loop_queue[ch->loop_count++] = dump;
 }
 
 int bbp_engine_dump_next(bbp_engine *engine, int channel) {
@@ -830,7 +827,7 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
         continue;
       }
       if (latch > n && latch < next) next = latch;
-      long long due = ch->loop_count > 0 ? ch->loop_due[0] : -1;
+      long long due = ch->loop_count > 0 ? dump_due(engine, ch, &ch->loop_queue[0]) : -1;
       if (due > n && due < next) next = due;
       if (next > target) next = target;
       if (next == n) next = n + 1;
@@ -842,9 +839,13 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
      * that needs an entry still waiting for a decision */
     long long end = (n / BBP_BLOCK_SAMPLES + 1) * BBP_BLOCK_SAMPLES;
     if (end > target) end = target;
-    if (loop_catch_up(engine, channel, n)) {
-      long long limit = blocked_limit(ch);
-      if (n >= limit) return 1;
+    loop_catch_up(engine, channel, n);
+    if (ch->loop_count > 0) {
+      long long limit = dump_limit(&ch->loop_queue[0]);
+      if (n >= limit) {
+        ch->loop_blocked = 1;
+        return 1;
+      }
       if (end > limit) end = limit;
     }
     if (end > engine->fe_time || n < engine->fe_time - (long long)BBP_HIST_SIZE) {
@@ -855,8 +856,10 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
     long long latch = channel_latch(engine, ch);
     long long m;
     for (m = n; m < end; m++) {
-      if (ch->loop_count > 0 && ch->loop_due[0] <= m && loop_catch_up(engine, channel, m)) {
-        if (m >= blocked_limit(ch)) {
+      if (ch->loop_count > 0) {
+        loop_catch_up(engine, channel, m);
+        if (ch->loop_count > 0 && m >= dump_limit(&ch->loop_queue[0])) {
+          ch->loop_blocked = 1;
           ch->time = m;
           return 1;
         }
@@ -963,6 +966,7 @@ static long long meas_done_time(long long latch) {
 }
 
 static void meas_poll(bbp_engine *engine) {
+  engine->meas_waiting = 0;
   while (engine->meas_enable) {
     if (engine->meas_last >= 0 && engine->meas_emitted > engine->meas_last) {
       engine->meas_enable = 0;
@@ -974,10 +978,19 @@ static void meas_poll(bbp_engine *engine) {
       if (engine->channels[c].time <= done) return;
     }
 
-    /* Take every dump up to the latch block, as done_block guarantees */
+    /* Take every dump up to the latch block, as done_block guarantees. With the design's
+     * reports the set waits until every such dump has been reported, so that no dump is taken
+     * ahead of a command written before the design took it. */
     long long block_end = BBP_BLOCK_SAMPLES * (latch / BBP_BLOCK_SAMPLES + 1);
+    engine->meas_waiting = 0;
     for (int c = 0; c < BBP_CHANNELS; c++) {
-      if (loop_process(engine, c, engine->channels[c].time, block_end)) return;
+      bbp_channel *ch = &engine->channels[c];
+      long long limit = engine->design_reports ? -1 : block_end;
+      if (loop_process(engine, c, ch->time, limit)) return;
+      if (ch->loop_count > 0 && ch->loop_queue[0].boundary_time < block_end) {
+        engine->meas_waiting = 1;
+        return;
+      }
     }
     emit_meas_set(engine, engine->meas_emitted);
     engine->meas_emitted++;
@@ -1063,13 +1076,13 @@ int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long samp
     bbp_channel *ch = &engine->channels[channel];
     if (pull_others(engine, sample_time) < 0) return -1;
 
-    /* Take the dump of this boundary now rather than run the channel on to its estimated time,
-     * which may lie past the time base and so ahead of the next command write */
+    /* Take the dump of this boundary now, because its record shows that the design has taken
+     * it. A record that the model places later is looked for up to two blocks on. */
     if (bbp_engine_pending(engine, type, channel) == 0) {
       if (advance_channel(engine, channel, sample_time + 1) < 0) return -1;
       loop_process(engine, channel, -1, sample_time + 1);
     }
-    long long limit = loop_time(channel, sample_time);
+    long long limit = sample_time + 2 * BBP_BLOCK_SAMPLES;
     while (bbp_engine_pending(engine, type, channel) == 0 && ch->time <= limit) {
       long long next = ch->time + 1;
       int progress = advance_channel(engine, channel, next);
@@ -1098,7 +1111,8 @@ int bbp_engine_start(bbp_engine *engine, int channel, long long time_index, long
   bbp_channel *ch = &engine->channels[channel];
   if (ch->cmd_pending) return -4;
   if (ch->time > 4092 * start_block) return -2;
-  if (ch->cfg.code_div == 0 || ch->cfg.band == 3 || start_block < time_index / 4092 + 2) {
+  int early = engine->restore_block >= 0 && start_block < engine->restore_block + 2;
+  if (ch->cfg.code_div == 0 || ch->cfg.band == 3 || early) {
     ch->cmd_last_op = BBP_CMD_START;
     ch->cmd_last_result = 3;
     ch->cmd_last_by_update = 0;
@@ -1128,6 +1142,14 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
   if (!strcmp(kind, "stopped")) {
     if (engine->loop_only) return -1;
     return bbp_loop_stopped(engine, channel, value);
+  }
+
+  /* Record the boundary of the latest update that the design passed to the lock engine */
+  if (!strcmp(kind, "updated")) {
+    if (engine->loop_only) return -1;
+    if (value > ch->design_done) ch->design_done = value;
+    loop_catch_up(engine, channel, ch->time);
+    return 0;
   }
 
   if (!strcmp(kind, "stop")) opcode = BBP_CMD_STOP;

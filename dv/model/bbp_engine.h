@@ -20,9 +20,7 @@ extern "C" {
 #define BBP_TRAIL_SAMPLES (3 * 4092)
 #define BBP_LOOP_QUEUE 16
 
-/* Samples added to the estimated time at which the loop takes a dump, so that the model takes
- * it after the design and a command written in between is still open for the design's choice */
-#define BBP_LOOP_SLACK 600
+#define BBP_STOP_KEEP 4
 
 /* How far a channel of the model may have run past the time of a command write. A record check
  * or a measurement set can take the model up to two blocks past the time base, and a command
@@ -231,7 +229,8 @@ typedef struct {
   int slice_gen;
   long long start_sample;
   long long stop_block;
-  long long stop_expect;
+  long long stop_expect[BBP_STOP_KEEP];
+  int stop_expect_count;
   long long stop_seen;
   long long stop_open;
   long long stop_open_write;
@@ -284,11 +283,11 @@ typedef struct {
   int boundary_ovl;
   int boundary_seq;
 
-  /* Dumps waiting for the loop engine, with the time it takes them */
+  /* Dumps waiting for the loop engine, and the latest boundary whose update the design reported */
   bbp_dump loop_queue[BBP_LOOP_QUEUE];
-  long long loop_due[BBP_LOOP_QUEUE];
   int loop_count;
   int loop_blocked;
+  long long design_done;
 
   /* Dumps kept for the API */
   bbp_dump dumps[BBP_DUMP_KEEP];
@@ -314,6 +313,8 @@ struct bbp_engine {
   long long fe_time;
   int fe_word_breaks;
   long long restore_block;
+  int design_reports;
+  int meas_waiting;
 
   /* Measurement latch */
   int meas_enable;
@@ -374,6 +375,7 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump);
 int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index);
 int bbp_loop_stopped(bbp_engine *engine, int channel, long long block);
 long long bbp_loop_stop_open(const bbp_engine *engine, int channel);
+long long bbp_loop_stop_unseen(const bbp_engine *engine, int channel);
 void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch, int opcode);
 int bbp_loop_report(bbp_engine *engine, int channel, long long status, long long epoch);
 void bbp_engine_error(bbp_engine *engine, const char *text);

@@ -300,7 +300,16 @@ static void stop_served(bbp_engine *engine, int channel, long long block) {
              channel, block, ch->stop_seen);
     bbp_engine_error(engine, text);
   }
-  ch->stop_expect = ch->stop_seen >= 0 ? -1 : block;
+  if (ch->stop_seen < 0) {
+    if (ch->stop_expect_count < BBP_STOP_KEEP) {
+      ch->stop_expect[ch->stop_expect_count++] = block;
+    } else {
+      snprintf(text, sizeof(text),
+               "channel %d: %d stops served without one on the round interface", channel,
+               ch->stop_expect_count + 1);
+      bbp_engine_error(engine, text);
+    }
+  }
   ch->stop_seen = -1;
   stop_running(engine, channel, block);
 }
@@ -327,14 +336,16 @@ int bbp_loop_stopped(bbp_engine *engine, int channel, long long block) {
     stop_running(engine, channel, block);
     return 0;
   }
-  if (ch->stop_expect >= 0) {
-    if (ch->stop_expect != block) {
+  if (ch->stop_expect_count > 0) {
+    long long expect = ch->stop_expect[0];
+    if (expect != block) {
       snprintf(text, sizeof(text),
                "channel %d: stop served for block %lld, the scheduler stopped it at block %lld",
-               channel, ch->stop_expect, block);
+               channel, expect, block);
       bbp_engine_error(engine, text);
     }
-    ch->stop_expect = -1;
+    for (int k = 1; k < ch->stop_expect_count; k++) ch->stop_expect[k - 1] = ch->stop_expect[k];
+    ch->stop_expect_count--;
     return 0;
   }
   if (ch->cmd_pending && ch->cmd_kind == BBP_CMD_STOP && ch->stop_seen < 0) {
@@ -345,6 +356,13 @@ int bbp_loop_stopped(bbp_engine *engine, int channel, long long block) {
            channel, block);
   bbp_engine_error(engine, text);
   return 0;
+}
+
+/* Return the block of the oldest stop served by an update that the round monitor has not shown,
+ * or -1 */
+long long bbp_loop_stop_unseen(const bbp_engine *engine, int channel) {
+  const bbp_channel *ch = &engine->channels[channel];
+  return ch->stop_expect_count > 0 ? ch->stop_expect[0] : -1;
 }
 
 /* Return the start block of a stop served at once whose restore is not known yet, or -1 */
@@ -444,8 +462,8 @@ void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch,
   d->epoch = epoch;
   d->opcode = opcode & 7;
 
-  /* The model takes a dump at an estimated time that follows the design's own. A command served
-   * by a dump that the model had already taken shows here rather than as a wrong record. */
+  /* The model takes a dump before a command write only when the design has reported its update
+   * by then. A command served by such a dump shows here rather than as a wrong record. */
   if (d->opcode && ch->cmd_pending && ch->taken_valid && d->gen == ch->taken_gen &&
       (int32_t)(ch->taken_epoch - epoch) >= 0) {
     char text[192];
@@ -476,6 +494,14 @@ int bbp_loop_report(bbp_engine *engine, int channel, long long status, long long
   if (!ch->cmd_pending) return 0;
   if (ch->cmd_undecided && !by_update) return bbp_loop_stop_at_once(engine, channel, ch->cmd_time);
   if (by_update) {
+    int gen = (int)((status >> 16) & 15);
+    if (ch->taken_valid && gen == ch->taken_gen && (int32_t)(ch->taken_epoch - (uint32_t)epoch) >= 0) {
+      char text[192];
+      snprintf(text, sizeof(text),
+               "channel %d: command %d served at epoch %u, which the model took before the write",
+               channel, ch->cmd_kind, (uint32_t)epoch);
+      bbp_engine_error(engine, text);
+    }
     ch->cmd_undecided = 0;
     ch->report_valid = 1;
     ch->report_gen = (int)((status >> 16) & 15);

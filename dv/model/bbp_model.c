@@ -242,6 +242,8 @@ int bbp_model_core_reset(void *handle, long long gen_index) {
   if (model == NULL || gen_index < 0) return -1;
   bbp_engine_free(model->engine);
   model->engine = bbp_engine_create(model);
+  if (model->engine == NULL) return -1;
+  model->engine->design_reports = model->design_reports;
   model->map_count = 0;
   model->observed_beats = 0;
   return bbp_model_time_map(model, 0, gen_index);
@@ -363,6 +365,23 @@ long long bbp_model_dump_get(void *handle, const char *field, int corr) {
   return bbp_engine_dump_get(model->engine, field, corr);
 }
 
+/* Design reports */
+
+int bbp_model_design_reports(void *handle, int enable) {
+  bbp_model *model = MODEL(handle);
+  if (model == NULL) return -1;
+  model->design_reports = enable != 0;
+  model->engine->design_reports = model->design_reports;
+  return 0;
+}
+
+int bbp_model_restore(void *handle, long long block) {
+  bbp_model *model = MODEL(handle);
+  if (model == NULL || block < 0) return -1;
+  if (block > model->engine->restore_block) model->engine->restore_block = block;
+  return 0;
+}
+
 /* Loop unit runs */
 
 int bbp_model_loop_only(void *handle, int enable) {
@@ -458,7 +477,7 @@ long long bbp_model_status(void *handle, int channel, const char *field) {
   bbp_model *model = MODEL(handle);
   if (model == NULL || field == NULL || channel < 0 || channel >= BBP_CHANNELS) return -1;
   if (!strcmp(field, "stop_open")) return bbp_loop_stop_open(model->engine, channel);
-  if (!strcmp(field, "stop_unseen")) return model->engine->channels[channel].stop_expect;
+  if (!strcmp(field, "stop_unseen")) return bbp_loop_stop_unseen(model->engine, channel);
   bbp_engine_settle(model->engine, channel);
   return bbp_loop_status(model->engine, channel, field);
 }

@@ -121,8 +121,9 @@ int bbp_model_loop_profile_set(void *model, int profile, const char *field, long
 int bbp_model_channel_set(void *model, int channel, const char *field, long long value);
 
 /* Start a channel by command written at time_index. Returns 0, -2 if the model has already run
- * past time_index, -3 if the start is refused (D is 0, band 3, or start_block less than two blocks
- * after the block of time_index) and -4 if a command is pending. */
+ * past time_index or the start block, -3 if the start is refused (D is 0, band 3, or start_block
+ * less than the block of the latest restore given by bbp_model_restore plus 2) and -4 if a command
+ * is pending. */
 int bbp_model_channel_start(void *model, int channel, long long time_index, long long start_block,
                             int code_chip, long long code_frac, int ovl_index, long long carr_fcw);
 
@@ -131,13 +132,17 @@ int bbp_model_channel_start(void *model, int channel, long long time_index, long
  * tell the model that the scheduler coasts the channel over block value (kind coast, before any
  * record of that block is checked).
  * Kind stopped tells the model that the scheduler asserted stop for the channel at
- * the restore of block value, as a monitor of the round interface sees it.
+ * the restore of block value, as a monitor of the round interface sees it. Kind updated tells it
+ * that the design has passed the update of the channel's dump with boundary time value to the
+ * lock engine, as a monitor of the lock interface sees it.
  * Returns 0 if it is pending, 1 if done at once, 2 if rejected, -2 if the model has already run
- * past time_index and -4 if a command is pending. The model takes the dump of boundary b no
- * earlier than 4092 (k + 1) + 472 r + (b mod 4092) / 9 + 620, with k the block of b and r the
- * channel's round. Which update serves a pending command is the design's choice, read from the
- * correlation record of each update (or from bbp_model_command_report), and the model applies the
- * command at that update. A stop served by the update of a dump in block k stops the channel at
+ * past time_index and -4 if a command is pending. With design reports on (see
+ * bbp_model_design_reports), the model takes a dump that gives a full update only once the design
+ * has reported it, its record is checked or a measurement set needs it, so that every dump
+ * reported before a command write is taken before the command and every later one is open to it.
+ * Without them it takes each dump as late as the slice allows. Which update serves a pending
+ * command is the design's choice, read from the correlation record of each update (or from
+ * bbp_model_command_report), and the model applies the command at that update. A stop served by the update of a dump in block k stops the channel at
  * block k + 1. A stop served at once to a started channel stops it at the block that the round
  * monitor reports (see bbp_model_status field stop_open), and the start block itself means that
  * the start was cancelled. A choice outside the window of the command timing table, a
@@ -147,6 +152,14 @@ int bbp_model_channel_start(void *model, int channel, long long time_index, long
  * bbp_model_waiting). */
 int bbp_model_command(void *model, int channel, long long time_index, const char *kind,
                       long long value, long long value2);
+
+/* Let the model take full updates only as the design reports them (1), for runs against the
+ * design. The setting survives bbp_model_core_reset. */
+int bbp_model_design_reports(void *model, int enable);
+
+/* Tell the model the block of the latest restore that the round monitor saw since the last core
+ * reset. It decides which start blocks the loop engine refuses. */
+int bbp_model_restore(void *model, long long block);
 
 /* Tell the model the CMD_STATUS and CMD_EPOCH that a channel shows once its command has
  * completed, for channels without correlation records and for a stop that met a starting channel

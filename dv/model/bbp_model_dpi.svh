@@ -78,6 +78,8 @@ import "DPI-C" function int bbp_model_lock_query(input chandle model, input int 
                                                  input longint time_index);
 import "DPI-C" function longint bbp_model_lock_field(input chandle model, input string field);
 
+import "DPI-C" function int bbp_model_design_reports(input chandle model, input int enable);
+import "DPI-C" function int bbp_model_restore(input chandle model, input longint block);
 import "DPI-C" function int bbp_model_command_report(input chandle model, input int channel,
                                                      input longint status, input longint epoch);
 import "DPI-C" function int bbp_model_ready(input chandle model, input int rec_type,

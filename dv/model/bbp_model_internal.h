@@ -214,6 +214,7 @@ typedef struct {
   long long map_gen[64];
   int map_count;
   bbp_engine *engine;
+  int design_reports;
   bbp_analytic analytic;
   uint32_t observed[BBP_REC_MAX_BEATS][4];
   int observed_beats;

@@ -1603,6 +1603,127 @@ static void test_stop_by_update(void) {
   bbp_model_destroy(model);
 }
 
+/* Full updates taken as the design reports them */
+
+static long long last_dump(void *model, int ch, const char *field) {
+  long long value = -1;
+  while (bbp_model_dump_next(model, ch) == 1) value = bbp_model_dump_get(model, field, 0);
+  return value;
+}
+
+static void *reported_model(long long seed, int ch, long long t1) {
+  void *model = command_model(seed, ch);
+  long long frac = (long long)(0.1 * 281474976710656.0);
+  bbp_model_design_reports(model, 1);
+  check(bbp_model_channel_start(model, ch, 100, 6, 3735, frac, 0, 0) == 0, "start");
+  bbp_model_run_to(model, t1 + 3 * 4092);
+  long long boundary = last_dump(model, ch, "boundary_time");
+  check(bbp_model_command(model, ch, t1 + 3 * 4092, "updated", boundary, 0) == 0, "first report");
+  return model;
+}
+
+static void test_design_reports(void) {
+  printf("design reports: a full update is taken once the design has reported it\n");
+  const int ch = 12;
+  const long long t1 = 4092 * 9 + 2000;
+  const long long t2 = t1 + 4092 * 40;
+  const long long write = t2 + 4092 + 100;
+
+  /* Hold the first update at the slice's limit until its report */
+  void *model = command_model((long long)SEED_NOISE + 23, ch);
+  long long frac = (long long)(0.1 * 281474976710656.0);
+  bbp_model_design_reports(model, 1);
+  check(bbp_model_channel_start(model, ch, 100, 6, 3735, frac, 0, 0) == 0, "start");
+  bbp_model_run_to(model, t1 + 3 * 4092);
+  long long state = (bbp_model_status(model, ch, "cmd_status") >> 20) & 3;
+  printf("  before the report: waiting %d, state %lld\n", bbp_model_waiting(model), state);
+  check(bbp_model_waiting(model) == 1 && state == 1, "unreported update holds the channel");
+  long long boundary = last_dump(model, ch, "boundary_time");
+  check(boundary / 4092 == 9, "first boundary in block 9");
+  check(bbp_model_command(model, ch, t1 + 3 * 4092, "updated", boundary - 1, 0) == 0,
+        "report of an earlier boundary");
+  bbp_model_run_to(model, t1 + 3 * 4092);
+  check(bbp_model_waiting(model) == 1, "report of an earlier boundary leaves the update waiting");
+  check(bbp_model_command(model, ch, t1 + 3 * 4092, "updated", boundary, 0) == 0, "report taken");
+  bbp_model_run_to(model, t1 + 3 * 4092);
+  state = (bbp_model_status(model, ch, "cmd_status") >> 20) & 3;
+  check(bbp_model_waiting(model) == 0 && state == 2, "reported update taken, channel running");
+  bbp_model_destroy(model);
+
+  /* An update reported before the write is not open to the command */
+  model = reported_model((long long)SEED_NOISE + 23, ch, t1);
+  bbp_model_run_to(model, t2 + 4092);
+  bbp_model_dump_next(model, ch);
+  long long epoch2 = bbp_model_dump_get(model, "epoch", 0);
+  long long t2_seen = bbp_model_dump_get(model, "boundary_time", 0);
+  int gen = (int)bbp_model_shadow_get(model, ch, "gen");
+  check(t2_seen / 4092 == t2 / 4092, "second boundary 40 blocks after the first");
+  check(bbp_model_command(model, ch, write, "updated", t2_seen, 0) == 0, "second report");
+  check(bbp_model_command(model, ch, write, "retune", 7000000, 0) == 0, "retune pending");
+  check(bbp_model_error(model)[0] == '\0', "no error before the design's choice");
+  bbp_model_command_report(model, ch, (1 << 22) | (gen << 16) | (3 << 4) | (1 << 8), epoch2);
+  const char *error = bbp_model_error(model);
+  printf("  served by the update reported before the write: %s", error);
+  check(strstr(error, "took before the write") != NULL, "update reported before the write refused");
+  bbp_model_destroy(model);
+
+  /* An update reported after the write is open to it */
+  model = reported_model((long long)SEED_NOISE + 23, ch, t1);
+  bbp_model_run_to(model, t2 + 4092);
+  bbp_model_dump_next(model, ch);
+  epoch2 = bbp_model_dump_get(model, "epoch", 0);
+  t2_seen = bbp_model_dump_get(model, "boundary_time", 0);
+  gen = (int)bbp_model_shadow_get(model, ch, "gen");
+  check(bbp_model_command(model, ch, write, "retune", 7000000, 0) == 0, "retune pending");
+  check(bbp_model_command(model, ch, write + 500, "updated", t2_seen, 0) == 0,
+        "report after the write");
+  bbp_model_run_to(model, t2 + 3 * 4092);
+  check(bbp_model_waiting(model) == 1, "update waits for the design's choice");
+  bbp_model_command_report(model, ch, (1 << 22) | (gen << 16) | (3 << 4) | (1 << 8), epoch2);
+  bbp_model_run_to(model, t2 + 3 * 4092);
+  long long status = bbp_model_status(model, ch, "cmd_status");
+  printf("  served by the update reported after the write: CMD_STATUS %08llx, FCW %lld\n", status,
+         bbp_model_shadow_get(model, ch, "carr_fcw"));
+  check(bbp_model_waiting(model) == 0 && bbp_model_error(model)[0] == '\0', "choice accepted");
+  check(status == ((3 << 4) | (1 << 8) | (gen << 16) | (2 << 20) | (1 << 22) | (2 << 24)),
+        "retune done by the update of sequence number 2");
+  check(bbp_model_shadow_get(model, ch, "carr_fcw") == 7000000, "retune applied at that update");
+  bbp_model_destroy(model);
+}
+
+/* Start blocks against the latest restore */
+
+static void test_start_restore(void) {
+  printf("start refusal: the start block is compared with the latest restore's block plus 2\n");
+  const int ch = 3;
+  const long long write = 4092LL * 20 + 5;
+  void *model = command_model((long long)SEED_NOISE + 29, ch);
+  check(bbp_model_channel_start(model, ch, write, 21, 0, 0, 0, 0) == 0,
+        "no restore since reset: a start one block ahead accepted");
+  bbp_model_destroy(model);
+
+  model = command_model((long long)SEED_NOISE + 29, ch);
+  bbp_model_restore(model, 18);
+  check(bbp_model_channel_start(model, ch, write, 21, 0, 0, 0, 0) == 0,
+        "start three blocks after the latest restore, one after the write's, accepted");
+  bbp_model_destroy(model);
+
+  model = command_model((long long)SEED_NOISE + 29, ch);
+  bbp_model_restore(model, 20);
+  int refused = bbp_model_channel_start(model, ch, write, 21, 0, 0, 0, 0);
+  long long status = bbp_model_status(model, ch, "cmd_status");
+  printf("  start at block 21 after a restore of block 20: %d, CMD_STATUS %08llx\n", refused, status);
+  check(refused == -3 && status == ((1 << 4) | (3 << 8)), "start one block after the restore refused");
+  check(bbp_model_channel_start(model, ch, write, 22, 0, 0, 0, 0) == 0,
+        "start two blocks after the restore accepted");
+  bbp_model_core_reset(model, 0);
+  bbp_model_channel_set(model, ch, "code_len", 4092);
+  bbp_model_channel_set(model, ch, "code_div", 1540);
+  check(bbp_model_channel_start(model, ch, 5, 1, 0, 0, 0, 0) == 0,
+        "after a core reset no restore is known");
+  bbp_model_destroy(model);
+}
+
 /* Acquisition truth */
 
 /* Resample 4 ms of band 0 as the acquisition engine does (mixing in floating point), correlate
@@ -1958,6 +2079,8 @@ int main(void) {
   test_stop_before_update();
   test_stop_by_update();
   test_stop_seen_first();
+  test_design_reports();
+  test_start_restore();
   test_acq_truth();
   test_secondary();
   test_cboc_prompt();

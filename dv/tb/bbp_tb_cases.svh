@@ -414,6 +414,7 @@ class tb_cases;
   task automatic compare_cmd_status(int unsigned channel, string what);
     logic [31:0] status;
     longint expected;
+    env.feed_monitors();
     void'(bbp_model_run_to(env.model, env.time_now()));
     expected = bbp_model_status(env.model, int'(channel), "cmd_status");
     env.rd(fw.page(channel) + R_CMD_STATUS, status);

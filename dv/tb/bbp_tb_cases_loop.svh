@@ -514,6 +514,7 @@
   task automatic compare_lock_register(int unsigned channel, logic [19:0] offset, string field);
     logic [31:0] value;
     longint expected;
+    env.feed_monitors();
     void'(bbp_model_run_to(env.model, env.time_now() - 3 * 4092));
     env.rd(fw.page(channel) + offset, value);
     expected = bbp_model_status(env.model, int'(channel), field);

@@ -62,6 +62,7 @@ class tb_env;
 
     if (!$value$plusargs("sample_sync_edges=%d", sample_sync_edges)) sample_sync_edges = 2;
     model = bbp_model_create(longint'(seed), int'(num_bands));
+    void'(bbp_model_design_reports(model, 1));
     axil = new(axil_vif);
     mem = new(axi_vif);
     rf = new(pins, model, num_bands);
@@ -189,7 +190,9 @@ class tb_env;
     time_of_gen0 = -gen_first;
     breaks.delete();
     tb_log::check(bbp_model_core_reset(model, gen_first) >= 0, "model refused the core reset");
-    foreach (stops_fed[channel]) stops_fed[channel] = pins.stops[channel];
+    stop_events_read = pins.stop_events;
+    foreach (stop_queue[channel]) stop_queue[channel].delete();
+    foreach (updates_fed[channel]) updates_fed[channel] = pins.updates[channel];
     tb_log::note($sformatf(
                  "after the core reset, time index 0 is sample %0d, generator sample %0d",
                  sample_number,
@@ -261,8 +264,10 @@ class tb_env;
     wr(R_DMA_CTRL, {24'd0, awcache, 4'd1});
   endtask
 
-  // Stops of the round interface already passed to the model, by channel
-  int unsigned stops_fed[MAX_CHANNELS];
+  // Stops taken from the round monitor, and updates of the lock interface passed to the model
+  int unsigned stop_events_read;
+  longint stop_queue[MAX_CHANNELS][$];
+  int unsigned updates_fed[MAX_CHANNELS];
 
   // Tell whether the scheduler has begun the restore of a round of a block
   function bit restore_passed(longint block, int unsigned round);
@@ -271,25 +276,39 @@ class tb_env;
     return pins.restore_round >= round;
   endfunction
 
-  // Pass the stops that the scheduler delivered to the model. A stop served at once to a started
-  // channel whose start restore went by without a start has cancelled that start.
+  // Pass the boundary of each channel's latest update to the model, which then takes every
+  // update up to it
+  function void feed_updates();
+    for (int unsigned channel = 0; channel < num_channels; channel++) begin
+      if (pins.updates[channel] == updates_fed[channel]) continue;
+      updates_fed[channel] = pins.updates[channel];
+      tb_log::check(bbp_model_command(model, int'(channel), time_now(), "updated",
+                                      longint'(pins.update_time[channel]), 0) >= 0, $sformatf(
+                    "model refused the update of channel %0d at %0d",
+                    channel,
+                    pins.update_time[channel]
+                    ));
+    end
+  endfunction
+
+  // Queue the stops that the scheduler delivered, by channel, and pass each to the model in order.
+  // A stop served at once to a started channel whose start restore went by without a start has
+  // cancelled that start.
   function void feed_stops();
+    tb_log::check(pins.stop_events - stop_events_read <= 256, $sformatf(
+                  "%0d stops outran the monitor's 256 entries", pins.stop_events - stop_events_read));
+    while (stop_events_read != pins.stop_events) begin
+      int unsigned entry = stop_events_read % 256;
+      stop_queue[pins.stop_channel[entry]].push_back(longint'(pins.stop_block[entry]));
+      stop_events_read++;
+    end
     for (int unsigned channel = 0; channel < num_channels; channel++) begin
       longint open;
-      if (pins.stops[channel] != stops_fed[channel]) begin
-        tb_log::check(pins.stops[channel] - stops_fed[channel] == 1, $sformatf(
-                      "channel %0d stopped %0d times between two record checks",
-                      channel,
-                      pins.stops[channel] - stops_fed[channel]
-                      ));
-        stops_fed[channel] = pins.stops[channel];
-        tb_log::note($sformatf("channel %0d stopped at block %0d", channel,
-                               pins.stop_block[channel]));
-        tb_log::check(bbp_model_command(model, int'(channel), time_now(), "stopped",
-                                        longint'(pins.stop_block[channel]), 0) >= 0, $sformatf(
-                      "model refused the stop of channel %0d at block %0d",
-                      channel,
-                      pins.stop_block[channel]
+      while (stop_queue[channel].size() > 0) begin
+        longint block = stop_queue[channel].pop_front();
+        tb_log::note($sformatf("channel %0d stopped at block %0d", channel, block));
+        tb_log::check(bbp_model_command(model, int'(channel), time_now(), "stopped", block, 0) >= 0,
+                      $sformatf("model refused the stop of channel %0d at block %0d", channel, block
                       ));
       end
       open = bbp_model_status(model, int'(channel), "stop_open");
@@ -300,6 +319,14 @@ class tb_env;
       tb_log::check(bbp_model_command(model, int'(channel), time_now(), "stopped", open, 0) >= 0,
                     $sformatf("model refused the cancelled start of channel %0d", channel));
     end
+  endfunction
+
+  // Bring the model up to what the monitors have seen: the updates first, because an update can
+  // serve the stop that a restore then delivers, then the latest restore and the stops
+  function void feed_monitors();
+    feed_updates();
+    if (pins.restores > 0) void'(bbp_model_restore(model, longint'(pins.restore_block)));
+    feed_stops();
   endfunction
 
   // Check the records published so far and hand the space back to the DMA
@@ -313,7 +340,8 @@ class tb_env;
       tb_log::fail($sformatf("DMA_WR_INDEX 0x%08h outside the buffer", write_index));
       return;
     end
-    feed_stops();
+    feed_monitors();
+    board.release_deferred();
     if (write_index == board.read_index) return;
     void'(board.consume(longint'(write_index)));
     wr(R_DMA_RD_INDEX, 32'(board.read_index));

@@ -374,6 +374,7 @@ class firmware;
     env.wr(base + 20'h118, {5'd0, 3'(ch.loop_profile), 6'd0, 2'(ch.band), 4'd0, 12'(ch.code_div)});
     command(channel, 1, resp);
     if (resp == AXI_RESP_OKAY) begin
+      env.feed_monitors();
       tb_log::check(bbp_model_channel_start(
                     env.model,
                     int'(channel),
@@ -392,6 +393,7 @@ class firmware;
   task automatic stop(input int unsigned channel, output logic [1:0] resp);
     command(channel, 2, resp);
     if (resp == AXI_RESP_OKAY) begin
+      env.feed_monitors();
       tb_log::check(bbp_model_command(env.model, int'(channel), env.time_now(), "stop", 0, 0) >= 0,
                     "model refused a stop");
     end
@@ -404,6 +406,7 @@ class firmware;
     env.wr(page(channel) + 20'h114, {16'd0, fcw[47:32]});
     command(channel, 3, resp);
     if (resp == AXI_RESP_OKAY) begin
+      env.feed_monitors();
       tb_log::check(bbp_model_command(
                     env.model, int'(channel), env.time_now(), "retune", carr_fcw, 0) >= 0,
                     "model refused a retune");
@@ -422,6 +425,7 @@ class firmware;
     env.wr(page(channel) + R_ARG_OVERLAY, {8'd0, 8'(ch.int_periods), 4'd0, 12'(length)});
     command(channel, OP_SECONDARY, resp);
     if (resp == AXI_RESP_OKAY) begin
+      env.feed_monitors();
       tb_log::check(bbp_model_command(
                     env.model, int'(channel), env.time_now(), "secondary", epoch, longint'(index)
                     ) >= 0, "model refused a secondary-index command");
@@ -436,6 +440,7 @@ class firmware;
            5'd0, 3'(profile), 6'd0, 2'(ch.band), 4'd0, 12'(ch.code_div)});
     command(channel, OP_PROFILE, resp);
     if (resp == AXI_RESP_OKAY) begin
+      env.feed_monitors();
       tb_log::check(bbp_model_command(
                     env.model, int'(channel), env.time_now(), "profile", longint'(profile), 0) >= 0,
                     "model refused a profile switch");

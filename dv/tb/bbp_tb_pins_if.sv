@@ -25,14 +25,20 @@ interface bbp_tb_pins_if;
   longint unsigned                           coast_block   [256];
   logic            [MAX_SLICES-1:0]          coast_slices  [256];
 
-  // Latest restore, and the latest start and stop that a restore delivered to each channel
+  // Restores since the last core reset and the latest one, the latest start that a restore
+  // delivered to each channel, and every stop in the order of the restores that delivered them
   int unsigned                               restores;
   int unsigned                               restore_round;
   longint unsigned                           restore_block;
   int unsigned                               starts        [MAX_CHANNELS];
   longint unsigned                           start_block   [MAX_CHANNELS];
-  int unsigned                               stops         [MAX_CHANNELS];
-  longint unsigned                           stop_block    [MAX_CHANNELS];
+  int unsigned                               stop_events;
+  int unsigned                               stop_channel  [256];
+  longint unsigned                           stop_block    [256];
+
+  // Updates passed to the lock engine, and the boundary time of the latest, by channel
+  int unsigned                               updates       [MAX_CHANNELS];
+  longint unsigned                           update_time   [MAX_CHANNELS];
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */

@@ -112,33 +112,53 @@ module bbp_tb_top
   end
 
   // Record the starts and stops that each restore delivers. The fields are stable from the rise of
-  // restore, so the rising edge is enough.
+  // restore, so the rising edge is enough. Restores are counted from the last core reset.
   logic restore_before;
   initial begin
     pins.restores = 0;
-    foreach (pins.stops[c]) begin
-      pins.starts[c] = 0;
-      pins.stops[c]  = 0;
-    end
+    pins.stop_events = 0;
+    foreach (pins.starts[c]) pins.starts[c] = 0;
   end
   always @(posedge pins.clk) begin
+    int unsigned events;
+    int unsigned channel;
+    events = pins.stop_events;
     restore_before <= pins.rst_n === 1'b1 && dut.round_link.restore === 1'b1;
-    if (pins.rst_n === 1'b1 && dut.round_link.restore === 1'b1 && !restore_before) begin
+    if (pins.rst_n !== 1'b1) begin
+      pins.restores <= 0;
+    end else if (dut.round_link.restore === 1'b1 && !restore_before) begin
       pins.restore_round <= 32'(dut.round_link.round);
       pins.restore_block <= 64'(dut.round_link.block);
       pins.restores <= pins.restores + 1;
       for (int s = 0; s < NUM_SLICES; s++) begin
+        channel = CH_PER_SLICE * s + int'(dut.round_link.round);
         if (dut.round_link.start[s] === 1'b1) begin
-          pins.start_block[CH_PER_SLICE*s+int'(dut.round_link.round)] <= 64'(dut.round_link.block);
-          pins.starts[CH_PER_SLICE*s+int'(dut.round_link.round)] <=
-              pins.starts[CH_PER_SLICE*s+int'(dut.round_link.round)] + 1;
+          pins.start_block[channel] <= 64'(dut.round_link.block);
+          pins.starts[channel] <= pins.starts[channel] + 1;
         end
         if (dut.round_link.stop[s] === 1'b1) begin
-          pins.stop_block[CH_PER_SLICE*s+int'(dut.round_link.round)] <= 64'(dut.round_link.block);
-          pins.stops[CH_PER_SLICE*s+int'(dut.round_link.round)] <=
-              pins.stops[CH_PER_SLICE*s+int'(dut.round_link.round)] + 1;
+          pins.stop_channel[events%256] <= channel;
+          pins.stop_block[events%256] <= 64'(dut.round_link.block);
+          events++;
         end
       end
+      pins.stop_events <= events;
+    end
+  end
+
+  // Record every update that the loop engine passes to the lock engine. The model takes a full
+  // update only once the design has passed it on, so that a command written in between is open to
+  // exactly the updates the design made after the write.
+  initial begin
+    foreach (pins.updates[c]) pins.updates[c] = 0;
+  end
+  always @(posedge pins.clk) begin
+    int unsigned channel;
+    channel = int'(dut.lock_link.channel);
+    if (pins.rst_n === 1'b1 && dut.lock_link.valid === 1'b1 && dut.lock_link.ready === 1'b1 &&
+        dut.lock_link.clear !== 1'b1 && channel < MAX_CHANNELS) begin
+      pins.update_time[channel] <= 64'(dut.lock_link.boundary_time);
+      pins.updates[channel] <= pins.updates[channel] + 1;
     end
   end
 
