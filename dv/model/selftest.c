@@ -1691,6 +1691,47 @@ static void test_design_reports(void) {
   bbp_model_destroy(model);
 }
 
+/* Two stops served by updates before the round monitor shows either */
+
+static void stop_by_report(void *model, int ch, long long write, long long report_time) {
+  check(bbp_model_command(model, ch, write, "stop", 0, 0) == 0, "stop pending");
+  bbp_model_run_to(model, report_time);
+  bbp_model_dump_next(model, ch);
+  long long boundary = bbp_model_dump_get(model, "boundary_time", 0);
+  long long epoch = bbp_model_dump_get(model, "epoch", 0);
+  int gen = (int)bbp_model_shadow_get(model, ch, "gen");
+  check(bbp_model_command(model, ch, report_time, "updated", boundary, 0) == 0, "stop's report");
+  bbp_model_command_report(model, ch, (1 << 22) | (gen << 16) | (2 << 4) | (1 << 8), epoch);
+  bbp_model_run_to(model, report_time);
+  check(((bbp_model_status(model, ch, "cmd_status") >> 20) & 3) == 0, "stopped by an update");
+}
+
+static void test_two_stops(void) {
+  printf("two stops served by updates before the round monitor shows them, matched in order\n");
+  const int ch = 12;
+  long long frac = (long long)(0.1 * 281474976710656.0);
+  void *model = reported_model((long long)SEED_NOISE + 31, ch, 4092 * 9 + 2000);
+  stop_by_report(model, ch, 4092LL * 30, 4092LL * 51);
+  long long first = bbp_model_status(model, ch, "stop_unseen");
+  check(bbp_model_channel_start(model, ch, 4092LL * 52 + 5, 55, 3735, frac, 0, 0) == 0, "restart");
+  bbp_model_run_to(model, 4092LL * 61);
+  bbp_model_dump_next(model, ch);
+  long long boundary = bbp_model_dump_get(model, "boundary_time", 0);
+  check(bbp_model_command(model, ch, 4092LL * 61, "updated", boundary, 0) == 0, "first report");
+  stop_by_report(model, ch, 4092LL * 70, 4092LL * 100);
+  printf("  stops served for blocks %lld and then the second\n", first);
+  check(first == 50, "first stop served for block 50");
+  check(bbp_model_command(model, ch, 4092LL * 101, "stopped", 50, 0) == 0, "first stop shown");
+  long long second = bbp_model_status(model, ch, "stop_unseen");
+  check(second == 99, "second stop served for block 99 still expected");
+  check(bbp_model_command(model, ch, 4092LL * 101, "stopped", 99, 0) == 0, "second stop shown");
+  const char *error = bbp_model_error(model);
+  printf("  after both stops: %s\n", error[0] ? error : "no error");
+  check(error[0] == '\0' && bbp_model_status(model, ch, "stop_unseen") == -1,
+        "both stops matched in order");
+  bbp_model_destroy(model);
+}
+
 /* Start blocks against the latest restore */
 
 static void test_start_restore(void) {
@@ -2080,6 +2121,7 @@ int main(void) {
   test_stop_by_update();
   test_stop_seen_first();
   test_design_reports();
+  test_two_stops();
   test_start_restore();
   test_acq_truth();
   test_secondary();
