@@ -78,6 +78,8 @@ module bbp_lock_regs
   logic       [  CH_IDX_W-1:0] bus_index;
   logic       [          31:0] time_high;
   logic       [           8:2] bus_offset;
+  logic                        bus_in_group;
+  logic       [           3:0] bus_word_index;
   logic                        bus_hit;
   // Offsets 0x66 and 0x67 read as zero, so their select bits are never read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -111,7 +113,7 @@ module bbp_lock_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       time_high <= '0;
-    end else if ((bus_state == B_DATA) && (bus_offset == 7'h64)) begin
+    end else if ((bus_state == B_DATA) && bus_in_group && (bus_word_index == W_TIME_LO)) begin
       time_high <= started[bus_index] ? status.newest.state.boundary_time[63:32] : '0;
     end
   end
@@ -121,7 +123,7 @@ module bbp_lock_regs
     if (!rst_n) begin
       bit_en <= '0;
       sym_en <= '0;
-    end else if (cfg_we && (bus_offset == 7'h68)) begin
+    end else if (cfg_we && bus_in_group && (bus_word_index == W_SYNC_CTRL)) begin
       bit_en[bus_index] <= bus_wdata[0];
       sym_en[bus_index] <= bus_wdata[2];
     end
@@ -130,25 +132,27 @@ module bbp_lock_regs
   // Merge a settings write into the channel's word
   always_comb begin
     cfg_wdata = cfg;
-    unique case (bus_offset)
-      7'h68: begin
-        cfg_wdata.bit_source = bus_wdata[1];
-        cfg_wdata.sym_source = bus_wdata[3];
-        cfg_wdata.sym_length = bus_wdata[12:8];
-      end
-      7'h69:   cfg_wdata.pattern = bus_wdata;
-      7'h6A: begin
-        cfg_wdata.bit_window = bus_wdata[10:0];
-        cfg_wdata.bit_min = bus_wdata[22:16];
-        cfg_wdata.bit_margin = bus_wdata[30:24];
-      end
-      7'h6B:   cfg_wdata.sym_window = bus_wdata[10:0];
-      7'h6C: begin
-        cfg_wdata.sym_min = bus_wdata[10:0];
-        cfg_wdata.sym_margin = bus_wdata[26:16];
-      end
-      default: ;
-    endcase
+    if (bus_in_group) begin
+      unique case (bus_word_index)
+        W_SYNC_CTRL: begin
+          cfg_wdata.bit_source = bus_wdata[1];
+          cfg_wdata.sym_source = bus_wdata[3];
+          cfg_wdata.sym_length = bus_wdata[12:8];
+        end
+        W_PATTERN: cfg_wdata.pattern = bus_wdata;
+        W_BIT: begin
+          cfg_wdata.bit_window = bus_wdata[10:0];
+          cfg_wdata.bit_min = bus_wdata[22:16];
+          cfg_wdata.bit_margin = bus_wdata[30:24];
+        end
+        W_SYM_WINDOW: cfg_wdata.sym_window = bus_wdata[10:0];
+        W_SYM_THRESH: begin
+          cfg_wdata.sym_min = bus_wdata[10:0];
+          cfg_wdata.sym_margin = bus_wdata[26:16];
+        end
+        default: ;
+      endcase
+    end
   end
 
   assign cfg_we = (bus_state == B_DATA) && bus_we && !bus_err;
@@ -157,9 +161,12 @@ module bbp_lock_regs
   assign bus_channel = bus_addr[15:9];
   assign bus_index = CH_IDX_W'(bus_channel);
   assign bus_offset = bus_addr[8:2];
-  assign bus_status = ((bus_offset >= 7'h60) && (bus_offset <= 7'h65)) ||
-      ((bus_offset >= 7'h6D) && (bus_offset <= 7'h6F));
-  assign bus_setting = (bus_offset >= 7'h68) && (bus_offset <= 7'h6C);
+  assign bus_in_group = (bus_offset[8:6] == WORD_GROUP);
+  assign bus_word_index = bus_offset[5:2];
+  assign bus_status = bus_in_group &&
+      ((bus_word_index <= W_TIME_HI) || (bus_word_index >= W_SYNC_STATUS));
+  assign bus_setting = bus_in_group && (bus_word_index >= W_SYNC_CTRL) &&
+      (bus_word_index <= W_SYM_THRESH);
   assign bus_hit = (bus_addr[REG_ADDR_W-1:16] == REG_CHAN_BASE[REG_ADDR_W-1:16]) &&
       (int'(bus_channel) < NUM_CH) && (bus_status || bus_setting);
   assign bus_read_go = (bus_state == B_READ) && !query_read && !update_accept;
@@ -168,7 +175,7 @@ module bbp_lock_regs
   always_ff @(posedge clk) begin
     if (bus_state == B_DECODE) begin
       bus_pick <= '0;
-      bus_pick[bus_offset[5:2]] <= (bus_offset[8:6] == WORD_GROUP);
+      bus_pick[bus_word_index] <= bus_in_group;
     end
   end
 
