@@ -2678,8 +2678,9 @@ after its update.
 A query on ``bbp_lockq_if`` names a channel and a latch time. ``req``, ``channel`` and
 ``time_index`` are held from ``req`` until ``ack``. The answer is the newest result whose boundary
 time is at or before the latch time, and all zeros if neither kept result qualifies or the channel
-has not been started since reset. ``ack`` is high for one cycle with ``state``, two cycles after
-the cycle in which ``req`` rises. A new query is accepted from the cycle after ``ack``.
+has not been started since reset. ``ack`` is high for one cycle with ``state``, three cycles after
+the cycle in which ``req`` rises (``LOCK_QUERY_LATENCY`` in ``bbp_pkg``). A new query is accepted
+from the cycle after ``ack``.
 
 ``done_valid`` rises, and ``done_block`` moves, when every dump whose boundary lies in a block up
 to ``done_block`` has been processed and its result written. ``done_block`` never moves backward.

@@ -34,14 +34,25 @@ module bbp_lock_query
   logic        [  PAIR_W-1:0] pair_rdata;
   lock_pair_t                 pair;
 
-  logic                       query_compare;
-  logic        [CH_IDX_W-1:0] query_channel;
+  // Query stages: read, compare, select
   logic                       query_accept;
-  logic                       query_pick_valid;
-  lock_state_t                query_pick;
-  logic        [         7:0] query_pick_slips;
+  logic                       query_compare;
+  logic                       query_select;
+  logic        [CH_IDX_W-1:0] query_channel;
   logic        [  TIME_W-1:0] query_time;
-  logic        [         7:0] answer_slips;
+  logic                       newest_hit;
+  logic                       older_hit;
+  logic                       newest_hit_q;
+  logic                       older_hit_q;
+  lock_state_t                newest_state_q;
+  logic        [         7:0] newest_slips_q;
+  lock_state_t                older_state_q;
+  logic        [         7:0] older_slips_q;
+  logic        [         7:0] answer_slips_q;
+  logic                       restarted_q;
+  logic                       pick_valid;
+  lock_state_t                pick_state;
+  logic        [         7:0] pick_slips;
 
   bbp_ram_1r1w #(
       .DEPTH(NUM_CH),
@@ -60,20 +71,11 @@ module bbp_lock_query
   assign pair   = lock_pair_t'(pair_rdata);
   assign status = pair.tally;
 
-  // Pick the newest result at or before the latch time
+  // Pick the newer kept result at or before the latch time
   always_comb begin
-    query_pick_valid = 1'b0;
-    query_pick = pair.older.state;
-    query_pick_slips = pair.older.slips;
-    if (started[query_channel]) begin
-      if (pair.tally.newest.valid && (pair.tally.newest.state.boundary_time <= query_time)) begin
-        query_pick_valid = 1'b1;
-        query_pick = pair.tally.newest.state;
-        query_pick_slips = pair.tally.newest.slips;
-      end else if (pair.older.valid && (pair.older.state.boundary_time <= query_time)) begin
-        query_pick_valid = 1'b1;
-      end
-    end
+    pick_valid = newest_hit_q || older_hit_q;
+    pick_state = newest_hit_q ? newest_state_q : older_state_q;
+    pick_slips = newest_hit_q ? newest_slips_q : older_slips_q;
   end
 
   // Keep started channels and reported slip counts
@@ -82,8 +84,8 @@ module bbp_lock_query
       started <= '0;
       reported_slips <= '0;
     end else begin
-      if (query_compare && query_pick_valid) begin
-        reported_slips[query_channel] <= query_pick_slips;
+      if (query_select && pick_valid && !restarted_q) begin
+        reported_slips[query_channel] <= pick_slips;
       end
       if (clear) begin
         started[pair_waddr] <= 1'b1;
@@ -93,11 +95,10 @@ module bbp_lock_query
   end
 
   // Answer queries, ignoring req until the answer has been taken
-  assign query_accept = query.req && !query_compare && !query.ack;
+  assign query_accept = query.req && !query_compare && !query_select && !query.ack;
   assign query_read = query_accept;
   assign pair_re = query_read || status_read;
   assign pair_raddr = query_read ? CH_IDX_W'(query.channel) : status_channel;
-  assign answer_slips = reported_slips[query_channel];
 
   always_ff @(posedge clk) begin
     if (query_accept) begin
@@ -106,19 +107,42 @@ module bbp_lock_query
     end
   end
 
+  // Compare both kept results with the latch time
+  assign newest_hit = started[query_channel] && pair.tally.newest.valid &&
+      (pair.tally.newest.state.boundary_time <= query_time);
+  assign older_hit = started[query_channel] && pair.older.valid &&
+      (pair.older.state.boundary_time <= query_time);
+
+  // Keep the restart's zero slip count if the queried channel restarts during the compare. The
+  // answer still compares with the count read before the restart.
+  always_ff @(posedge clk) begin
+    if (query_compare) begin
+      newest_hit_q <= newest_hit;
+      older_hit_q <= older_hit;
+      newest_state_q <= pair.tally.newest.state;
+      newest_slips_q <= pair.tally.newest.slips;
+      older_state_q <= pair.older.state;
+      older_slips_q <= pair.older.slips;
+      answer_slips_q <= reported_slips[query_channel];
+      restarted_q <= clear && (pair_waddr == query_channel);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       query_compare <= 1'b0;
+      query_select <= 1'b0;
       query.ack <= 1'b0;
       query.state <= '0;
     end else begin
       query_compare <= query_accept;
-      query.ack <= query_compare;
-      if (query_compare) begin
+      query_select <= query_compare;
+      query.ack <= query_select;
+      if (query_select) begin
         query.state <= '0;
-        if (query_pick_valid) begin
-          query.state <= query_pick;
-          query.state.slip <= (query_pick_slips != answer_slips);
+        if (pick_valid) begin
+          query.state <= pick_state;
+          query.state.slip <= (pick_slips != answer_slips_q);
         end
       end
     end

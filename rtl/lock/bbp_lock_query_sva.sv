@@ -1,6 +1,8 @@
 // Lock query checks
 
-module bbp_lock_query_sva (
+module bbp_lock_query_sva
+  import bbp_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic query_req,
@@ -8,13 +10,15 @@ module bbp_lock_query_sva (
     input logic query_busy
 );
 
-  // Every accepted query is answered two cycles later
+  // Every accepted query is answered after the fixed latency
   a_query_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (query_req && !query_busy) |-> ##2 query_ack);
+      (query_req && !query_busy) |-> !query_ack [* LOCK_QUERY_LATENCY] ##1 query_ack);
 
   a_ack_has_query :
-  assert property (@(posedge clk) disable iff (!rst_n) query_ack |-> $past(query_req, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) query_ack |-> $past(
+      query_req, LOCK_QUERY_LATENCY
+  ));
 
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) query_ack |=> !query_ack);
@@ -26,5 +30,5 @@ bind bbp_lock_query bbp_lock_query_sva u_query_sva (
     .rst_n     (rst_n),
     .query_req (query.req),
     .query_ack (query.ack),
-    .query_busy(query_compare || query.ack)
+    .query_busy(query_compare || query_select || query.ack)
 );

@@ -56,6 +56,11 @@ module bbp_meas_sva
       query_time
   ));
   assert property (@(posedge clk) disable iff (!rst_n) query_ack |-> query_req);
+
+  // Take each answer the fixed latency after the request rises
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      query_req
+  ) |-> !query_ack [* LOCK_QUERY_LATENCY] ##1 query_ack);
   assert property (@(posedge clk) disable iff (!rst_n) query_ack |-> query_boundary <= query_time);
 
   // Offer records whole

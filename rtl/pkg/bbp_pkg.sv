@@ -391,6 +391,9 @@ package bbp_pkg;
     logic [TIME_W-1:0]              boundary_time;
   } lock_state_t;
 
+  // Cycles from a lock query's first req to its ack
+  localparam int unsigned LOCK_QUERY_LATENCY = 3;
+
   typedef struct packed {
     logic [SYM_MAX_LEN-1:0]         pattern;
     logic                           bit_source;

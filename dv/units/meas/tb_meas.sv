@@ -335,9 +335,8 @@ module tb_meas;
       if (rst_n && lockq.req && !lockq.ack) begin
         query_channels.push_back(lockq.channel);
         check(lockq.time_index == latch.time_index, "query time differs from the latch time");
-        repeat (rnd_range(
-            0, 4
-        )) begin
+        // Answer at the engine's fixed latency
+        repeat (LOCK_QUERY_LATENCY - 1) begin
           @(posedge clk);
           check(lockq.req, "query dropped before its acknowledge");
         end
