@@ -1,0 +1,364 @@
+// Lock results store and query testbench
+
+// The bench keeps its model in blocking assignments, starts from declared values and mixes
+// integer widths, so these lint rules are off for the testbench only.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_lock_query;
+  import bbp_pkg::*;
+  import bbp_lock_pkg::*;
+
+  parameter logic [63:0] SEED = 64'h51A7_E0F5_0000_0003;
+  parameter int unsigned NUM_SLICES = 2;
+  parameter int unsigned QUERIES = 20_000;
+  localparam int unsigned NUM_CH = NUM_SLICES * CH_PER_SLICE;
+  localparam int unsigned CH_IDX_W = $clog2(NUM_CH);
+  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
+
+  // Random numbers from a fixed seed
+  logic [63:0] rng_state = SEED;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  // Clock, reset and results
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0d] FAIL: %s", cycle, message);
+    end
+  endfunction
+
+  // Unit and its wiring
+  bbp_lockq_if query ();
+
+  logic                            pair_we = 1'b0;
+  logic        [CH_IDX_W-1:0]      pair_waddr = '0;
+  lock_pair_t                      pair_wdata = '0;
+  logic                            clear = 1'b0;
+  logic                            status_read = 1'b0;
+  logic        [CH_IDX_W-1:0]      status_channel = '0;
+  logic                            query_read;
+  lock_tally_t                     status;
+  logic        [  NUM_CH-1:0]      started;
+  logic        [  NUM_CH-1:0][7:0] reported_slips;
+
+  bbp_lock_query #(
+      .NUM_SLICES(NUM_SLICES)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .query         (query),
+      .pair_we       (pair_we),
+      .pair_waddr    (pair_waddr),
+      .pair_wdata    (pair_wdata),
+      .clear         (clear),
+      .status_read   (status_read),
+      .status_channel(status_channel),
+      .query_read    (query_read),
+      .status        (status),
+      .started       (started),
+      .reported_slips(reported_slips)
+  );
+
+  // Model of the kept results as the specification gives them
+  lock_pair_t model_pair[NUM_CH];
+  bit model_started[NUM_CH];
+  logic [7:0] model_reported[NUM_CH];
+
+  // Boundary and latch times cluster around a carry into the high word, so both halves of the
+  // 64-bit compare decide some answers.
+  function automatic logic [TIME_W-1:0] random_time();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = 32'(rnd() % 3);
+    low  = 32'hFFFF_FFFE + 32'(rnd() % 4);
+    return {high, low};
+  endfunction
+
+  function automatic lock_result_t random_result();
+    lock_result_t result;
+    result.valid = (rnd() % 5) != 0;
+    result.slips = 8'(rnd() % 3);
+    result.state.cn0 = 16'(rnd());
+    result.state.pli = 16'(rnd());
+    result.state.phase_lock = rnd() % 2;
+    result.state.code_lock = rnd() % 2;
+    result.state.bit_sync = rnd() % 2;
+    result.state.bit_offset = 5'(rnd() % 20);
+    result.state.sym_lock = rnd() % 2;
+    result.state.sym_offset = 5'(rnd());
+    result.state.slip = rnd() % 2;
+    result.state.boundary_time = random_time();
+    return result;
+  endfunction
+
+  function automatic lock_pair_t random_pair();
+    lock_pair_t pair;
+    pair.tally.updates = 16'(rnd());
+    pair.tally.lates = 8'(rnd());
+    pair.tally.slips = 8'(rnd());
+    pair.tally.sym_epoch = EPOCH_W'(rnd());
+    pair.tally.sym_index = OVL_W'(rnd());
+    pair.tally.newest = random_result();
+    pair.older = random_result();
+    return pair;
+  endfunction
+
+  bit picked_any = 1'b0;
+  bit picked_older = 1'b0;
+
+  // Answer of a query, reporting its slip count
+  function automatic lock_state_t expected_answer(int unsigned channel,
+                                                  logic [TIME_W-1:0] time_index);
+    lock_state_t answer;
+    lock_result_t pick;
+    bit found;
+    answer = '0;
+    found = 1'b0;
+    picked_any = 1'b0;
+    picked_older = 1'b0;
+    if (model_started[channel]) begin
+      if (model_pair[channel].tally.newest.valid &&
+          (model_pair[channel].tally.newest.state.boundary_time <= time_index)) begin
+        pick  = model_pair[channel].tally.newest;
+        found = 1'b1;
+      end else if (model_pair[channel].older.valid &&
+                   (model_pair[channel].older.state.boundary_time <= time_index)) begin
+        pick = model_pair[channel].older;
+        found = 1'b1;
+        picked_older = 1'b1;
+      end
+    end
+    if (found) begin
+      picked_any = 1'b1;
+      answer = pick.state;
+      answer.slip = (pick.slips != model_reported[channel]);
+      model_reported[channel] = pick.slips;
+    end
+    return answer;
+  endfunction
+
+  // Query sequencer and traffic beside it
+  bit running = 1'b0;
+  int unsigned fill_index = 0;
+  bit in_flight = 1'b0;
+  int unsigned flight_channel = 0;
+  logic [TIME_W-1:0] flight_time = '0;
+  int unsigned flight_age = 0;
+  int unsigned gap = 0;
+  int unsigned queries_done = 0;
+  int unsigned answers_found = 0;
+  int unsigned answers_slip = 0;
+  int unsigned answers_older = 0;
+  int unsigned answers_unstarted = 0;
+  int unsigned write_pct = 25;
+  int unsigned clear_pct = 10;
+  int unsigned read_pct = 30;
+
+  // Hold req through the ack cycle as the measurement unit does, then raise the next query or
+  // drop it. Writes and restarts avoid the queried channel until its answer, because the
+  // specification defines the answer only over settled results.
+  always @(negedge clk) begin
+    lock_state_t expected;
+    int unsigned channel;
+    if (running) begin
+      if (in_flight) begin
+        flight_age++;
+        if (query.ack) begin
+          expected = expected_answer(flight_channel, flight_time);
+          check(flight_age == LOCK_QUERY_LATENCY, $sformatf(
+                "query of channel %0d answered %0d cycles after req, expected %0d",
+                flight_channel,
+                flight_age,
+                LOCK_QUERY_LATENCY
+                ));
+          check(query.state == expected, $sformatf(
+                "channel %0d at %0h: got cn0 %0h time %0h slip %b, expected cn0 %0h time %0h slip %b",
+                flight_channel,
+                flight_time,
+                query.state.cn0,
+                query.state.boundary_time,
+                query.state.slip,
+                expected.cn0,
+                expected.boundary_time,
+                expected.slip
+                ));
+          if (picked_any) begin
+            answers_found++;
+            answers_slip += expected.slip;
+            answers_older += picked_older;
+          end
+          answers_unstarted += !model_started[flight_channel];
+          queries_done++;
+          in_flight = 1'b0;
+          gap = rnd() % 4;
+        end else if (flight_age > LOCK_QUERY_LATENCY) begin
+          check(1'b0, $sformatf("query of channel %0d not answered", flight_channel));
+          in_flight = 1'b0;
+          query.req <= 1'b0;
+        end
+      end else if ((gap == 0) && (queries_done < QUERIES)) begin
+        flight_channel = rnd() % NUM_CH;
+        flight_time = random_time();
+        flight_age = 0;
+        in_flight = 1'b1;
+        query.req <= 1'b1;
+        query.channel <= CHAN_W'(flight_channel);
+        query.time_index <= flight_time;
+      end else begin
+        if (gap > 0) gap--;
+        query.req <= 1'b0;
+      end
+
+      pair_we <= 1'b0;
+      clear   <= 1'b0;
+      if ((rnd() % 100) < write_pct) begin
+        channel = rnd() % NUM_CH;
+        if (!in_flight || (channel != flight_channel)) begin
+          pair_we <= 1'b1;
+          pair_waddr <= CH_IDX_W'(channel);
+          pair_wdata <= random_pair();
+          clear <= (rnd() % 100) < clear_pct;
+        end
+      end
+      status_read <= (rnd() % 100) < read_pct;
+      status_channel <= CH_IDX_W'(rnd() % NUM_CH);
+    end else begin
+      query.req <= 1'b0;
+      pair_we <= 1'b0;
+      clear <= 1'b0;
+      status_read <= 1'b0;
+      if (rst_n && (fill_index < NUM_CH)) begin
+        pair_we <= 1'b1;
+        pair_waddr <= CH_IDX_W'(fill_index);
+        pair_wdata <= random_pair();
+        fill_index++;
+      end
+    end
+  end
+
+  // Check status reads and flags, then apply the cycle's write to the model
+  bit status_due = 1'b0;
+  lock_tally_t status_expected;
+  int unsigned status_channel_q = 0;
+  int unsigned status_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && running) begin
+      if (status_due) begin
+        check(status == status_expected, $sformatf(
+              "status of channel %0d: got %0d updates, expected %0d",
+              status_channel_q,
+              status.updates,
+              status_expected.updates
+              ));
+        status_checked++;
+      end
+      status_due = status_read && !query_read;
+      status_expected = model_pair[status_channel].tally;
+      status_channel_q = status_channel;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (started[c] != model_started[c]) begin
+          check(1'b0, $sformatf(
+                "channel %0d started %b, expected %b", c, started[c], model_started[c]));
+        end
+        if (!(in_flight && (c == flight_channel)) && (reported_slips[c] != model_reported[c])) begin
+          check(1'b0, $sformatf(
+                "channel %0d reported slips %0d, expected %0d",
+                c,
+                reported_slips[c],
+                model_reported[c]
+                ));
+        end
+      end
+    end
+    if (rst_n) begin
+      if (pair_we) begin
+        model_pair[pair_waddr] = pair_wdata;
+      end
+      if (clear) begin
+        model_started[pair_waddr]  = 1'b1;
+        model_reported[pair_waddr] = '0;
+      end
+    end
+  end
+
+  // Run one phase of queries with the given traffic
+  task automatic run_phase(string what, int unsigned count, int unsigned writes,
+                           int unsigned clears, int unsigned reads);
+    int unsigned target;
+    write_pct = writes;
+    clear_pct = clears;
+    read_pct = reads;
+    target = queries_done + count;
+    $display("phase %s: %0d queries, %0d%% writes, %0d%% restarts, %0d%% status reads", what,
+             count, writes, clears, reads);
+    while (queries_done < target) @(posedge clk);
+    $display(
+        "phase %s: %0d answers with a result, %0d older, %0d slips, %0d unstarted, %0d status reads",
+        what, answers_found, answers_older, answers_slip, answers_unstarted, status_checked);
+  endtask
+
+  initial begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      model_pair[c] = '0;
+      model_started[c] = 1'b0;
+      model_reported[c] = '0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Fill the store before the first read, so no read returns unwritten contents
+    $display("store: %0d channels written without a start", NUM_CH);
+    while (fill_index < NUM_CH) @(posedge clk);
+    repeat (2) @(posedge clk);
+
+    running = 1'b1;
+    run_phase("unstarted", QUERIES / 20, 20, 0, 30);
+    check(answers_found == 0, $sformatf("%0d answers before any start", answers_found));
+    run_phase("restarts", QUERIES / 4, 30, 40, 30);
+    run_phase("writes", QUERIES - QUERIES / 4 - QUERIES / 20, 40, 5, 50);
+    running = 1'b0;
+    repeat (10) @(posedge clk);
+
+    check(answers_found > QUERIES / 4, $sformatf("only %0d answers found a result", answers_found));
+    check(answers_older > QUERIES / 20, $sformatf(
+          "only %0d answers took the older result", answers_older));
+    check(answers_slip > QUERIES / 20, $sformatf("only %0d answers reported a slip", answers_slip));
+    check(status_checked > QUERIES, $sformatf("only %0d status reads checked", status_checked));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("[%0d] FAIL: watchdog", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+endmodule
