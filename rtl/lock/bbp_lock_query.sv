@@ -29,30 +29,27 @@ module bbp_lock_query
 
   localparam int unsigned PAIR_W = $bits(lock_pair_t);
 
-  logic                       pair_re;
-  logic        [CH_IDX_W-1:0] pair_raddr;
-  logic        [  PAIR_W-1:0] pair_rdata;
-  lock_pair_t                 pair;
+  logic                        pair_re;
+  logic         [CH_IDX_W-1:0] pair_raddr;
+  logic         [  PAIR_W-1:0] pair_rdata;
+  lock_pair_t                  pair;
 
-  // Query stages: read, compare, select
-  logic                       query_accept;
-  logic                       query_compare;
-  logic                       query_select;
-  logic        [CH_IDX_W-1:0] query_channel;
-  logic        [  TIME_W-1:0] query_time;
-  logic                       newest_hit;
-  logic                       older_hit;
-  logic                       newest_hit_q;
-  logic                       older_hit_q;
-  lock_state_t                newest_state_q;
-  logic        [         7:0] newest_slips_q;
-  lock_state_t                older_state_q;
-  logic        [         7:0] older_slips_q;
-  logic        [         7:0] answer_slips_q;
-  logic                       restarted_q;
-  logic                       pick_valid;
-  lock_state_t                pick_state;
-  logic        [         7:0] pick_slips;
+  // Query stages: read, load, select
+  logic                        query_accept;
+  logic                        query_load;
+  logic                        query_select;
+  logic         [CH_IDX_W-1:0] query_channel;
+  logic         [  TIME_W-1:0] query_time;
+  lock_result_t                newest_q;
+  lock_result_t                older_q;
+  logic                        started_q;
+  logic         [         7:0] answer_slips_q;
+  logic                        restarted_q;
+  logic                        newest_hit;
+  logic                        older_hit;
+  logic                        pick_valid;
+  lock_state_t                 pick_state;
+  logic         [         7:0] pick_slips;
 
   bbp_ram_1r1w #(
       .DEPTH(NUM_CH),
@@ -68,14 +65,17 @@ module bbp_lock_query
       .rdata(pair_rdata)
   );
 
-  assign pair   = lock_pair_t'(pair_rdata);
+  assign pair = lock_pair_t'(pair_rdata);
   assign status = pair.tally;
 
   // Pick the newer kept result at or before the latch time
+  assign newest_hit = started_q && newest_q.valid && (newest_q.state.boundary_time <= query_time);
+  assign older_hit = started_q && older_q.valid && (older_q.state.boundary_time <= query_time);
+
   always_comb begin
-    pick_valid = newest_hit_q || older_hit_q;
-    pick_state = newest_hit_q ? newest_state_q : older_state_q;
-    pick_slips = newest_hit_q ? newest_slips_q : older_slips_q;
+    pick_valid = newest_hit || older_hit;
+    pick_state = newest_hit ? newest_q.state : older_q.state;
+    pick_slips = newest_hit ? newest_q.slips : older_q.slips;
   end
 
   // Keep started channels and reported slip counts
@@ -95,7 +95,7 @@ module bbp_lock_query
   end
 
   // Answer queries, ignoring req until the answer has been taken
-  assign query_accept = query.req && !query_compare && !query_select && !query.ack;
+  assign query_accept = query.req && !query_load && !query_select && !query.ack;
   assign query_read = query_accept;
   assign pair_re = query_read || status_read;
   assign pair_raddr = query_read ? CH_IDX_W'(query.channel) : status_channel;
@@ -107,22 +107,14 @@ module bbp_lock_query
     end
   end
 
-  // Compare both kept results with the latch time
-  assign newest_hit = started[query_channel] && pair.tally.newest.valid &&
-      (pair.tally.newest.state.boundary_time <= query_time);
-  assign older_hit = started[query_channel] && pair.older.valid &&
-      (pair.older.state.boundary_time <= query_time);
-
-  // Keep the restart's zero slip count if the queried channel restarts during the compare. The
-  // answer still compares with the count read before the restart.
+  // Register the read results straight from the RAM, because its macro output arrives late
+  // after placement. A restart of the queried channel in this cycle keeps its zero slip count,
+  // while the answer still compares with the count read before the restart.
   always_ff @(posedge clk) begin
-    if (query_compare) begin
-      newest_hit_q <= newest_hit;
-      older_hit_q <= older_hit;
-      newest_state_q <= pair.tally.newest.state;
-      newest_slips_q <= pair.tally.newest.slips;
-      older_state_q <= pair.older.state;
-      older_slips_q <= pair.older.slips;
+    if (query_load) begin
+      newest_q <= pair.tally.newest;
+      older_q <= pair.older;
+      started_q <= started[query_channel];
       answer_slips_q <= reported_slips[query_channel];
       restarted_q <= clear && (pair_waddr == query_channel);
     end
@@ -130,13 +122,13 @@ module bbp_lock_query
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      query_compare <= 1'b0;
+      query_load <= 1'b0;
       query_select <= 1'b0;
       query.ack <= 1'b0;
       query.state <= '0;
     end else begin
-      query_compare <= query_accept;
-      query_select <= query_compare;
+      query_load <= query_accept;
+      query_select <= query_load;
       query.ack <= query_select;
       if (query_select) begin
         query.state <= '0;

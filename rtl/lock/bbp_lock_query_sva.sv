@@ -30,5 +30,5 @@ bind bbp_lock_query bbp_lock_query_sva u_query_sva (
     .rst_n     (rst_n),
     .query_req (query.req),
     .query_ack (query.ack),
-    .query_busy(query_compare || query_select || query.ack)
+    .query_busy(query_load || query_select || query.ack)
 );
