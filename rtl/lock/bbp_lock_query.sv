@@ -29,19 +29,27 @@ module bbp_lock_query
 
   localparam int unsigned PAIR_W = $bits(lock_pair_t);
 
-  logic                       pair_re;
-  logic        [CH_IDX_W-1:0] pair_raddr;
-  logic        [  PAIR_W-1:0] pair_rdata;
-  lock_pair_t                 pair;
+  logic                        pair_re;
+  logic         [CH_IDX_W-1:0] pair_raddr;
+  logic         [  PAIR_W-1:0] pair_rdata;
+  lock_pair_t                  pair;
 
-  logic                       query_compare;
-  logic        [CH_IDX_W-1:0] query_channel;
-  logic                       query_accept;
-  logic                       query_pick_valid;
-  lock_state_t                query_pick;
-  logic        [         7:0] query_pick_slips;
-  logic        [  TIME_W-1:0] query_time;
-  logic        [         7:0] answer_slips;
+  // Query stages: read, load, select
+  logic                        query_accept;
+  logic                        query_load;
+  logic                        query_select;
+  logic         [CH_IDX_W-1:0] query_channel;
+  logic         [  TIME_W-1:0] query_time;
+  lock_result_t                newest_q;
+  lock_result_t                older_q;
+  logic                        started_q;
+  logic         [         7:0] answer_slips_q;
+  logic                        restarted_q;
+  logic                        newest_hit;
+  logic                        older_hit;
+  logic                        pick_valid;
+  lock_state_t                 pick_state;
+  logic         [         7:0] pick_slips;
 
   bbp_ram_1r1w #(
       .DEPTH(NUM_CH),
@@ -57,23 +65,17 @@ module bbp_lock_query
       .rdata(pair_rdata)
   );
 
-  assign pair   = lock_pair_t'(pair_rdata);
+  assign pair = lock_pair_t'(pair_rdata);
   assign status = pair.tally;
 
-  // Pick the newest result at or before the latch time
+  // Pick the newer kept result at or before the latch time
+  assign newest_hit = started_q && newest_q.valid && (newest_q.state.boundary_time <= query_time);
+  assign older_hit = started_q && older_q.valid && (older_q.state.boundary_time <= query_time);
+
   always_comb begin
-    query_pick_valid = 1'b0;
-    query_pick = pair.older.state;
-    query_pick_slips = pair.older.slips;
-    if (started[query_channel]) begin
-      if (pair.tally.newest.valid && (pair.tally.newest.state.boundary_time <= query_time)) begin
-        query_pick_valid = 1'b1;
-        query_pick = pair.tally.newest.state;
-        query_pick_slips = pair.tally.newest.slips;
-      end else if (pair.older.valid && (pair.older.state.boundary_time <= query_time)) begin
-        query_pick_valid = 1'b1;
-      end
-    end
+    pick_valid = newest_hit || older_hit;
+    pick_state = newest_hit ? newest_q.state : older_q.state;
+    pick_slips = newest_hit ? newest_q.slips : older_q.slips;
   end
 
   // Keep started channels and reported slip counts
@@ -82,8 +84,8 @@ module bbp_lock_query
       started <= '0;
       reported_slips <= '0;
     end else begin
-      if (query_compare && query_pick_valid) begin
-        reported_slips[query_channel] <= query_pick_slips;
+      if (query_select && pick_valid && !restarted_q) begin
+        reported_slips[query_channel] <= pick_slips;
       end
       if (clear) begin
         started[pair_waddr] <= 1'b1;
@@ -93,11 +95,10 @@ module bbp_lock_query
   end
 
   // Answer queries, ignoring req until the answer has been taken
-  assign query_accept = query.req && !query_compare && !query.ack;
+  assign query_accept = query.req && !query_load && !query_select && !query.ack;
   assign query_read = query_accept;
   assign pair_re = query_read || status_read;
   assign pair_raddr = query_read ? CH_IDX_W'(query.channel) : status_channel;
-  assign answer_slips = reported_slips[query_channel];
 
   always_ff @(posedge clk) begin
     if (query_accept) begin
@@ -106,19 +107,34 @@ module bbp_lock_query
     end
   end
 
+  // Register the read results straight from the RAM, because its macro output arrives late
+  // after placement. A restart of the queried channel in this cycle keeps its zero slip count,
+  // while the answer still compares with the count read before the restart.
+  always_ff @(posedge clk) begin
+    if (query_load) begin
+      newest_q <= pair.tally.newest;
+      older_q <= pair.older;
+      started_q <= started[query_channel];
+      answer_slips_q <= reported_slips[query_channel];
+      restarted_q <= clear && (pair_waddr == query_channel);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      query_compare <= 1'b0;
+      query_load <= 1'b0;
+      query_select <= 1'b0;
       query.ack <= 1'b0;
       query.state <= '0;
     end else begin
-      query_compare <= query_accept;
-      query.ack <= query_compare;
-      if (query_compare) begin
+      query_load <= query_accept;
+      query_select <= query_load;
+      query.ack <= query_select;
+      if (query_select) begin
         query.state <= '0;
-        if (query_pick_valid) begin
-          query.state <= query_pick;
-          query.state.slip <= (query_pick_slips != answer_slips);
+        if (pick_valid) begin
+          query.state <= pick_state;
+          query.state.slip <= (pick_slips != answer_slips_q);
         end
       end
     end
