@@ -42,13 +42,15 @@ module tb_loop_targets #(
   localparam real SPACING = 0.05;
   localparam real MP_AMP = 0.5;
 
-  // Loop profile for B_PLL 10 Hz and B_DLL 1 Hz at 1 ms
+  // Loop profile for B_PLL 10 Hz at 1 ms. The DLL coefficient for B_DLL follows from the
+  // discriminator slope at start-up.
   localparam int C_PLL_P = 21053;
   localparam int S_PLL_P = 13;
   localparam int C_PLL_I = 16891;
   localparam int S_PLL_I = 7;
-  localparam int C_DLL = 19201;
-  localparam int S_DLL = 8;
+  localparam real B_DLL = 1.0;
+  localparam int DLL_FIRST = 200;
+  localparam int DLL_LAST = 500;
   localparam int AVG_SHIFT = 6;
   localparam int CN0_OFFSET = 7680;
   localparam int CN0_THRESHOLD = 25 * 256;
@@ -635,9 +637,54 @@ module tb_loop_targets #(
           "%s: no cycle slip over %0d epochs (%0d seen)", label, MEASURE_EPOCHS, slips_27));
   endtask
 
+  // Slope per chip of the normalized early-minus-late discriminator at zero code error, from the
+  // analytic model's noise-free early and late sums of the configured signal and spacing
+  function automatic real discriminator_slope();
+    real step = 0.002;
+    real value[2];
+    void'(bbp_model_analytic_set(model, "noise", 0.0));
+    void'(bbp_model_analytic_set(model, "cn0_dbhz", 45.0));
+    void'(bbp_model_analytic_set(model, "samples", 40920.0));
+    void'(bbp_model_analytic_set(model, "phase_cycles", 0.0));
+    void'(bbp_model_analytic_set(model, "freq_hz", 0.0));
+    void'(bbp_model_analytic_set(model, "mp_amp", 0.0));
+    for (int side = 0; side < 2; side++) begin
+      real early;
+      real late;
+      void'(bbp_model_analytic_set(model, "code_chips", side == 0 ? step : -step));
+      void'(bbp_model_analytic_run(model));
+      early = $sqrt(bbp_model_analytic_real(model, int'(CORR_E), 0) ** 2 +
+                    bbp_model_analytic_real(model, int'(CORR_E), 1) ** 2);
+      late = $sqrt(bbp_model_analytic_real(model, int'(CORR_L), 0) ** 2 +
+                   bbp_model_analytic_real(model, int'(CORR_L), 1) ** 2);
+      value[side] = (early - late) / (early + late);
+    end
+    return (value[0] - value[1]) / (2.0 * step);
+  endfunction
+
+  // DLL coefficient and shift for a noise bandwidth. The discriminator e = slope * tau is in
+  // units of 2^-15, the term T(e, c, s) = e c 2^(s - 16) adds to the code rate in 2^-48 chip
+  // per sample, so the first-order loop's gain is slope c 2^s fs / 2^49 per second. Its noise
+  // bandwidth is a quarter of that, which gives c 2^s = 4 B 2^49 / (slope fs), with c kept in
+  // 15 significant bits.
+  task automatic dll_coefficient(input real bandwidth, input real slope, output int coefficient,
+                                 output int unsigned shift);
+    real gain = 4.0 * bandwidth * (2.0 ** 49) / (slope * FS);
+    shift = 0;
+    while (gain >= 32767.5) begin
+      gain = gain / 2.0;
+      shift++;
+    end
+    coefficient = int'(gain);
+  endtask
+
   initial begin
     scenario_t sc;
     real bias, envelope, diff, drift;
+    real slope;
+    real measured_bandwidth;
+    int c_dll;
+    int unsigned s_dll;
     int first, cases;
     string label;
 
@@ -685,16 +732,21 @@ module tb_loop_targets #(
     void'(bbp_model_analytic_set(model, "cutoff_hz", CUTOFF_HZ));
 
     // Band and loop profile
+    slope = discriminator_slope();
+    dll_coefficient(B_DLL, slope, c_dll, s_dll);
+    $display("dll: discriminator slope %.4f per chip at %.2f chip spacing, %.2f Hz needs c_dll %0d s_dll %0d",
+             slope, SPACING, B_DLL, c_dll, s_dll);
+    if (!(slope > 0.5 && slope < 20.0)) harness_error($sformatf("discriminator slope %.4f", slope));
     $display(
         "profile: c_pll_p %0d s_pll_p %0d, c_pll_i %0d s_pll_i %0d, c_fll 0, c_dll %0d s_dll %0d",
-        C_PLL_P, S_PLL_P, C_PLL_I, S_PLL_I, C_DLL, S_DLL);
+        C_PLL_P, S_PLL_P, C_PLL_I, S_PLL_I, c_dll, s_dll);
     reg_write(loop_reg('h000), FCW_IF[31:0]);
     reg_write(loop_reg('h004), {16'h0, FCW_IF[47:32]});
     reg_write(loop_reg('h100 + 'h20 * PROFILE), 32'h0);
     reg_write(loop_reg('h104 + 'h20 * PROFILE), {11'h0, 5'(S_PLL_P), 16'(C_PLL_P)});
     reg_write(loop_reg('h108 + 'h20 * PROFILE), {11'h0, 5'(S_PLL_I), 16'(C_PLL_I)});
     reg_write(loop_reg('h10C + 'h20 * PROFILE), 32'h0);
-    reg_write(loop_reg('h110 + 'h20 * PROFILE), {11'h0, 5'(S_DLL), 16'(C_DLL)});
+    reg_write(loop_reg('h110 + 'h20 * PROFILE), {11'h0, 5'(s_dll), 16'(c_dll)});
     reg_write(loop_reg('h114 + 'h20 * PROFILE), {16'(CN0_OFFSET), 12'h0, 4'(AVG_SHIFT)});
     reg_write(loop_reg('h118 + 'h20 * PROFILE), {16'(PLI_THRESHOLD), 16'(CN0_THRESHOLD)});
     reg_write(loop_reg('h11C + 'h20 * PROFILE), {16'h0, 16'(SLIP_THRESHOLD)});
@@ -704,6 +756,24 @@ module tb_loop_targets #(
     carrier_runs(1'b0, "pilot prompt");
     carrier_runs(1'b1, "CBOC prompt");
     select_prompt(1'b0);
+
+    // DLL noise bandwidth from the decay of a code step without noise, between epochs where the
+    // carrier loop has settled and the error is still well above the CORDIC's resolution
+    sc = '{
+        cn0_total: 45.0,
+        mp_delay: 0.0,
+        mp_phase: 0.0,
+        code_error0: 0.01,
+        noise: 1'b0,
+        seed: 1
+    };
+    track(sc, DLL_LAST + 1, "dll step");
+    measured_bandwidth = $ln(code_error[DLL_FIRST] / code_error[DLL_LAST]) /
+        (real'(DLL_LAST - DLL_FIRST) * 1.0e-3) / 4.0;
+    $display("dll step: code error %.6f chip at epoch %0d, %.6f at %0d, noise bandwidth %.3f Hz",
+             code_error[DLL_FIRST], DLL_FIRST, code_error[DLL_LAST], DLL_LAST, measured_bandwidth);
+    check(abs_real(measured_bandwidth - B_DLL) <= 0.1 * B_DLL, $sformatf(
+          "DLL noise bandwidth %.3f Hz within 10%% of %.2f Hz", measured_bandwidth, B_DLL));
 
     // Converged DLL bias against the multipath error envelope
     void'(bbp_model_analytic_set(model, "mp_amp", MP_AMP));
