@@ -807,17 +807,332 @@
     end
   endtask
 
-  // Doppler through zero at zero IF, so the carrier word and the code aiding change sign
+  // Truth, start and loop of one channel of the zero-Doppler case
+  typedef struct {
+    real                     doppler_hz;
+    real                     rate_hz_s;
+    real                     phase_cycles;
+    real                     start_hz;
+    real                     cn0_dbhz;
+    real                     period_s;
+    bit                      costas;
+    bit                      aided_only;
+    firmware::loop_profile_t profile;
+  } zero_channel_t;
+
+  // Gain of a loop coefficient and shift in Hz per cycle of discriminator output
+  static function real loop_gain_hz(int coefficient, int unsigned shift);
+    return real'(coefficient) * (2.0 ** shift) * 40.92e6 / 281474976710656.0;
+  endfunction
+
+  // Fold a phase in cycles to the discriminator's range, a half cycle for a Costas loop
+  static function real fold_cycles(real phase, bit costas);
+    real span = costas ? 0.5 : 1.0;
+    real shifted = phase + 0.5 * span;
+    return shifted - span * $floor(shifted / span) - 0.5 * span;
+  endfunction
+
+  // Noise-free carrier words of a designed loop, in Hz, one for each integration, with the loop's
+  // one-update delay. The truth over integration k follows the Doppler and its rate from the
+  // start, and the start residual is set so that the first discriminator equals the measured one.
+  // The NCO phase at the start of each integration is returned alongside.
+  static function void loop_prediction(input firmware::loop_profile_t lp, input real period,
+                                       input bit costas, input int unsigned count,
+                                       input real first_phase, input real doppler_hz,
+                                       input real rate, input real start_hz,
+                                       output real words[$], output real phases[$]);
+    real proportional = loop_gain_hz(lp.c_pll_p, lp.s_pll_p);
+    real integral = loop_gain_hz(lp.c_pll_i, lp.s_pll_i);
+    real frequency = loop_gain_hz(lp.c_fll, lp.s_fll);
+    real nco = 0.0;
+    real filter = start_hz;
+    real offset = 0.0;
+    real previous = 0.0;
+    real pending[$];
+    words.delete();
+    phases.delete();
+    pending.push_back(start_hz);
+    pending.push_back(start_hz);
+    for (int unsigned k = 0; k < count; k++) begin
+      real t0 = real'(k) * period;
+      real t1 = t0 + period;
+      real word = pending[k];
+      real truth = doppler_hz * 0.5 * (t0 + t1) + rate * (t0 * t0 + t0 * t1 + t1 * t1) / 6.0;
+      real error = truth - (nco + 0.5 * word * period);
+      real ph;
+      real dph;
+      if (k == 0) offset = first_phase - error;
+      error += offset;
+      ph = fold_cycles(error, costas);
+      dph = k == 0 ? 0.0 : fold_cycles(error - previous, costas);
+      previous = error;
+      filter += integral * ph + frequency * dph;
+      pending.push_back(filter + proportional * ph);
+      words.push_back(word);
+      phases.push_back(nco);
+      nco += word * period;
+    end
+  endfunction
+
+  // Response of the carrier word to a discriminator impulse of one cycle: the root sum of squares
+  // gives the word's noise for white discriminator noise, and the sum of magnitudes bounds its
+  // excursion for a bounded phase error
+  static function void loop_spread(input firmware::loop_profile_t lp, input real period,
+                                   output real rss, output real total);
+    real proportional = loop_gain_hz(lp.c_pll_p, lp.s_pll_p);
+    real integral = loop_gain_hz(lp.c_pll_i, lp.s_pll_i);
+    real frequency = loop_gain_hz(lp.c_fll, lp.s_fll);
+    real nco = 0.0;
+    real filter = 0.0;
+    real previous = 0.0;
+    real pending[$];
+    int unsigned steps = int'(4.0 / period);
+    rss = 0.0;
+    total = 0.0;
+    pending.push_back(0.0);
+    pending.push_back(0.0);
+    for (int unsigned k = 0; k < steps; k++) begin
+      real word = pending[k];
+      real error = (k == 0 ? 1.0 : 0.0) - (nco + 0.5 * word * period);
+      filter += integral * error + frequency * (error - previous);
+      previous = error;
+      pending.push_back(filter + proportional * error);
+      rss += word * word;
+      total += word < 0.0 ? -word : word;
+      nco += word * period;
+    end
+    rss = $sqrt(rss);
+  endfunction
+
+  // Measurement records of a channel's current generation that carry a snapshot
+  function void zero_latches(int unsigned channel, ref record_board::record_t list[$]);
+    list.delete();
+    foreach (env.board.history[k]) begin
+      record_board::record_t r = env.board.history[k];
+      if (r.beats[0][7:0] == REC_MEAS_CHANNEL && r.channel == channel && r.beats[0][51:48] != 0 &&
+          !r.beats[0][24])
+        list.push_back(r);
+    end
+    list.sort() with (item.time_stamp);
+  endfunction
+
+  // Carrier NCO phase of a snapshot in 2^-48 cycle, sign-extended
+  static function logic signed [127:0] snapshot_carrier(record_board::record_t r);
+    return {{48{r.beats[1][79]}}, r.beats[1][79:0]};
+  endfunction
+
+  // Prompt code phase of a snapshot in 2^-48 chip, counted from the start
+  static function logic signed [127:0] snapshot_code(record_board::record_t r,
+                                                      int unsigned code_len);
+    logic signed [127:0] epochs = 128'(r.beats[2][127:96]);
+    logic signed [127:0] chip = 128'(r.beats[2][61:48]);
+    return ((epochs * 128'(code_len) + chip) <<< 48) + 128'(r.beats[2][47:0]);
+  endfunction
+
+  // Check one channel of the zero-Doppler case against the prediction of its designed loop
+  task automatic check_zero_channel(input int unsigned channel, input zero_channel_t zero);
+    record_board::record_t corr[$];
+    record_board::record_t latches[$];
+    longint start_sample = 4092 * fw.channels[channel].start_block;
+    real per_integration = zero.period_s * 40.92e6;
+    real first_i;
+    real first_q;
+    real first_phase;
+    real words[$];
+    real phases[$];
+    real rss;
+    real total;
+    real sigma_disc;
+    real sigma;
+    real quantization;
+    real bound;
+    real worst_word = 0.0;
+    real worst_phase = 0.0;
+    real reference_residual = 0.0;
+    int unsigned count;
+    int unsigned negative = 0;
+    int unsigned positive = 0;
+    int unsigned locked = 0;
+    int unsigned slips = 0;
+    int unsigned aided = 0;
+    longint change_at = -1;
+    bit last_negative = 1'b0;
+
+    // Measured first discriminator, from the prompt of the first dump
+    check.corr_records(channel, corr);
+    zero_latches(channel, latches);
+    if (corr.size() == 0 || latches.size() < 4) begin
+      tb_log::fail($sformatf("channel %0d: %0d correlation and %0d measurement records", channel,
+                             corr.size(), latches.size()));
+      return;
+    end
+    record_sum(corr[0], CORR_P, first_i, first_q);
+    first_phase = fold_cycles($atan2(first_q, first_i) / (2.0 * 3.14159265358979), zero.costas);
+    tb_log::note($sformatf(
+                 "channel %0d: first prompt phase %0.4f cycles, start residual set to %0.4f",
+                 channel,
+                 first_phase,
+                 zero.phase_cycles
+                 ));
+
+    // Predicted words over the run
+    count = int'((longint'(latches[latches.size()-1].time_stamp) - start_sample) /
+                 longint'(per_integration)) + 1;
+    loop_prediction(zero.profile, zero.period_s, zero.costas, count, first_phase,
+                    zero.doppler_hz, zero.rate_hz_s, zero.start_hz, words, phases);
+
+    // Bound on the carrier word. White discriminator noise of sigma_disc cycles, from the C/N0
+    // less 2 dB for the 3-bit samples and the AGC, gives 5 sigma through the loop's impulse
+    // response. The wipe-off table puts the NCO phase on the centre of a 1/64-cycle bin, a phase
+    // error of at most 1/128 cycle that the Doppler near zero hardly averages, and that moves the
+    // word by at most the response's sum of magnitudes over 128. A further 0.1 Hz covers the
+    // prediction's nominal integration times.
+    loop_spread(zero.profile, zero.period_s, rss, total);
+    sigma_disc = $sqrt(1.0 / (2.0 * zero.period_s * 10.0 ** ((zero.cn0_dbhz - 2.0) / 10.0))) /
+        (2.0 * 3.14159265358979);
+    sigma = sigma_disc * rss;
+    quantization = total / 128.0;
+    bound = 5.0 * sigma + quantization + 0.1;
+    tb_log::note($sformatf(
+                 "channel %0d: word noise %0.2f Hz, table bound %0.2f Hz, word bound %0.2f Hz",
+                 channel,
+                 sigma,
+                 quantization,
+                 bound
+                 ));
+
+    foreach (latches[j]) begin
+      record_board::record_t r = latches[j];
+      longint offset = longint'(r.time_stamp) - start_sample;
+      int unsigned k = int'(offset / longint'(per_integration));
+      real t = real'(offset) / 40.92e6;
+      logic signed [47:0] fcw = r.beats[1][127:80];
+      real word_hz = real'(fcw) * 40.92e6 / 281474976710656.0;
+      real nco = real'(snapshot_carrier(r)) / 281474976710656.0;
+      real predicted_nco = phases[k] + words[k] * (t - real'(k) * zero.period_s);
+      real truth = zero.doppler_hz * t + 0.5 * zero.rate_hz_s * t * t;
+      real residual = truth - nco;
+      real predicted_residual = truth - predicted_nco;
+      real deviation;
+
+      // Word against the prediction
+      deviation = word_hz - words[k];
+      if ((deviation < 0.0 ? -deviation : deviation) > worst_word) begin
+        worst_word = deviation < 0.0 ? -deviation : deviation;
+      end
+      tb_log::check((deviation < 0.0 ? -deviation : deviation) <= bound, $sformatf(
+                    "channel %0d at %0d: carrier word %0.2f Hz, predicted %0.2f Hz, bound %0.2f Hz",
+                    channel,
+                    r.time_stamp,
+                    word_hz,
+                    words[k],
+                    bound
+                    ));
+
+      // A slip moves the NCO phase a half cycle away from the truth
+      if (j == 0) reference_residual = residual - predicted_residual;
+      deviation = residual - predicted_residual - reference_residual;
+      if ((deviation < 0.0 ? -deviation : deviation) > worst_phase) begin
+        worst_phase = deviation < 0.0 ? -deviation : deviation;
+      end
+      tb_log::check((deviation < 0.0 ? -deviation : deviation) < 0.125, $sformatf(
+                    "channel %0d at %0d: NCO phase %0.3f cycles off the truth's course",
+                    channel,
+                    r.time_stamp,
+                    deviation
+                    ));
+      if (r.beats[0][29]) slips++;
+      if (r.beats[0][26]) locked++;
+
+      // Signs after the two integrations that still run on the start word
+      if (k >= 2) begin
+        if (fcw < 0) negative++;
+        else positive++;
+        if (negative + positive > 1 && (fcw < 0) != last_negative && change_at < 0) begin
+          change_at = longint'(r.time_stamp);
+        end
+        last_negative = fcw < 0;
+      end
+
+      // The code rate is the aiding alone, so the code NCO advances by exactly the nominal
+      // rate plus the carrier phase over the code divider, up to the remainder (below D) and
+      // to where within tap_very_late samples each rate takes effect
+      if (zero.aided_only && j > 0) begin
+        record_board::record_t previous = latches[j-1];
+        longint samples = longint'(r.time_stamp) - longint'(previous.time_stamp);
+        int unsigned tap = fw.channels[channel].tap_prompt;
+        int unsigned divider = fw.channels[channel].code_div;
+        logic signed [47:0] fcw_before = previous.beats[1][127:80];
+        logic signed [127:0] carrier_now = snapshot_carrier(r) - 128'(tap) * 128'(fcw);
+        logic signed [127:0] carrier_before = snapshot_carrier(previous) - 128'(tap) * 128'(fcw_before);
+        logic signed [127:0] code_now = snapshot_code(r, fw.channels[channel].code_len);
+        logic signed [127:0] code_before = snapshot_code(previous, fw.channels[channel].code_len);
+        logic signed [127:0] excess;
+        logic signed [127:0] change = 128'(fcw) - 128'(fcw_before);
+        logic signed [127:0] limit;
+        excess = 128'(divider) * (code_now - code_before) -
+            128'(samples) * (128'(band_k(0)) <<< 46) - (carrier_now - carrier_before);
+        limit = 128'(divider) + 64 * (change < 0 ? -change : change);
+        tb_log::check((excess < 0 ? -excess : excess) <= limit, $sformatf(
+                      "channel %0d at %0d: code advance off the aiding by %0d / %0d, limit %0d",
+                      channel,
+                      r.time_stamp,
+                      excess,
+                      divider,
+                      limit
+                      ));
+        aided++;
+      end
+    end
+
+    tb_log::note($sformatf(
+                 "channel %0d: %0d latches, word within %0.2f Hz of the prediction, NCO phase within %0.3f cycles, %0d in phase lock, %0d with a slip",
+                 channel,
+                 latches.size(),
+                 worst_word,
+                 worst_phase,
+                 locked,
+                 slips
+                 ));
+    tb_log::note($sformatf(
+                 "channel %0d: carrier word negative at %0d latches and positive at %0d, first change at %0d",
+                 channel,
+                 negative,
+                 positive,
+                 change_at
+                 ));
+    tb_log::check(slips == 0, $sformatf("channel %0d: slip flag at %0d latches", channel, slips));
+
+    // The ramped channels must cross zero on the carrier word and through the aiding
+    if (zero.aided_only) begin
+      tb_log::check(negative >= 3 && positive >= 3, $sformatf(
+                    "channel %0d: carrier word negative at %0d latches and positive at %0d",
+                    channel,
+                    negative,
+                    positive
+                    ));
+      tb_log::check(aided >= 10, $sformatf(
+                    "channel %0d: only %0d latch pairs checked against the aiding", channel, aided
+                    ));
+    end
+  endtask
+
+  // Doppler through zero at zero IF, on the carrier word and through the code aiding. Two C/A
+  // channels follow Doppler ramps of 500 Hz/s up and down through zero on a 40 Hz Costas loop
+  // with the DLL off, so their code runs on the aiding alone. A C/A channel on the designed
+  // 15 Hz loop and an E1 channel on its 4 ms loop sit at 0 Hz.
   task corner_doppler_zero();
-    string names[$] = '{"l1ca", "l1ca", "l1ca", "e1", "l1ca"};
-    real at_start[$] = '{-10.0, 10.0, -4.0, -8.0, 0.0};
-    real rates[$] = '{2000.0, -2000.0, 0.0, 0.0, 0.0};
-    real errors[$] = '{0.0, 0.0, 20.0, 0.0, -10.0};
-    bit must_cross[$] = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b1};
+    string names[$] = '{"l1ca", "l1ca", "l1ca", "e1"};
+    real rates[$] = '{500.0, -500.0, 0.0, 0.0};
+    real cn0s[$] = '{55.0, 55.0, 50.0, 50.0};
+    real crossing_s = 12.0e-3;
+    zero_channel_t zeros[$];
+    int unsigned start_ovl[$];
     int unsigned list[$];
     longint start_block;
     real start_seconds;
-    int unsigned ms = env.duration_ms < 2 ? 2 : env.duration_ms;
+    firmware::loop_profile_t ramp_profile;
+    int unsigned ms = env.duration_ms < 16 ? 16 : env.duration_ms;
 
     signal_bring_up();
     tb_log::note("band 0 at zero IF");
@@ -825,60 +1140,103 @@
     fw.set_fcw_if(0, 0);
     fw.model_band_set(0, "if_hz", 0.0);
 
-    // Satellites whose Doppler passes zero during the run, or sits near it
+    // Costas loop wide enough to follow the ramps, with the code on the aiding alone
+    ramp_profile = firmware::loop_design(40.0, 0.0, 0.0, 1.0e-3, firmware::code_slope(1.0, 0.5),
+                                         1'b1);
+    firmware::note_profile(2, ramp_profile);
+    fw.set_loop_profile(2, ramp_profile);
+
+    // Satellites placed so that each start sample is half a chip into an epoch
     start_block = env.time_now() / 4092 + 12;
     start_seconds = real'(4092 * start_block - env.time_of_gen0) / 40.92e6;
     foreach (names[k]) begin
       int unsigned channel = spread_channel(k);
       signal_t sig = signal_named(names[k]);
-      real at_gen0 = at_start[k] - rates[k] * start_seconds;
-      add_signal(channel, names[k], k, 45.0, at_gen0, real'($urandom_range(sig.code_len - 1)) +
-                 0.21, 0);
+      zero_channel_t zero;
+      real at_gen0;
+      real range;
+      real advance;
+      real code_phase;
+      real carrier_phase;
+      real proportional;
+      real integral;
+
+      zero.rate_hz_s = rates[k];
+      zero.doppler_hz = -rates[k] * crossing_s;
+      zero.aided_only = rates[k] != 0.0;
+      zero.profile = zero.aided_only ? ramp_profile :
+          sig.loop_profile == 1 ? firmware::costas_profile() : firmware::tracking_profile();
+      zero.costas = zero.profile.mode == 1;
+      zero.period_s = real'(sig.code_len) * real'(sig.code_div) / (10.23e6 * real'(band_k(0)));
+      zero.cn0_dbhz = cn0s[k];
+
+      // The E1 prompt correlates the BOC(1,1) part of the pilot, half the power times 10/11
+      if (sig.kind == SIG_CBOC) zero.cn0_dbhz += 10.0 * $log10(0.5 * 10.0 / 11.0);
+
+      // Start on the loop's steady state of the ramp: the phase error that makes the integral
+      // term rise with the Doppler, and the start word below the Doppler by the proportional term
+      proportional = loop_gain_hz(zero.profile.c_pll_p, zero.profile.s_pll_p);
+      integral = loop_gain_hz(zero.profile.c_pll_i, zero.profile.s_pll_i);
+      zero.phase_cycles = rates[k] * zero.period_s / integral;
+      zero.start_hz = zero.doppler_hz - proportional * zero.phase_cycles;
+
+      at_gen0 = zero.doppler_hz - rates[k] * start_seconds;
+      range = at_gen0 * start_seconds + 0.5 * rates[k] * start_seconds * start_seconds;
+      advance = 10.23e6 * real'(band_k(0)) / real'(sig.code_div) * start_seconds +
+          range / real'(sig.code_div);
+      code_phase = 0.5 - advance;
+      code_phase -= real'(sig.code_len) * $floor(code_phase / real'(sig.code_len));
+      carrier_phase = zero.phase_cycles - range;
+      carrier_phase -= $floor(carrier_phase);
+      add_signal(channel, names[k], k, cn0s[k], at_gen0, code_phase, 0);
       tb_log::check(bbp_model_sat_set(env.model, fw.channels[channel].sat, "doppler_rate_hz_s",
                                       rates[k]) >= 0, "model refused a Doppler rate");
-      fw.channels[channel].doppler_hz = at_start[k];
+      tb_log::check(bbp_model_sat_set(env.model, fw.channels[channel].sat,
+                                      "carrier_phase_cycles", carrier_phase) >= 0,
+                    "model refused a carrier phase");
+      if (zero.aided_only) begin
+        signals[channel].loop_profile = 2;
+        fw.channels[channel].loop_profile = 2;
+        configure_signal(channel);
+      end
+      fw.channels[channel].doppler_hz = zero.doppler_hz;
+      start_ovl.push_back(sig.ovl_pilot_len == 0 ? 0 : int'(longint'($floor(
+                          (code_phase + advance) / real'(sig.code_len))) %
+                          longint'(sig.ovl_pilot_len)));
+      zeros.push_back(zero);
       list.push_back(channel);
+      tb_log::note($sformatf(
+                   "channel %0d (%s): %0.1f Hz at the start, %0.0f Hz/s, start word %0.2f Hz, residual %0.3f cycles",
+                   channel,
+                   names[k],
+                   zero.doppler_hz,
+                   rates[k],
+                   zero.start_hz,
+                   zero.phase_cycles
+                   ));
     end
+
+    // Latch in the middle of each millisecond, away from every boundary
     meas_period_ms = 1;
+    meas_offset_blocks = 32'((start_block + 5) % 10);
+    meas_offset_sample = 0;
     tb_log::check(env.time_now() < 4092 * (start_block - 2), $sformatf(
                   "set-up ran past block %0d", start_block - 2));
-    foreach (list[k]) start_signal(list[k], start_block, 0.02, errors[k]);
+    foreach (list[k]) begin
+      logic [1:0] resp;
+      fw.start(list[k], start_block, 0, 64'd1 << 47, start_ovl[k], firmware::fcw_of(
+               zeros[k].start_hz), resp);
+      tb_log::check(resp == AXI_RESP_OKAY, $sformatf("start of channel %0d answered %0d",
+                                                     list[k], resp));
+      expect_result(list[k], 1, $sformatf("start at block %0d", start_block));
+    end
     measure_from(start_block);
 
     run_for_ms(ms);
     finish_records(1'b0);
     check_list_invariants(list, list.size());
     check_tracking(list);
-
-    // The carrier word of each 1 ms channel took both signs. The E1 loop updates every 4 ms,
-    // too seldom to follow a ramp within the run, so its satellite sits at -8 Hz and its signs
-    // are only reported, because how far its carrier word swings is not given by the
-    // specification.
-    foreach (list[k]) begin
-      int unsigned negative = 0;
-      int unsigned positive = 0;
-      foreach (env.board.history[j]) begin
-        record_board::record_t r = env.board.history[j];
-        if (r.beats[0][7:0] == REC_MEAS_CHANNEL && r.channel == list[k] && r.beats[0][51:48] != 0) begin
-          logic signed [47:0] fcw = r.beats[1][127:80];
-          if (fcw < 0) negative++;
-          else positive++;
-        end
-      end
-      tb_log::note($sformatf("channel %0d: carrier word negative at %0d latches, positive at %0d",
-                             list[k], negative, positive));
-      if (must_cross[k]) begin
-        tb_log::check(negative > 0 && positive > 0, $sformatf(
-                      "channel %0d: carrier word never crossed zero (%0d negative, %0d positive)",
-                      list[k],
-                      negative,
-                      positive
-                      ));
-      end else begin
-        tb_log::check(negative > 0, $sformatf(
-                      "channel %0d: carrier word never negative (%0d positive)", list[k], positive));
-      end
-    end
+    foreach (list[k]) check_zero_channel(list[k], zeros[k]);
   endtask
 
   // Compare BAND_BLANKED with the model's count at the last complete AGC window
