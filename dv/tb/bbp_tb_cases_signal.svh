@@ -597,6 +597,32 @@
     run_signal_list(names, 2, list);
   endtask
 
+  // Probability that F(2n, 2n) exceeds a ratio. U = F / (1 + F) follows Beta(n, n), whose upper
+  // tail at u is the binomial sum of C(2n-1, k) u^k (1-u)^(2n-1-k) over k below n.
+  static function real noise_ratio_tail(real ratio, int unsigned n);
+    real u = ratio / (1.0 + ratio);
+    real log_choose = 0.0;
+    real sum = 0.0;
+    for (int unsigned k = 0; k < n; k++) begin
+      sum += $exp(log_choose + real'(k) * $ln(u) + real'(2 * n - 1 - k) * $ln(1.0 - u));
+      log_choose += $ln(real'(2 * n - 1 - k)) - $ln(real'(k + 1));
+    end
+    return sum;
+  endfunction
+
+  // Ratio that F(2n, 2n) exceeds with a given probability, by bisection
+  static function real noise_ratio_bound(int unsigned n, real tail);
+    real low = 1.0;
+    real high = 1000.0;
+    if (n == 0) return 0.0;
+    for (int unsigned step = 0; step < 60; step++) begin
+      real middle = 0.5 * (low + high);
+      if (noise_ratio_tail(middle, n) > tail) low = middle;
+      else high = middle;
+    end
+    return high;
+  endfunction
+
   // One channel of each signal, with the BOC(6,1)-only prompt and the noise correlator checked
   task sig_mixed();
     int unsigned list[$];
@@ -606,6 +632,7 @@
     real noise_total = 0.0;
     int unsigned records = 0;
     real second_moment;
+    real bound;
 
     // Start on the true code phase, because the BOC(6,1) peak is only 1/12 chip wide and the
     // slow DLL would not remove a start error within the run. At 50 dB-Hz the E1 pilot's
@@ -621,11 +648,27 @@
     tb_log::note($sformatf("E1 channel: BOC(6,1) prompt %0.2f times the noise correlator", ratio));
     tb_log::check(ratio > 2.0, $sformatf(
                   "E1 channel: BOC(6,1)-only prompt %0.2f times the noise correlator", ratio));
+
+    // The C/A channel's BOC(6,1) prompt holds noise only, because its subcarrier averages the C/A
+    // chips to zero. Its power and the noise correlator's are then sums over the same records of
+    // independent noise of equal variance, so their ratio over n records follows F(2n, 2n). The
+    // BOC(6,1) chips of the E1 and L1C satellites leak in through their cross-correlation with
+    // the 1023-chip code at about 1% of the noise power. The bound is taken at a tail of 5e-5,
+    // which stays below 1e-4 with up to 5% of added power.
     ratio = power_over_noise(list[0], CORR_B61, 1.0, used);
-    tb_log::note($sformatf("C/A channel: BOC(6,1) prompt %0.2f times the noise correlator", ratio
+    bound = noise_ratio_bound(used, 5.0e-5);
+    tb_log::note($sformatf(
+                 "C/A channel: BOC(6,1) prompt %0.2f times the noise correlator over %0d records, bound %0.2f",
+                 ratio,
+                 used,
+                 bound
                  ));
-    tb_log::check(ratio < 2.0, $sformatf(
-                  "C/A channel: BOC(6,1)-only prompt %0.2f times the noise correlator", ratio));
+    tb_log::check(used >= 4 && ratio < bound, $sformatf(
+                  "C/A channel: BOC(6,1)-only prompt %0.2f times the noise correlator over %0d records, bound %0.2f",
+                  ratio,
+                  used,
+                  bound
+                  ));
 
     // The noise correlator integrates the wiped samples with a random sign, so its mean power is
     // the sample power times the mean squared table amplitude (964) per sample
