@@ -879,11 +879,10 @@
   // one-update delay. The truth over integration k follows the Doppler and its rate from the
   // start, and the start residual is set so that the first discriminator equals the measured one.
   // The NCO phase at the start of each integration is returned alongside.
-  static function void loop_prediction(input firmware::loop_profile_t lp, input real period,
-                                       input bit costas, input int unsigned count,
-                                       input real first_phase, input real doppler_hz,
-                                       input real rate, input real start_hz,
-                                       output real words[$], output real phases[$]);
+  static function void loop_prediction(
+      input firmware::loop_profile_t lp, input real period, input bit costas,
+      input int unsigned count, input real first_phase, input real doppler_hz, input real rate,
+      input real start_hz, output real words[$], output real phases[$]);
     real proportional = loop_gain_hz(lp.c_pll_p, lp.s_pll_p);
     real integral = loop_gain_hz(lp.c_pll_i, lp.s_pll_i);
     real frequency = loop_gain_hz(lp.c_fll, lp.s_fll);
@@ -930,7 +929,7 @@
     real previous = 0.0;
     real pending[$];
     int unsigned steps = int'(4.0 / period);
-    rss = 0.0;
+    rss   = 0.0;
     total = 0.0;
     pending.push_back(0.0);
     pending.push_back(0.0);
@@ -966,7 +965,7 @@
 
   // Prompt code phase of a snapshot in 2^-48 chip, counted from the start
   static function logic signed [127:0] snapshot_code(record_board::record_t r,
-                                                      int unsigned code_len);
+                                                     int unsigned code_len);
     logic signed [127:0] epochs = 128'(r.beats[2][127:96]);
     logic signed [127:0] chip = 128'(r.beats[2][61:48]);
     return ((epochs * 128'(code_len) + chip) <<< 48) + 128'(r.beats[2][47:0]);
@@ -998,6 +997,8 @@
     int unsigned locked = 0;
     int unsigned slips = 0;
     int unsigned aided = 0;
+    logic signed [127:0] worst_excess = 0;
+    logic signed [127:0] worst_limit = 0;
     longint change_at = -1;
     bit last_negative = 1'b0;
 
@@ -1005,8 +1006,12 @@
     check.corr_records(channel, corr);
     zero_latches(channel, latches);
     if (corr.size() == 0 || latches.size() < 4) begin
-      tb_log::fail($sformatf("channel %0d: %0d correlation and %0d measurement records", channel,
-                             corr.size(), latches.size()));
+      tb_log::fail($sformatf(
+                   "channel %0d: %0d correlation and %0d measurement records",
+                   channel,
+                   corr.size(),
+                   latches.size()
+                   ));
       return;
     end
     record_sum(corr[0], CORR_P, first_i, first_q);
@@ -1021,8 +1026,8 @@
     // Predicted words over the run
     count = int'((longint'(latches[latches.size()-1].time_stamp) - start_sample) /
                  longint'(per_integration)) + 1;
-    loop_prediction(zero.profile, zero.period_s, zero.costas, count, first_phase,
-                    zero.doppler_hz, zero.rate_hz_s, zero.start_hz, words, phases);
+    loop_prediction(zero.profile, zero.period_s, zero.costas, count, first_phase, zero.doppler_hz,
+                    zero.rate_hz_s, zero.start_hz, words, phases);
 
     // Bound on the carrier word. White discriminator noise of sigma_disc cycles, from the C/N0
     // less 2 dB for the 3-bit samples and the AGC, gives 5 sigma through the loop's impulse
@@ -1107,12 +1112,13 @@
         int unsigned divider = fw.channels[channel].code_div;
         logic signed [47:0] fcw_before = previous.beats[1][127:80];
         logic signed [127:0] carrier_now = snapshot_carrier(r) - 128'(tap) * 128'(fcw);
-        logic signed [127:0] carrier_before = snapshot_carrier(previous) - 128'(tap) * 128'(fcw_before);
+        logic signed [127:0] carrier_before = snapshot_carrier(previous);
         logic signed [127:0] code_now = snapshot_code(r, fw.channels[channel].code_len);
         logic signed [127:0] code_before = snapshot_code(previous, fw.channels[channel].code_len);
         logic signed [127:0] excess;
         logic signed [127:0] change = 128'(fcw) - 128'(fcw_before);
         logic signed [127:0] limit;
+        carrier_before -= 128'(tap) * 128'(fcw_before);
         excess = 128'(divider) * (code_now - code_before) -
             128'(samples) * (128'(band_k(0)) <<< 46) - (carrier_now - carrier_before);
         limit = 128'(divider) + 64 * (change < 0 ? -change : change);
@@ -1124,6 +1130,10 @@
                       divider,
                       limit
                       ));
+        if ((excess < 0 ? -excess : excess) > worst_excess) begin
+          worst_excess = excess < 0 ? -excess : excess;
+          worst_limit  = limit;
+        end
         aided++;
       end
     end
@@ -1148,6 +1158,14 @@
 
     // The ramped channels must cross zero on the carrier word and through the aiding
     if (zero.aided_only) begin
+      tb_log::note($sformatf(
+                   "channel %0d: code advance within %0d / %0d chip of the aiding over %0d latch pairs, limit there %0d",
+                   channel,
+                   worst_excess,
+                   fw.channels[channel].code_div,
+                   aided,
+                   worst_limit
+                   ));
       tb_log::check(negative >= 3 && positive >= 3, $sformatf(
                     "channel %0d: carrier word negative at %0d latches and positive at %0d",
                     channel,
@@ -1184,13 +1202,13 @@
     fw.model_band_set(0, "if_hz", 0.0);
 
     // Costas loop wide enough to follow the ramps, with the code on the aiding alone
-    ramp_profile = firmware::loop_design(40.0, 0.0, 0.0, 1.0e-3, firmware::code_slope(1.0, 0.5),
-                                         1'b1);
+    ramp_profile =
+        firmware::loop_design(40.0, 0.0, 0.0, 1.0e-3, firmware::code_slope(1.0, 0.5), 1'b1);
     firmware::note_profile(2, ramp_profile);
     fw.set_loop_profile(2, ramp_profile);
 
     // Satellites placed so that each start sample is half a chip into an epoch
-    start_block = env.time_now() / 4092 + 12;
+    start_block   = env.time_now() / 4092 + 12;
     start_seconds = real'(4092 * start_block - env.time_of_gen0) / 40.92e6;
     foreach (names[k]) begin
       int unsigned channel = spread_channel(k);
@@ -1203,6 +1221,7 @@
       real carrier_phase;
       real proportional;
       real integral;
+      longint epochs;
 
       zero.rate_hz_s = rates[k];
       zero.doppler_hz = -rates[k] * crossing_s;
@@ -1232,20 +1251,20 @@
       carrier_phase = zero.phase_cycles - range;
       carrier_phase -= $floor(carrier_phase);
       add_signal(channel, names[k], k, cn0s[k], at_gen0, code_phase, 0);
-      tb_log::check(bbp_model_sat_set(env.model, fw.channels[channel].sat, "doppler_rate_hz_s",
-                                      rates[k]) >= 0, "model refused a Doppler rate");
-      tb_log::check(bbp_model_sat_set(env.model, fw.channels[channel].sat,
-                                      "carrier_phase_cycles", carrier_phase) >= 0,
-                    "model refused a carrier phase");
+      tb_log::check(bbp_model_sat_set(
+                    env.model, fw.channels[channel].sat, "doppler_rate_hz_s", rates[k]) >= 0,
+                    "model refused a Doppler rate");
+      tb_log::check(bbp_model_sat_set(
+                    env.model, fw.channels[channel].sat, "carrier_phase_cycles", carrier_phase
+                    ) >= 0, "model refused a carrier phase");
       if (zero.aided_only) begin
         signals[channel].loop_profile = 2;
         fw.channels[channel].loop_profile = 2;
         configure_signal(channel);
       end
       fw.channels[channel].doppler_hz = zero.doppler_hz;
-      start_ovl.push_back(sig.ovl_pilot_len == 0 ? 0 : int'(longint'($floor(
-                          (code_phase + advance) / real'(sig.code_len))) %
-                          longint'(sig.ovl_pilot_len)));
+      epochs = longint'($floor((code_phase + advance) / real'(sig.code_len)));
+      start_ovl.push_back(sig.ovl_pilot_len == 0 ? 0 : int'(epochs % longint'(sig.ovl_pilot_len)));
       zeros.push_back(zero);
       list.push_back(channel);
       tb_log::note($sformatf(
@@ -1269,8 +1288,8 @@
       logic [1:0] resp;
       fw.start(list[k], start_block, 0, 64'd1 << 47, start_ovl[k], firmware::fcw_of(
                zeros[k].start_hz), resp);
-      tb_log::check(resp == AXI_RESP_OKAY, $sformatf("start of channel %0d answered %0d",
-                                                     list[k], resp));
+      tb_log::check(resp == AXI_RESP_OKAY, $sformatf(
+                    "start of channel %0d answered %0d", list[k], resp));
       expect_result(list[k], 1, $sformatf("start at block %0d", start_block));
     end
     measure_from(start_block);

@@ -649,14 +649,15 @@ module tb_loop_targets #(
     void'(bbp_model_analytic_set(model, "freq_hz", 0.0));
     void'(bbp_model_analytic_set(model, "mp_amp", 0.0));
     for (int side = 0; side < 2; side++) begin
-      real early;
-      real late;
+      real early_i, early_q, late_i, late_q, early, late;
       void'(bbp_model_analytic_set(model, "code_chips", side == 0 ? step : -step));
       void'(bbp_model_analytic_run(model));
-      early = $sqrt(bbp_model_analytic_real(model, int'(CORR_E), 0) ** 2 +
-                    bbp_model_analytic_real(model, int'(CORR_E), 1) ** 2);
-      late = $sqrt(bbp_model_analytic_real(model, int'(CORR_L), 0) ** 2 +
-                   bbp_model_analytic_real(model, int'(CORR_L), 1) ** 2);
+      early_i = bbp_model_analytic_real(model, int'(CORR_E), 0);
+      early_q = bbp_model_analytic_real(model, int'(CORR_E), 1);
+      late_i = bbp_model_analytic_real(model, int'(CORR_L), 0);
+      late_q = bbp_model_analytic_real(model, int'(CORR_L), 1);
+      early = $sqrt(early_i * early_i + early_q * early_q);
+      late = $sqrt(late_i * late_i + late_q * late_q);
       value[side] = (early - late) / (early + late);
     end
     return (value[0] - value[1]) / (2.0 * step);
@@ -734,8 +735,9 @@ module tb_loop_targets #(
     // Band and loop profile
     slope = discriminator_slope();
     dll_coefficient(B_DLL, slope, c_dll, s_dll);
-    $display("dll: discriminator slope %.4f per chip at %.2f chip spacing, %.2f Hz needs c_dll %0d s_dll %0d",
-             slope, SPACING, B_DLL, c_dll, s_dll);
+    $display(
+        "dll: discriminator slope %.4f per chip at %.2f chip spacing, %.2f Hz needs c_dll %0d s_dll %0d",
+        slope, SPACING, B_DLL, c_dll, s_dll);
     if (!(slope > 0.5 && slope < 20.0)) harness_error($sformatf("discriminator slope %.4f", slope));
     $display(
         "profile: c_pll_p %0d s_pll_p %0d, c_pll_i %0d s_pll_i %0d, c_fll 0, c_dll %0d s_dll %0d",
