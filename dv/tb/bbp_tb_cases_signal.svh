@@ -998,7 +998,6 @@
     int unsigned slips = 0;
     int unsigned aided = 0;
     logic signed [127:0] worst_excess = 0;
-    logic signed [127:0] worst_limit = 0;
     longint change_at = -1;
     bit last_negative = 1'b0;
 
@@ -1102,9 +1101,10 @@
         last_negative = fcw < 0;
       end
 
-      // The code rate is the aiding alone, so the code NCO advances by exactly the nominal
-      // rate plus the carrier phase over the code divider, up to the remainder (below D) and
-      // to where within tap_very_late samples each rate takes effect
+      // The code rate is the aiding alone, so D times the code NCO's advance equals the nominal
+      // advance plus the carrier NCO's, up to the change of the remainder accumulator, which
+      // stays below D. Both latches lie mid-integration, so the carrier word is constant over
+      // the tap_prompt samples between the code and the carrier snapshot.
       if (zero.aided_only && j > 0) begin
         record_board::record_t previous = latches[j-1];
         longint samples = longint'(r.time_stamp) - longint'(previous.time_stamp);
@@ -1116,23 +1116,18 @@
         logic signed [127:0] code_now = snapshot_code(r, fw.channels[channel].code_len);
         logic signed [127:0] code_before = snapshot_code(previous, fw.channels[channel].code_len);
         logic signed [127:0] excess;
-        logic signed [127:0] change = 128'(fcw) - 128'(fcw_before);
-        logic signed [127:0] limit;
         carrier_before -= 128'(tap) * 128'(fcw_before);
         excess = 128'(divider) * (code_now - code_before) -
             128'(samples) * (128'(band_k(0)) <<< 46) - (carrier_now - carrier_before);
-        limit = 128'(divider) + 64 * (change < 0 ? -change : change);
-        tb_log::check((excess < 0 ? -excess : excess) <= limit, $sformatf(
-                      "channel %0d at %0d: code advance off the aiding by %0d / %0d, limit %0d",
+        tb_log::check((excess < 0 ? -excess : excess) < 128'(divider), $sformatf(
+                      "channel %0d at %0d: code advance off the aiding by %0d / %0d chip",
                       channel,
                       r.time_stamp,
                       excess,
-                      divider,
-                      limit
+                      divider
                       ));
         if ((excess < 0 ? -excess : excess) > worst_excess) begin
           worst_excess = excess < 0 ? -excess : excess;
-          worst_limit  = limit;
         end
         aided++;
       end
@@ -1159,12 +1154,11 @@
     // The ramped channels must cross zero on the carrier word and through the aiding
     if (zero.aided_only) begin
       tb_log::note($sformatf(
-                   "channel %0d: code advance within %0d / %0d chip of the aiding over %0d latch pairs, limit there %0d",
+                   "channel %0d: code advance within %0d / %0d chip of the aiding over %0d latch pairs",
                    channel,
                    worst_excess,
                    fw.channels[channel].code_div,
-                   aided,
-                   worst_limit
+                   aided
                    ));
       tb_log::check(negative >= 3 && positive >= 3, $sformatf(
                     "channel %0d: carrier word negative at %0d latches and positive at %0d",
