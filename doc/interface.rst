@@ -3779,8 +3779,8 @@ and the engine is idle, and it proceeds as follows:
 3. For each bin b from the first bin on, and each block, the correlation spectrum
    Z[k] = Y[k] conj(R[(k − b) mod 16,384]) is formed. Rotating the replica rather than the
    snapshot leaves the surface values unchanged. Each product is shifted right, rounding half
-   up, by the difference between the largest block exponent and the exponent of that block, so that
-   all blocks are added at one scale. It is then inverse-transformed.
+   to even, by the difference between the largest block exponent and the exponent of that block,
+   so that all blocks are added at one scale. It is then inverse-transformed.
 4. The squared magnitude of each output is saturated to 32 bits and added, saturating, into a
    16,384-entry accumulator, which the first block of each bin overwrites.
 5. On the last block of each bin the bin's largest cell is found. The search peak is the largest
@@ -3983,7 +3983,9 @@ Surface accuracy
 The surface differs from that of an ideal floating-point search on the same requantized snapshot,
 with unscaled forward FFTs, no stored mantissas and no rounding. The difference comes from the
 8-bit mantissas of the stored spectra, the alignment of the block products and the roundings in
-the core. These errors are independent and, except at code phase 0 (see below), have zero mean.
+the core. These errors are independent. The alignment and the core round half to even, so their
+errors have zero mean. The mantissas round half up, but the mean this leaves is common to every
+bin of a spectrum, so the correlation spreads it over all code phases like the rest of the error.
 A cell is the sum over the five blocks of ``|z|^2``, where z is one output of the inverse
 transform in core LSBs. The error of z has the variance
 
@@ -3996,7 +3998,8 @@ with these terms:
 * v_Y = (1/6 + 0.56 / 4^e) / 4^(e_top − e) is the error variance of a snapshot mantissa of block
   exponent e. The 1/6 is the rounding of both parts and 0.56 / 4^e the forward transform's own.
 * v_R = 1/6 + 0.56 / 4^e_R likewise for the replica mantissas, of exponent e_R.
-* v_A is 1/6 when the block's products are shifted for alignment, and 0 otherwise.
+* v_A is 1/4 when the block's products are shifted for alignment, and 0 otherwise. A shift of k
+  adds 1/6 + 1/(3 × 4^k) when the dropped bits are evenly spread, which is at most 1/4.
 * 16 / 16,384 is the gain from the core input (products times 4) to one output, and 0.56 the
   inverse transform's own rounding (0.28 for each part).
 
@@ -4012,11 +4015,6 @@ given. In ratios to the peak, with d the design's cells, p the design's peak cel
 ideal cells, every cell c meets
 
   |d_c / d_p − m_c / m_p| ≤ (E(m_c) + (m_c / m_p) E(m_p)) / (m_p − E(m_p)).
-
-The product alignment rounds half up, so a block shifted by k adds a mean of 2^−(k+1) to each
-part of every product. The inverse transform gathers it at code phase 0, as an offset of
-magnitude β = √2 × 2^(1−k) in z. At code phase 0, E(m) therefore grows by 2√(Bm) + B, where B is
-the sum of β² over the shifted blocks.
 
 The ideal cells are converted to cell units by the factor 2^(6 − x), where x is the surface
 exponent, because a cell holds 64 / 4^(e_top + e_R) times ``|ifft(fft(y) conj(fft(r)))|^2``
@@ -4241,13 +4239,14 @@ They write their files under ``build/acq`` in the folder they run in, and the pl
        0.05 LSB per component
    * - ``tb_acq.f``
      - Two paths. Seed 1001 at 40 dB-Hz over 81 bins against the NumPy surface model and the
-       truth, the 10 ms search time, surface records over three bins, register refusals, the
+       truth, the 10 ms search time, surface records over three bins, plain and with a gain
+       step inside the snapshot, register refusals, the
        queue, a reset in mid-search with an access in the first cycle after it, the overlay 010101
        case and a short BPSK code on band 1 with a discontinuity in the snapshot. The plusarg
        ``+acq_surface_full`` adds a surface search over all 81 bins and prints its time.
    * - ``tb_acq_one.f``
      - One path. Seed 1001 at 40 dB-Hz over 81 bins with its search time, and the surface records
-       over three bins
+       over three bins, plain and with a gain step inside the snapshot
    * - ``long_acq.f``
      - Seeds 1001 to 1050 at 40 dB-Hz, the hit count and the ideal search's hit count.
        ``dv/units/acq/run_long.sh`` builds it and runs it as parallel jobs.
@@ -4270,7 +4269,12 @@ all bins must equal the peak value of the result record at n*, and its neighbour
 and P+. For this stimulus (seed 1001 at 40 dB-Hz, bins −14 to −12), every cell of the middle
 bin, divided by the peak value, must lie within 0.03 of the NumPy surface divided by its peak.
 This is a tolerance of the testbench. The same cells must also lie within the bound given under
-Surface accuracy, which holds for every signal. The top-level case ``acq_surface`` checks every
+Surface accuracy, which holds for every signal, and must equal bit for bit the cells that the
+model computes with every fixed-point step of this specification (core transforms, stored
+mantissas and product alignment). The gain-step search repeats these checks on seed 1001 with
+the input scaled by 0.25 from input sample 400,000, so that the last blocks of the snapshot carry
+smaller exponents and their products are shifted for alignment. It must shift at least two
+blocks. The top-level case ``acq_surface`` checks every
 cell of a 21-bin search against that bound, recomputing the ideal search from the front-end
 samples that the C model gives for the snapshot.
 

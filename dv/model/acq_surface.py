@@ -95,7 +95,7 @@ class SurfaceBound:
 
     All values are in units of the design's surface cells. The error of one block's correlation
     output has zero mean and variance sigma2, formed from the 8-bit mantissas, the product
-    alignment and the rounding inside the 18-bit core.
+    alignment and the rounding inside the 18-bit core, all of which round half to even.
     """
 
     DEVIATIONS = 6.0
@@ -111,7 +111,6 @@ class SurfaceBound:
         replica_power = np.mean(np.abs(replica_spectrum)**2) / 4.0**replica_exponent
         replica_noise = 1.0 / 6.0 + noise / 4.0**replica_exponent
         sigma2 = []
-        bias2 = 0.0
         for spectrum, exponent in zip(spectra, exponents):
             shift = top - exponent
             power = np.mean(np.abs(spectrum)**2) / 4.0**top
@@ -119,24 +118,20 @@ class SurfaceBound:
             product_noise = replica_power * block_noise + power * replica_noise
             product_noise += block_noise * replica_noise
             if shift:
-                # Half-up alignment adds 1/6 of noise and a mean of 2^-(shift + 1) per part.
-                product_noise += 1.0 / 6.0
-                bias2 += 2.0 * (4.0 * 2.0**-(shift + 1))**2
+                product_noise += 0.25
             sigma2.append(16.0 * product_noise / POINTS + noise)
         self.sigma2 = max(sigma2)
-        self.bias2 = bias2
 
-    def cell(self, value, phase):
+    def cell(self, value):
         """Largest error of a cell whose floating-point value is value, both in cell units."""
         sigma2 = self.sigma2
         spread = self.DEVIATIONS * np.sqrt(2.0 * sigma2 * value + BLOCKS * sigma2**2)
-        error = BLOCKS * sigma2 + spread
-        return np.where(phase == 0, error + 2.0 * np.sqrt(self.bias2 * value) + self.bias2, error)
+        return BLOCKS * sigma2 + spread
 
-    def ratio(self, value, peak, phase, peak_phase):
+    def ratio(self, value, peak):
         """Largest difference between the two surfaces, each divided by its value at the peak."""
-        peak_error = self.cell(np.float64(peak), peak_phase)
-        return (self.cell(value, phase) + value / peak * peak_error) / (peak - peak_error)
+        peak_error = self.cell(np.float64(peak))
+        return (self.cell(value) + value / peak * peak_error) / (peak - peak_error)
 
 
 def circular_distance(a, b):
@@ -210,9 +205,8 @@ def main():
           f"design over NumPy surface total {scale:.4f} with surface exponent {bound.exponent}")
 
     # Check every cell of every bin against its own peak within the stated bound
-    phases = np.arange(POINTS)
     deviation = np.abs(design / peak - model / model_peak)
-    limit = bound.ratio(cells, cells[design_bin, design_phase], phases[None, :], design_phase)
+    limit = bound.ratio(cells, cells[design_bin, design_phase])
     used = deviation / limit
     worst_bin, worst_phase = np.unravel_index(np.argmax(used), used.shape)
     peak_bin_worst = int(np.argmax(deviation[design_bin]))

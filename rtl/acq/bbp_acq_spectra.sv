@@ -69,9 +69,20 @@ module bbp_acq_spectra #(
   logic signed [PATHS-1:0][SUM_W-1:0] z_im;
   logic signed [PATHS-1:0][SCALED_W-1:0] scaled_re;
   logic signed [PATHS-1:0][SCALED_W-1:0] scaled_im;
+  logic [PATHS-1:0] sticky_re;
+  logic [PATHS-1:0] sticky_im;
+  logic [PATHS-1:0] round_re;
+  logic [PATHS-1:0] round_im;
   logic [LATENCY-1:0][2:0] tag_line;
   logic [LATENCY-1:0][POS_W-1:0] position_line;
   logic [4:0][3:0] shift_line;
+
+  // Flag any bit set below a shift
+  function automatic logic below_any(input logic [SUM_W-1:0] value, input logic [3:0] count);
+    logic [SUM_W-1:0] mask;
+    mask = ~({SUM_W{1'b1}} << count);
+    return |(value & mask);
+  endfunction
 
   // Index bins k and k - b for each path
   always_comb begin
@@ -174,16 +185,28 @@ module bbp_acq_spectra #(
     end
   end
 
-  // Align the block exponent with round half up
+  // Align the block exponent, keeping the half bit and a sticky bit of the bits below it
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATHS; p++) begin
       if (shift_line[4] == 4'd0) begin
         scaled_re[p] <= SCALED_W'($signed(z_re[p])) <<< 1;
         scaled_im[p] <= SCALED_W'($signed(z_im[p])) <<< 1;
+        sticky_re[p] <= 1'b0;
+        sticky_im[p] <= 1'b0;
       end else begin
         scaled_re[p] <= SCALED_W'($signed(z_re[p])) >>> (shift_line[4] - 4'd1);
         scaled_im[p] <= SCALED_W'($signed(z_im[p])) >>> (shift_line[4] - 4'd1);
+        sticky_re[p] <= below_any(z_re[p], shift_line[4] - 4'd1);
+        sticky_im[p] <= below_any(z_im[p], shift_line[4] - 4'd1);
       end
+    end
+  end
+
+  // Round half to even
+  always_comb begin
+    for (int p = 0; p < PATHS; p++) begin
+      round_re[p] = scaled_re[p][0] && (sticky_re[p] || scaled_re[p][1]);
+      round_im[p] = scaled_im[p][0] && (sticky_im[p] || scaled_im[p][1]);
     end
   end
 
@@ -191,8 +214,8 @@ module bbp_acq_spectra #(
   // magnitude is at most 2 * 127^2, so four times it still fits the 18-bit core.
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATHS; p++) begin
-      feed_re[p] <= IN_W'(($signed(scaled_im[p]) + SCALED_W'(1)) >>> 1) <<< 2;
-      feed_im[p] <= IN_W'(($signed(scaled_re[p]) + SCALED_W'(1)) >>> 1) <<< 2;
+      feed_re[p] <= IN_W'(($signed(scaled_im[p]) >>> 1) + SCALED_W'(round_im[p])) <<< 2;
+      feed_im[p] <= IN_W'(($signed(scaled_re[p]) >>> 1) + SCALED_W'(round_re[p])) <<< 2;
     end
   end
 

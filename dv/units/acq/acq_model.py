@@ -144,6 +144,11 @@ def signal(args):
     noise = rng.normal(0.0, 1.0, INPUT_SAMPLES) + 1j * rng.normal(0.0, 1.0, INPUT_SAMPLES)
     received = amplitude * sign * carrier + noise
 
+    # Step the front-end gain, as an AGC change would
+    if args.gain_step:
+        at, gain = args.gain_step.split(":")
+        received[int(at):] *= float(gain)
+
     # Requantize to the seven 3-bit levels
     def level(x):
         magnitude = np.abs(x)
@@ -358,10 +363,11 @@ class Search:
     def block_power(self, block, rotated):
         product = self.spectra[block] * np.conj(rotated)
         if 'store' in self.steps:
+            # Align to the largest block exponent, rounding half to even
             shift = self.top - self.exponents[block]
             if shift:
-                product = (np.floor(product.real / 2.0**shift + 0.5) +
-                           1j * np.floor(product.imag / 2.0**shift + 0.5))
+                product = (round_fraction(product.real.astype(np.int64), shift) +
+                           1j * round_fraction(product.imag.astype(np.int64), shift))
         if 'halve' in self.steps:
             swapped = (product.imag + 1j * product.real) * 4
             out = core_fft(swapped)
@@ -505,9 +511,20 @@ def check(args):
         bound = SurfaceBound(snapshot.reshape(BLOCKS, POINTS), np.fft.fft(replica(code, args.short)))
         cells = search.surfaces[index] * 2.0**(6 - bound.exponent)
         peak_cell = peak * 2.0**(6 - bound.exponent)
-        limit = bound.ratio(cells, peak_cell, np.arange(POINTS), peak_phase)
+        limit = bound.ratio(cells, peak_cell)
+
+        # Bit-exact cells of the same bin, with every fixed-point step of the specification
+        fixed = Search(snapshot, code, args.short, ("store", "halve"))
+        exact = fixed.surface(args.surface_bin)
         np.savetxt(os.path.join(args.work, "surface.txt"),
-                   np.stack([search.surfaces[index] / peak, limit], 1), fmt="%.6f")
+                   np.stack([search.surfaces[index] / peak, limit, exact], 1),
+                   fmt=["%.6f", "%.6f", "%d"])
+        shifts = [fixed.top - exponent for exponent in fixed.exponents]
+        with open(os.path.join(args.work, "shifts.txt"), "w", encoding="ascii") as handle:
+            handle.write(" ".join(str(shift) for shift in shifts) + "\n")
+        print(f"acq_model: bit-exact surface of bin {args.surface_bin}, largest cell "
+              f"{int(exact.max())} at code phase {int(np.argmax(exact))}, block alignment "
+              f"shifts {shifts}")
 
     # Ideal search: exact resampling, no requantization, float FFT, same grid and rule
     ideal = Search(resample(samples, args.start, args.phase, args.shift, exact=True), code,
@@ -581,6 +598,8 @@ def main():
     parser.add_argument("--chip0", type=float, default=None)
     parser.add_argument("--overlay", default="")
     parser.add_argument("--short", action="store_true")
+    parser.add_argument("--gain-step", dest="gain_step", default="",
+                        help="SAMPLE:GAIN scales the input from that sample on")
     parser.add_argument("--start", type=int, default=0)
     parser.add_argument("--phase", type=int, default=0)
     parser.add_argument("--shift", type=int, default=6)

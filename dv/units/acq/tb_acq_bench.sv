@@ -38,6 +38,7 @@ module tb_acq_bench #(
   localparam real REFINED_DOPPLER_TOLERANCE = 0.05;
   localparam real SURFACE_TOLERANCE = 0.03;
   localparam real SIDE_MARGIN = 0.05;
+  localparam string GAIN_STEP = "400000:0.25";
 
   // Register offsets
   localparam logic [11:0] OFS_CONTROL = 12'h000;
@@ -70,6 +71,7 @@ module tb_acq_bench #(
   bit ideal_hit;
   bit ideal_hit_unrefined;
   int ideal_unrefined_hits;
+  int aligned_blocks;
 
   bbp_regbus_if regs ();
   bbp_fe_if #(.NUM_BANDS(NUM_BANDS)) fe ();
@@ -603,6 +605,9 @@ module tb_acq_bench #(
     int count;
     real expected;
     real limit;
+    longint exact;
+    int mismatches;
+    int first_mismatch;
     real worst_used;
     int worst_phase;
     real worst;
@@ -692,10 +697,16 @@ module tb_acq_bench #(
     if (file == 0) $fatal(1, "%s: no NumPy surface", label);
     worst = 0.0;
     worst_used = 0.0;
+    mismatches = 0;
+    first_mismatch = -1;
     for (int n = 0; n < int'(POINTS); n++) begin
       real difference;
-      count = $fscanf(file, "%f %f", expected, limit);
-      if (count != 2) $fatal(1, "%s: short NumPy surface at %0d", label, n);
+      count = $fscanf(file, "%f %f %d", expected, limit, exact);
+      if (count != 3) $fatal(1, "%s: short NumPy surface at %0d", label, n);
+      if (longint'(middle_cells[n]) != exact) begin
+        if (mismatches == 0) first_mismatch = n;
+        mismatches++;
+      end
       difference = abs_real(real'(middle_cells[n]) / real'(largest) - expected);
       if (difference > worst) worst = difference;
       if (difference / limit > worst_used) begin
@@ -704,8 +715,31 @@ module tb_acq_bench #(
       end
     end
     $fclose(file);
+
+    // Count the blocks whose products the search shifts for alignment
+    file = $fopen({work, "/shifts.txt"}, "r");
+    if (file == 0) $fatal(1, "%s: no block shifts from the model", label);
+    aligned_blocks = 0;
+    for (int b = 0; b < 5; b++) begin
+      int shift;
+      count = $fscanf(file, "%d", shift);
+      if (count != 1) $fatal(1, "%s: short block shift list", label);
+      if (shift != 0) aligned_blocks++;
+    end
+    $fclose(file);
+    $display("%s: %0d of 5 blocks shifted for alignment", label, aligned_blocks);
     $display("%s: surface of bin %0d against NumPy, worst difference %.4f of the peak", label,
              first_bin + middle, worst);
+    if (mismatches != 0) begin
+      $display("%s: %0d cells differ from the bit-exact model, first at code phase %0d", label,
+               mismatches, first_mismatch);
+    end
+    check(mismatches == 0, $sformatf(
+          "%s: surface of bin %0d equals the bit-exact model in all %0d cells",
+          label,
+          first_bin + middle,
+          POINTS
+          ));
     check(worst_used <= 1.0, $sformatf(
           "%s: surface of bin %0d within the accuracy bound, %.2f of it at code phase %0d",
           label,
@@ -895,12 +929,22 @@ module tb_acq_bench #(
                        search_cycles, 1'b1);
       check(hit, "surface search still reports the true bin and code phase");
       $display("surface search over 3 bins took %0d cycles", search_cycles);
+
       if ($test$plusargs("acq_surface_full")) begin
         search_and_check(-40, 81, start, phase, 1'b0, "surfaces, 81 bins", hit, search_cycles,
                          1'b1);
         $display("surface search over 81 bins took %0d cycles (%.2f ms)", search_cycles,
                  real'(search_cycles) / 368280.0);
       end
+
+      // Gain step inside the snapshot, so that later blocks carry smaller exponents
+      load_signal(QUICK_SEED, 40.0, {"--gain-step ", GAIN_STEP});
+      pulse_reset();
+      capture(start, phase);
+      search_and_check(SURFACE_FIRST_BIN, 3, start, phase, 1'b0, "gain step", hit, search_cycles,
+                       1'b1);
+      check(hit, "gain step search reports the true bin and code phase");
+      check(aligned_blocks >= 2, "gain step shifts at least two blocks for alignment");
 
       if (FFT_PATHS == 2) begin
         register_errors();
