@@ -3830,19 +3830,28 @@ The refined code phase C, in units of 1/256 sample, is 256 n* + 128 + q when P+ 
 undo the delay of the integrate-and-dump window. The reported code phase is
 floor((C + 128) / 256) modulo 16,384, which is n* + 1 or n*.
 
-The refined Doppler starts from the reported bin c (after the overlay rule) and its overlay
-metric Mc. The neighbour used is b* when c differs from b*. When c = b*, it is b* + 1 if
-M(b* + 1) ≥ M(b* − 1), else b* − 1. With Mn the neighbour's metric and s = +1 when the
-neighbour lies above c (−1 below), the offset is
+The refined Doppler starts from the reported bin c (after the overlay rule) and uses the overlay
+metrics M of the three bins, the sums of the five kept block powers described in the overlay
+rule. Let s = +1 when the offset lies above c and −1 when it lies below. When c = b*, both
+neighbours are used. With Ma the larger and Mb the smaller of M(b* − 1) and M(b* + 1), s = +1
+when M(b* + 1) ≥ M(b* − 1), and the offset is
 
-  d = floor(256 × isqrt(Mn) / (isqrt(Mc) + isqrt(Mn))), or 0 when the divisor is 0,
+  d = min(128, floor(256 × (isqrt(Ma) − isqrt(Mb)) / (isqrt(Ma) + isqrt(Mb)))), or 0 when the
+  divisor is 0.
 
-where isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit
-two's complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the
-reported bin. The overlay metrics of the three bins are the sums of the five kept block powers
-described in the overlay rule. Note that each metric holds the noise of a single cell, so near
-the centre of a bin, where both neighbours hold mostly noise, the estimate leans toward the
-stronger one. Its measured accuracy is given under Timing.
+When the overlay rule moved c away from b*, the other bin is b*, s = +1 when b* lies above c, and
+the offset is
+
+  d = floor(256 × isqrt(M(b*)) / (isqrt(M(c)) + isqrt(M(b*)))), or 0 when the divisor is 0.
+
+Here isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit two's
+complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the reported bin.
+
+A signal at δ bins above a bin centre has coherent magnitudes proportional to 1/|k − δ| in the
+bins k = −1, 0 and 1 around it, so both forms return δ exactly without noise. The two-neighbour
+form gives the noise of both neighbours the same weight, so near the centre of a bin, where both
+neighbours hold mostly noise, it does not lean toward the stronger one. Its measured accuracy is
+given under Timing.
 
 Result record
 -------------

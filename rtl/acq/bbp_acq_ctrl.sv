@@ -165,8 +165,10 @@ module bbp_acq_ctrl
   logic [1:0] chosen;
   logic refine_start;
   logic refine_done;
-  logic neighbour_above;
-  logic [VALUE_W+2:0] neighbour_metric;
+  logic offset_above;
+  logic two_sided;
+  logic [VALUE_W+2:0] strong_metric;
+  logic [VALUE_W+2:0] weak_metric;
 
   // Best bin
   logic signed [7:0] first_bin;
@@ -539,32 +541,37 @@ module bbp_acq_ctrl
     end
   end
 
-  // Pick the neighbour bin for the Doppler refinement
+  // Pick the bins for the Doppler refinement
   always_comb begin
+    offset_above = overlay_metric[2] >= overlay_metric[0];
     if (chosen == 2'd1) begin
-      neighbour_above  = overlay_metric[2] >= overlay_metric[0];
-      neighbour_metric = neighbour_above ? overlay_metric[2] : overlay_metric[0];
+      two_sided = 1'b1;
+      strong_metric = offset_above ? overlay_metric[2] : overlay_metric[0];
+      weak_metric = offset_above ? overlay_metric[0] : overlay_metric[2];
     end else begin
-      neighbour_above  = (chosen == 2'd0);
-      neighbour_metric = overlay_metric[1];
+      two_sided = 1'b0;
+      offset_above = (chosen == 2'd0);
+      strong_metric = overlay_metric[chosen];
+      weak_metric = overlay_metric[1];
     end
   end
 
   bbp_acq_refine u_refine (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start           (refine_start),
-      .peak_value      (best_value),
-      .before_value    (result_before),
-      .after_value     (result_after),
-      .peak_phase      (best_phase),
-      .chosen_metric   (overlay_metric[chosen]),
-      .neighbour_metric(neighbour_metric),
-      .neighbour_above (neighbour_above),
-      .chosen_bin      (result_bin),
-      .done            (refine_done),
-      .refined_phase   (result_refined_phase),
-      .refined_doppler (result_refined_doppler)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (refine_start),
+      .peak_value     (best_value),
+      .before_value   (result_before),
+      .after_value    (result_after),
+      .peak_phase     (best_phase),
+      .strong_metric  (strong_metric),
+      .weak_metric    (weak_metric),
+      .two_sided      (two_sided),
+      .offset_above   (offset_above),
+      .chosen_bin     (result_bin),
+      .done           (refine_done),
+      .refined_phase  (result_refined_phase),
+      .refined_doppler(result_refined_doppler)
   );
 
   // Hold the result fields

@@ -16,9 +16,10 @@ module bbp_acq_refine #(
     input  logic        [ VALUE_W-1:0] before_value,
     input  logic        [ VALUE_W-1:0] after_value,
     input  logic        [   POS_W-1:0] peak_phase,
-    input  logic        [METRIC_W-1:0] chosen_metric,
-    input  logic        [METRIC_W-1:0] neighbour_metric,
-    input  logic                       neighbour_above,
+    input  logic        [METRIC_W-1:0] strong_metric,
+    input  logic        [METRIC_W-1:0] weak_metric,
+    input  logic                       two_sided,
+    input  logic                       offset_above,
     input  logic signed [         7:0] chosen_bin,
     output logic                       done,
     output logic        [ PHASE_W-1:0] refined_phase,
@@ -32,11 +33,12 @@ module bbp_acq_refine #(
   localparam int unsigned DIVIDEND_W = VALUE_W + 1 + QUOT_W;
   localparam int unsigned DIVISOR_W = VALUE_W + 1;
   localparam int unsigned HALF_SAMPLE = 128;
+  localparam int unsigned HALF_BIN = 128;
 
   typedef enum logic [2:0] {
     ST_IDLE,
-    ST_ROOT_CHOSEN,
-    ST_ROOT_NEIGHBOUR,
+    ST_ROOT_STRONG,
+    ST_ROOT_WEAK,
     ST_DIVIDE_PHASE,
     ST_DIVIDE_DOPPLER,
     ST_DONE
@@ -53,14 +55,15 @@ module bbp_acq_refine #(
   logic [POS_W-1:0] phase_hold;
   logic signed [7:0] bin_hold;
   logic above_hold;
+  logic two_sided_hold;
   logic after_hold;
-  logic [METRIC_W-1:0] neighbour_hold;
+  logic [METRIC_W-1:0] weak_hold;
 
   // Root datapath
   logic [RADICAND_W-1:0] radicand;
   logic [REM_W-3:0] root_rem;
   logic [ROOT_W-1:0] root;
-  logic [ROOT_W-1:0] chosen_root;
+  logic [ROOT_W-1:0] strong_root;
   logic [REM_W-1:0] root_shifted;
   logic [REM_W-1:0] root_trial;
 
@@ -70,6 +73,7 @@ module bbp_acq_refine #(
   logic [QUOT_W-1:0] quotient;
   logic [DIVIDEND_W-1:0] divisor_shifted;
   logic [QUOT_W-1:0] phase_offset;
+  logic [QUOT_W-1:0] doppler_offset;
 
   // Form the code phase operands
   always_comb begin
@@ -96,13 +100,14 @@ module bbp_acq_refine #(
       unique case (state)
         ST_IDLE: begin
           if (start) begin
-            state <= ST_ROOT_CHOSEN;
+            state <= ST_ROOT_STRONG;
             step <= '0;
-            radicand <= RADICAND_W'(chosen_metric);
+            radicand <= RADICAND_W'(strong_metric);
             root_rem <= '0;
             root <= '0;
-            neighbour_hold <= neighbour_metric;
-            above_hold <= neighbour_above;
+            weak_hold <= weak_metric;
+            above_hold <= offset_above;
+            two_sided_hold <= two_sided;
             bin_hold <= chosen_bin;
             phase_hold <= peak_phase;
             dividend <= DIVIDEND_W'(spread) << (QUOT_W - 1);
@@ -111,7 +116,7 @@ module bbp_acq_refine #(
           end
         end
 
-        ST_ROOT_CHOSEN, ST_ROOT_NEIGHBOUR: begin
+        ST_ROOT_STRONG, ST_ROOT_WEAK: begin
           radicand <= radicand << 2;
           if (root_shifted >= root_trial) begin
             root_rem <= (REM_W - 2)'(root_shifted - root_trial);
@@ -123,10 +128,10 @@ module bbp_acq_refine #(
           step <= step + 1'b1;
           if (step == ($clog2(ROOT_W))'(ROOT_W - 1)) begin
             step <= '0;
-            if (state == ST_ROOT_CHOSEN) begin
-              state <= ST_ROOT_NEIGHBOUR;
-              chosen_root <= {root[ROOT_W-2:0], root_shifted >= root_trial};
-              radicand <= RADICAND_W'(neighbour_hold);
+            if (state == ST_ROOT_STRONG) begin
+              state <= ST_ROOT_WEAK;
+              strong_root <= {root[ROOT_W-2:0], root_shifted >= root_trial};
+              radicand <= RADICAND_W'(weak_hold);
               root_rem <= '0;
               root <= '0;
             end else begin
@@ -146,8 +151,9 @@ module bbp_acq_refine #(
             if (state == ST_DIVIDE_PHASE) begin
               state <= ST_DIVIDE_DOPPLER;
               step <= ($clog2(ROOT_W))'(QUOT_W - 1);
-              dividend <= DIVIDEND_W'(root) << QUOT_W;
-              divisor <= DIVISOR_W'(chosen_root) + DIVISOR_W'(root);
+              dividend <= two_sided_hold ? DIVIDEND_W'(strong_root - root) << QUOT_W :
+                  DIVIDEND_W'(root) << QUOT_W;
+              divisor <= DIVISOR_W'(strong_root) + DIVISOR_W'(root);
               quotient <= '0;
             end else begin
               state <= ST_DONE;
@@ -158,14 +164,18 @@ module bbp_acq_refine #(
         ST_DONE: begin
           state <= ST_IDLE;
           done <= 1'b1;
-          refined_doppler <= above_hold ? {bin_hold, 8'd0} + BIN_W'(quotient) :
-              {bin_hold, 8'd0} - BIN_W'(quotient);
+          refined_doppler <= above_hold ? {bin_hold, 8'd0} + BIN_W'(doppler_offset) :
+              {bin_hold, 8'd0} - BIN_W'(doppler_offset);
         end
 
         default: state <= ST_IDLE;
       endcase
     end
   end
+
+  // Hold the two-sided offset within half a bin
+  assign doppler_offset = (two_sided_hold && quotient > QUOT_W'(HALF_BIN)) ? QUOT_W'(HALF_BIN) :
+      quotient;
 
   // Keep the code phase offset when its division ends
   always_ff @(posedge clk) begin

@@ -417,7 +417,8 @@ def refine(search, metric, delay):
     """Refined code phase (samples) and Doppler (bins), and the reported bin and code phase.
 
     The code phase uses the peak bin at n* - 1, n* and n* + 1, the Doppler uses the overlay
-    metric of the reported bin and its stronger neighbour. The delay moves the code phase
+    metrics of both neighbours of the peak bin, or of the moved bin and the peak bin when the
+    overlay rule moves it. The delay moves the code phase
     later, by half a sample for the integrate-and-dump window and by none for an exact one.
     """
     surface = search.surfaces[search.peak_index]
@@ -431,13 +432,17 @@ def refine(search, metric, delay):
     reported_phase = int(np.floor((code + 128) / 256)) % POINTS
     chosen = overlay_choice(metric)
     if chosen == 1:
+        # Both neighbours of the peak bin, the offset held within half a bin
         above = metric[2] >= metric[0]
-        neighbour = metric[2] if above else metric[0]
+        strong, weak = (metric[2], metric[0]) if above else (metric[0], metric[2])
+        roots = np.sqrt(strong) + np.sqrt(weak)
+        step = min(128.0, np.floor(256 * (np.sqrt(strong) - np.sqrt(weak)) / roots)) \
+            if roots > 0 else 0.0
     else:
+        # The moved bin and the peak bin
         above = chosen == 0
-        neighbour = metric[1]
-    roots = np.sqrt(metric[chosen]) + np.sqrt(neighbour)
-    step = np.floor(256 * np.sqrt(neighbour) / roots) if roots > 0 else 0.0
+        roots = np.sqrt(metric[chosen]) + np.sqrt(metric[1])
+        step = np.floor(256 * np.sqrt(metric[1]) / roots) if roots > 0 else 0.0
     reported_bin = int(search.bins[search.peak_index]) + chosen - 1
     doppler = reported_bin + (step if above else -step) / 256
     return reported_bin, reported_phase, code / 256, doppler
