@@ -16,3 +16,4 @@ rtl/lock/bbp_lock_query_sva.sv
 rtl/lock/bbp_lock_done_sva.sv
 rtl/acq/bbp_acq_sva.sv
 rtl/acq/bbp_acq_reorder_sva.sv
+rtl/acq/bbp_acq_accum_sva.sv

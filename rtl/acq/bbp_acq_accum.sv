@@ -2,7 +2,8 @@
 
 // The surface is kept in FFT output order (slot t holds code phase n = bitrev(t)), so the
 // read-modify-write runs sequentially: 8 entries a word, one read when entry 0 arrives and
-// one write two cycles after entry 7, which never meet on the one port.
+// one write three cycles after entry 7, which never meet on the one port while entries arrive
+// every cycle.
 module bbp_acq_accum #(
     parameter int unsigned PATHS = 2,
     parameter int unsigned DATA_W = 18,
@@ -82,6 +83,8 @@ module bbp_acq_accum #(
   logic [DONE_DELAY-1:0] done_line;
   logic [1:0][POS_W-1:0] power_phase;
   logic [1:0][WORD_W-1:0] bank_rdata;
+  logic [1:0] port_read;
+  logic [1:0] port_write;
   logic read_bank_q;
 
   function automatic logic [POS_W-1:0] reverse(input logic [POS_W-1:0] value);
@@ -170,9 +173,15 @@ module bbp_acq_accum #(
     logic [BANK_SLOT_W-1:0] d1_slot;
     logic [VALUE_W-1:0] d1_value;
     logic [VALUE_W-1:0] old_value;
+    logic d2_valid;
+    logic d2_first;
+    logic d2_last;
+    logic [BANK_SLOT_W-1:0] d2_slot;
+    logic [VALUE_W-1:0] d2_value;
+    logic [VALUE_W-1:0] d2_old;
     logic [VALUE_W:0] sum;
-    logic d2_write;
-    logic [WORD_ADDR_W-1:0] d2_word;
+    logic d3_write;
+    logic [WORD_ADDR_W-1:0] d3_word;
     logic surface_read;
 
     // Read the word when its first entry arrives
@@ -188,56 +197,70 @@ module bbp_acq_accum #(
         .clk  (clk),
         .en   (read_en || write_en || surface_read),
         .we   (write_en),
-        .addr (write_en ? d2_word : surface_read ? read_word : bank_slot[b][BANK_SLOT_W-1:ENTRY_W]),
+        .addr (write_en ? d3_word : surface_read ? read_word : bank_slot[b][BANK_SLOT_W-1:ENTRY_W]),
         .wdata(new_word),
         .rdata(rdata)
     );
     assign bank_rdata[b] = rdata;
+    assign port_read[b] = read_en || surface_read;
+    assign port_write[b] = write_en;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         d1_valid <= 1'b0;
-        d2_write <= 1'b0;
+        d2_valid <= 1'b0;
+        d3_write <= 1'b0;
         total_valid[b] <= 1'b0;
       end else begin
         d1_valid <= bank_valid[b];
-        d2_write <= d1_valid && (d1_slot[ENTRY_W-1:0] == 3'(ENTRIES - 1));
-        total_valid[b] <= d1_valid;
+        d2_valid <= d1_valid;
+        d3_write <= d2_valid && (d2_slot[ENTRY_W-1:0] == 3'(ENTRIES - 1));
+        total_valid[b] <= d2_valid;
       end
       d1_first <= bank_first[b];
       d1_last  <= bank_last[b];
       d1_slot  <= bank_slot[b];
       d1_value <= bank_value[b];
-      d2_word  <= d1_slot[BANK_SLOT_W-1:ENTRY_W];
+      d2_first <= d1_first;
+      d2_last  <= d1_last;
+      d2_slot  <= d1_slot;
+      d2_value <= d1_value;
+      d2_old   <= old_value;
+      d3_word  <= d2_slot[BANK_SLOT_W-1:ENTRY_W];
     end
-    assign write_en = d2_write;
+    assign write_en = d3_write;
 
-    // Add into the old entry, saturating
+    // Select the old entry, from the macro output for entry 0 and from the held word after it
     assign old_value = (d1_slot[ENTRY_W-1:0] == '0) ? rdata[0+:VALUE_W] :
         old_hold[d1_slot[ENTRY_W-1:0]*VALUE_W+:VALUE_W];
-    assign sum = {1'b0, old_value} + {1'b0, d1_value};
 
     always_ff @(posedge clk) begin
       if (d1_valid && (d1_slot[ENTRY_W-1:0] == '0)) begin
         old_hold <= rdata;
       end
-      if (d1_valid) begin
-        if (d1_first) begin
-          new_word[d1_slot[ENTRY_W-1:0]*VALUE_W+:VALUE_W] <= d1_value;
-          total[b] <= d1_value;
+    end
+
+    // Add into the old entry, saturating
+    assign sum = {1'b0, d2_old} + {1'b0, d2_value};
+
+    always_ff @(posedge clk) begin
+      if (d2_valid) begin
+        if (d2_first) begin
+          new_word[d2_slot[ENTRY_W-1:0]*VALUE_W+:VALUE_W] <= d2_value;
+          total[b] <= d2_value;
         end else begin
-          new_word[d1_slot[ENTRY_W-1:0]*VALUE_W+:VALUE_W] <= sum[VALUE_W] ? '1 : sum[VALUE_W-1:0];
+          new_word[d2_slot[ENTRY_W-1:0]*VALUE_W+:VALUE_W] <= sum[VALUE_W] ? '1 : sum[VALUE_W-1:0];
           total[b] <= sum[VALUE_W] ? '1 : sum[VALUE_W-1:0];
         end
       end
-      total_last[b] <= d1_last;
-      total_slot[b] <= d1_slot;
+      total_last[b] <= d2_last;
+      total_slot[b] <= d2_slot;
     end
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         bank_saturated[b] <= 1'b0;
-      end else if (d1_valid && !d1_first && sum[VALUE_W]) begin
+      end else if (d2_valid && !d2_first && sum[VALUE_W]) begin
         bank_saturated[b] <= 1'b1;
       end
     end

@@ -2,7 +2,9 @@
 
 // Long lines sit in a one-port RAM that holds two entries a word, so a read and a write take
 // alternate cycles. The read-first RAM updates rdata on the write cycle too, so the second
-// entry of a read word is held in its own register.
+// entry of a read word is held in its own register. The line ends in a register, which keeps
+// the macro and the read select away from the logic after it, and the RAM part takes an odd
+// length, with one more register at the input where needed.
 module bbp_acq_delay #(
     parameter int unsigned LENGTH = 127,
     parameter int unsigned WIDTH  = 39
@@ -34,7 +36,8 @@ module bbp_acq_delay #(
     assign dout = line[LENGTH-1];
 
   end else begin : g_ram
-    localparam int unsigned RAM_LENGTH = (LENGTH % 2 == 1) ? LENGTH : LENGTH - 1;
+    localparam int unsigned CORE_LENGTH = LENGTH - 1;
+    localparam int unsigned RAM_LENGTH = (CORE_LENGTH % 2 == 1) ? CORE_LENGTH : CORE_LENGTH - 1;
     localparam int unsigned SPAN = (RAM_LENGTH - 1) / 2;
     localparam int unsigned ADDR_W = $clog2(SPAN);
     localparam int unsigned WORDS = 1 << ADDR_W;
@@ -47,11 +50,12 @@ module bbp_acq_delay #(
     logic [WIDTH-1:0] high_hold;
     logic [2*WIDTH-1:0] ram_rdata;
     logic write_phase;
+    logic read_phase;
     logic [ADDR_W-1:0] write_addr;
     logic [ADDR_W-1:0] read_addr;
 
     // Pad an even length with one register
-    if (RAM_LENGTH != LENGTH) begin : g_pad
+    if (RAM_LENGTH != CORE_LENGTH) begin : g_pad
       always_ff @(posedge clk) begin
         ram_din <= din;
       end
@@ -59,13 +63,16 @@ module bbp_acq_delay #(
       assign ram_din = din;
     end
 
-    // Alternate read and write
+    // Alternate read and write. The read phase is its own register, the complement of the write
+    // phase, so that the macro controls and the data registers do not share one fan-out.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         write_phase <= 1'b0;
+        read_phase  <= 1'b1;
         write_addr  <= '0;
       end else begin
         write_phase <= !write_phase;
+        read_phase  <= write_phase;
         if (write_phase) begin
           write_addr <= write_addr + 1'b1;
         end
@@ -75,10 +82,10 @@ module bbp_acq_delay #(
 
     // Pair the entries
     always_ff @(posedge clk) begin
-      if (!write_phase) begin
+      if (read_phase) begin
         low_hold <= ram_din;
       end
-      if (write_phase) begin
+      if (!read_phase) begin
         high_hold <= ram_rdata[2*WIDTH-1:WIDTH];
       end
     end
@@ -97,7 +104,10 @@ module bbp_acq_delay #(
         .rdata(ram_rdata)
     );
 
-    assign dout = write_phase ? ram_rdata[WIDTH-1:0] : high_hold;
+    // Register the output
+    always_ff @(posedge clk) begin
+      dout <= read_phase ? high_hold : ram_rdata[WIDTH-1:0];
+    end
   end
 
 endmodule

@@ -36,10 +36,16 @@ module bbp_acq_fft #(
   logic [PATHS-1:0][POS_W-1:0] path_position;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WARM_W-1:0] warm_count;
+  logic fft_rst_n;
+
+  // Retime the reset once, so that its fan-out over the delay lines starts from a local register
+  always_ff @(posedge clk) begin
+    fft_rst_n <= rst_n;
+  end
 
   // Count out the pipeline after reset
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!fft_rst_n) begin
       warm_count <= '0;
     end else if (!warm_count[WARM_W-1]) begin
       warm_count <= warm_count + 1'b1;
@@ -57,7 +63,7 @@ module bbp_acq_fft #(
         .POS_W (POS_W)
     ) u_first (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (fft_rst_n),
         .in_re       (DATA_W'($signed(in_re[0]))),
         .in_im       (DATA_W'($signed(in_im[0]))),
         .in_tag      (in_tag),
@@ -117,7 +123,7 @@ module bbp_acq_fft #(
         .FRAME_W(POS_W + 1 - PATHS)
     ) u_path (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (fft_rst_n),
         .in_re       ($signed(first_re[p])),
         .in_im       ($signed(first_im[p])),
         .in_tag      (first_tag[p]),

@@ -39,7 +39,8 @@ module bbp_acq_spectra #(
   localparam int unsigned PRODUCT_W = 16;
   localparam int unsigned SUM_W = 17;
   localparam int unsigned SCALED_W = 18;
-  localparam int unsigned LATENCY = 7;
+  localparam int unsigned LATENCY = 8;
+  localparam int unsigned SHIFT_STAGES = 6;
 
   logic [PATHS-1:0][POS_W-1:0] bin_index;
   logic [PATHS-1:0][POS_W-1:0] s1_k;
@@ -57,6 +58,12 @@ module bbp_acq_spectra #(
   logic [PATHS-1:0] s2_rep_half;
   logic [PATHS-1:0][LANE_W-1:0] s2_snap_lane;
   logic [PATHS-1:0][LANE_W-1:0] s2_rep_lane;
+  logic [PATHS-1:0] s3_snap_half;
+  logic [PATHS-1:0] s3_rep_half;
+  logic [PATHS-1:0][LANE_W-1:0] s3_snap_lane;
+  logic [PATHS-1:0][LANE_W-1:0] s3_rep_lane;
+  logic [1:0][WORD_W-1:0] snap_word;
+  logic [1:0][WORD_W-1:0] rep_word;
   logic signed [PATHS-1:0][7:0] y_re;
   logic signed [PATHS-1:0][7:0] y_im;
   logic signed [PATHS-1:0][7:0] r_re;
@@ -75,7 +82,7 @@ module bbp_acq_spectra #(
   logic [PATHS-1:0] round_im;
   logic [LATENCY-1:0][2:0] tag_line;
   logic [LATENCY-1:0][POS_W-1:0] position_line;
-  logic [4:0][3:0] shift_line;
+  logic [SHIFT_STAGES-1:0][3:0] shift_line;
 
   // Flag any bit set below a shift
   function automatic logic below_any(input logic [SUM_W-1:0] value, input logic [3:0] count);
@@ -149,6 +156,13 @@ module bbp_acq_spectra #(
     );
   end
 
+  // Register the words read. The tiles spread over the die, so the row select after the macros
+  // and the lane select each get a cycle of their own.
+  always_ff @(posedge clk) begin
+    snap_word <= snap_rdata;
+    rep_word  <= rep_rdata;
+  end
+
   // Pick the bins out of the words
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATHS; p++) begin
@@ -156,15 +170,19 @@ module bbp_acq_spectra #(
       s2_rep_half[p]  <= s1_r[p][POS_W-1];
       s2_snap_lane[p] <= s1_k[p][LANE_W-1:0];
       s2_rep_lane[p]  <= s1_r[p][LANE_W-1:0];
+      s3_snap_half[p] <= s2_snap_half[p];
+      s3_rep_half[p]  <= s2_rep_half[p];
+      s3_snap_lane[p] <= s2_snap_lane[p];
+      s3_rep_lane[p]  <= s2_rep_lane[p];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATHS; p++) begin
-      y_re[p] <= snap_rdata[s2_snap_half[p]][s2_snap_lane[p]*16+:8];
-      y_im[p] <= snap_rdata[s2_snap_half[p]][s2_snap_lane[p]*16+8+:8];
-      r_re[p] <= rep_rdata[s2_rep_half[p]][s2_rep_lane[p]*16+:8];
-      r_im[p] <= rep_rdata[s2_rep_half[p]][s2_rep_lane[p]*16+8+:8];
+      y_re[p] <= snap_word[s3_snap_half[p]][s3_snap_lane[p]*16+:8];
+      y_im[p] <= snap_word[s3_snap_half[p]][s3_snap_lane[p]*16+8+:8];
+      r_re[p] <= rep_word[s3_rep_half[p]][s3_rep_lane[p]*16+:8];
+      r_im[p] <= rep_word[s3_rep_half[p]][s3_rep_lane[p]*16+8+:8];
     end
   end
 
@@ -188,16 +206,16 @@ module bbp_acq_spectra #(
   // Align the block exponent, keeping the half bit and a sticky bit of the bits below it
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATHS; p++) begin
-      if (shift_line[4] == 4'd0) begin
+      if (shift_line[SHIFT_STAGES-1] == 4'd0) begin
         scaled_re[p] <= SCALED_W'($signed(z_re[p])) <<< 1;
         scaled_im[p] <= SCALED_W'($signed(z_im[p])) <<< 1;
         sticky_re[p] <= 1'b0;
         sticky_im[p] <= 1'b0;
       end else begin
-        scaled_re[p] <= SCALED_W'($signed(z_re[p])) >>> (shift_line[4] - 4'd1);
-        scaled_im[p] <= SCALED_W'($signed(z_im[p])) >>> (shift_line[4] - 4'd1);
-        sticky_re[p] <= below_any(z_re[p], shift_line[4] - 4'd1);
-        sticky_im[p] <= below_any(z_im[p], shift_line[4] - 4'd1);
+        scaled_re[p] <= SCALED_W'($signed(z_re[p])) >>> (shift_line[SHIFT_STAGES-1] - 4'd1);
+        scaled_im[p] <= SCALED_W'($signed(z_im[p])) >>> (shift_line[SHIFT_STAGES-1] - 4'd1);
+        sticky_re[p] <= below_any(z_re[p], shift_line[SHIFT_STAGES-1] - 4'd1);
+        sticky_im[p] <= below_any(z_im[p], shift_line[SHIFT_STAGES-1] - 4'd1);
       end
     end
   end
@@ -227,7 +245,7 @@ module bbp_acq_spectra #(
       tag_line <= {tag_line[LATENCY-2:0], {feed_last, feed_first, feed_active}};
     end
     position_line <= {position_line[LATENCY-2:0], position};
-    shift_line <= {shift_line[3:0], shift};
+    shift_line <= {shift_line[SHIFT_STAGES-2:0], shift};
   end
   assign feed_tag = tag_line[LATENCY-1];
   assign feed_position = position_line[LATENCY-1];

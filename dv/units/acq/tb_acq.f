@@ -25,5 +25,6 @@ rtl/acq/bbp_acq_regs.sv
 rtl/acq/bbp_acq.sv
 rtl/acq/bbp_acq_sva.sv
 rtl/acq/bbp_acq_reorder_sva.sv
+rtl/acq/bbp_acq_accum_sva.sv
 dv/units/acq/tb_acq_bench.sv
 dv/units/acq/tb_acq.sv
