@@ -4164,10 +4164,10 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - Result
      - Target
    * - search time, two paths, 81 bins
-     - 3,623,713 cycles (9.84 ms)
+     - 3,623,718 cycles (9.84 ms)
      - 3,682,800 cycles (10 ms)
    * - search time, one path, 81 bins
-     - 7,244,575 cycles (19.67 ms)
+     - 7,244,581 cycles (19.67 ms)
      - 3,682,800 cycles (10 ms), missed
    * - search time with surface records, two paths, 81 bins
      - 4,920,972 cycles (13.36 ms)
@@ -4179,7 +4179,7 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - 0.130 sample RMS, 0.343 largest
      - none
    * - refined Doppler error, same seeds
-     - 48.8 Hz RMS, 122.3 Hz largest
+     - 33.3 Hz RMS, 105.5 Hz largest
      - none
 
 The surface figure was measured with a record host that takes a header in three cycles of four
