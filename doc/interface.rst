@@ -3672,9 +3672,13 @@ index k below is the same count that the time base keeps. It accepts one sample 
 Each input sample x(k) = i + jq (the 3-bit front-end levels, -3 to 3) is mixed to baseband with a
 64-phase table:
 
-* p(k) is bits 31:26 of k × ``CENTER`` modulo 2^32.
+* p(k) is bits 31:26 of (k − ``SNAP_INDEX``) × ``CENTER`` modulo 2^32, so the mixer starts
+  every snapshot at phase 0 (``SNAP_INDEX`` is the first sample of the snapshot, see below).
 * c = round(31 cos(2πp/64)) and s = round(31 sin(2πp/64)), rounded half up.
 * The mixed sample is (i c + q s) + j (q c − i s).
+
+Write ``CENTER`` before you arm the capture. A value written during a capture is added from the
+next sample on, and p(k) then no longer follows the formula above.
 
 The resampler keeps a phase φ in 0 to 5,114. Each input sample is added to the running sum and
 φ advances by 512. When φ + 512 reaches 5,115, the sum including that sample is dumped as one
@@ -4170,7 +4174,7 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - 7,244,581 cycles (19.67 ms)
      - 3,682,800 cycles (10 ms), missed
    * - search time with surface records, two paths, 81 bins
-     - 4,920,972 cycles (13.36 ms)
+     - 4,921,233 cycles (13.36 ms)
      - none
    * - seeds right at 40 dB-Hz (seeds 1001 to 1050)
      - 47 of 50 (ideal search 47 of 50)
@@ -4261,13 +4265,15 @@ They write their files under ``build/acq`` in the folder they run in, and the pl
        ``dv/units/acq/run_long.sh`` builds it and runs it as parallel jobs.
 
 The NumPy model applies this specification (mixer table, resampler, requantization, overlay rule,
-refinement) in floating point from the samples the testbench feeds. The design must report the
+refinement) in floating point from the samples the testbench feeds. The testbench writes
+``CENTER`` 88 samples after its feed starts, so the mixer phase must count from the snapshot start
+rather than from reset. The design must report the
 same bin and a code phase within one sample. Its neighbour ratios to the peak must agree within
 0.05, its second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. When the surface
 peak lies at the same n*, the refined code phase must agree within 0.1 sample and the refined
 Doppler within 0.05 bin. When the two neighbour metrics of b* differ by less than 0.05 of the
-largest of the three metrics, either neighbour may be used, and only the size of the Doppler
-offset is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
+largest of the three metrics, the fixed-point and NumPy metrics may order them differently, so
+the offset may take either sign and only its size is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
 front-end levels. These comparisons, and the overlay flag, are made only when NumPy's surface
 peak exceeds the largest cell of every other bin by more than a factor of 1.1. In a closer tie the

@@ -25,12 +25,12 @@ def read_meta(path):
 
 # Mix to baseband with the 64-phase table and resample to 4.096 Msps, in integers
 def snapshot(samples, meta):
-    first = int(meta["snap_index"])
     phase = int(meta["snap_phase"])
     center = int(meta["center"]) & 0xFFFFFFFF
     shift = int(meta["shift"])
 
-    index = first + np.arange(len(samples), dtype=np.int64)
+    # Count the mixer phase from the first sample of the snapshot
+    index = np.arange(len(samples), dtype=np.int64)
     table = (index * center) & 0xFFFFFFFF
     p = (table >> 26).astype(np.float64)
     c = np.floor(31.0 * np.cos(2.0 * np.pi * p / 64.0) + 0.5)

@@ -102,7 +102,7 @@ module bbp_acq_front
       end
       if (fe_valid) begin
         sample_index <= sample_index + 1'b1;
-        mixer_phase  <= mixer_phase + center_fcw;
+        mixer_phase  <= take ? center_fcw : mixer_phase + center_fcw;
         if (phase_sum >= {1'b0, RATE_DOWN}) begin
           resample_phase <= 13'(phase_sum - {1'b0, RATE_DOWN});
           integration_start <= 1'b1;
@@ -120,13 +120,13 @@ module bbp_acq_front
     end
   end
 
-  // Latch the sample
+  // Latch the sample, restarting the mixer at phase 0 with the first sample of the snapshot
   always_ff @(posedge clk) begin
     s0_i <= picked.i;
     s0_q <= picked.q;
     s0_dump <= phase_sum >= {1'b0, RATE_DOWN};
     s0_capture <= take || (capturing && arm);
-    s0_phase <= mixer_phase[31:26];
+    s0_phase <= (fe_valid && take) ? '0 : mixer_phase[31:26];
   end
 
   // Look up cos and sin of the mixer phase

@@ -189,7 +189,7 @@ def resample(samples, start, phase, shift, exact=False, requantize=True):
     i = samples[start:, 0]
     q = samples[start:, 1]
     if exact:
-        turns = (n * center_fcw()) % 2**32 / 2.0**32
+        turns = ((n - start) * center_fcw()) % 2**32 / 2.0**32
         x = (i + 1j * q) * np.exp(-2j * np.pi * turns) * MIXER_AMPLITUDE
         cumulative = np.concatenate([[0], np.cumsum(x)])
         span = RATE_DOWN / RATE_UP
@@ -201,7 +201,8 @@ def resample(samples, start, phase, shift, exact=False, requantize=True):
             return cumulative[whole] + (t - whole) * x[whole]
 
         return (integral(centres + 0.5 * span) - integral(centres - 0.5 * span)) / 2.0**shift
-    index = ((n * center_fcw()) % 2**32) >> 26
+    # The mixer starts at phase 0 with the first sample of the snapshot
+    index = (((n - start) * center_fcw()) % 2**32) >> 26
     angle = 2.0 * np.pi * np.arange(64) / 64
     cosine = np.floor(MIXER_AMPLITUDE * np.cos(angle) + 0.5)[index]
     sine = np.floor(MIXER_AMPLITUDE * np.sin(angle) + 0.5)[index]

@@ -13,6 +13,7 @@ module tb_acq_bench #(
   localparam int unsigned PROD_INDEX = 2;
   localparam int unsigned POINTS = 16384;
   localparam int unsigned PREROLL = 1000;
+  localparam int unsigned CENTER_AT = 88;
   localparam int unsigned SEARCH_TARGET_CYCLES = 3682800;
   localparam int unsigned SNAPSHOT_TIMEOUT = 1200000;
   localparam int unsigned SEARCH_TIMEOUT = 8000000;
@@ -315,9 +316,12 @@ module tb_acq_bench #(
     bit err;
     longint began;
     reg_write(OFS_CONFIG, 32'(REQUANT_SHIFT << 4) | 32'(feed_band), err);
-    reg_write(OFS_CENTER, 32'd262400250, err);
     feed_index = 0;
     feeding = 1'b1;
+
+    // Set the mixer while samples already flow, as firmware would after reset
+    while (feed_index < CENTER_AT) @(posedge clk);
+    reg_write(OFS_CENTER, 32'd262400250, err);
     while (feed_index < PREROLL) @(posedge clk);
     command_index = feed_index;
     reg_write(OFS_CONTROL, 32'd1, err);
