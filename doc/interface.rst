@@ -4180,10 +4180,10 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - 47 of 50 (ideal search 47 of 50)
      - 48 of 50, missed
    * - refined code phase error, same seeds
-     - 0.130 sample RMS, 0.343 largest
+     - 0.131 sample RMS, 0.347 largest
      - none
    * - refined Doppler error, same seeds
-     - 33.3 Hz RMS, 105.5 Hz largest
+     - 33.2 Hz RMS, 106.5 Hz largest
      - none
 
 The surface figure was measured with a record host that takes a header in three cycles of four
