@@ -3692,9 +3692,13 @@ index k below is the same count that the time base keeps. It accepts one sample 
 Each input sample x(k) = i + jq (the 3-bit front-end levels, -3 to 3) is mixed to baseband with a
 64-phase table:
 
-* p(k) is bits 31:26 of k × ``CENTER`` modulo 2^32.
+* p(k) is bits 31:26 of (k − ``SNAP_INDEX``) × ``CENTER`` modulo 2^32, so the mixer starts
+  every snapshot at phase 0 (``SNAP_INDEX`` is the first sample of the snapshot, see below).
 * c = round(31 cos(2πp/64)) and s = round(31 sin(2πp/64)), rounded half up.
 * The mixed sample is (i c + q s) + j (q c − i s).
+
+Write ``CENTER`` before you arm the capture. A value written during a capture is added from the
+next sample on, and p(k) then no longer follows the formula above.
 
 The resampler keeps a phase φ in 0 to 5,114. Each input sample is added to the running sum and
 φ advances by 512. When φ + 512 reaches 5,115, the sum including that sample is dumped as one
@@ -3799,8 +3803,8 @@ and the engine is idle, and it proceeds as follows:
 3. For each bin b from the first bin on, and each block, the correlation spectrum
    Z[k] = Y[k] conj(R[(k − b) mod 16,384]) is formed. Rotating the replica rather than the
    snapshot leaves the surface values unchanged. Each product is shifted right, rounding half
-   up, by the difference between the largest block exponent and the exponent of that block, so that
-   all blocks are added at one scale. It is then inverse-transformed.
+   to even, by the difference between the largest block exponent and the exponent of that block,
+   so that all blocks are added at one scale. It is then inverse-transformed.
 4. The squared magnitude of each output is saturated to 32 bits and added, saturating, into a
    16,384-entry accumulator, which the first block of each bin overwrites.
 5. On the last block of each bin the bin's largest cell is found. The search peak is the largest
@@ -3850,19 +3854,28 @@ The refined code phase C, in units of 1/256 sample, is 256 n* + 128 + q when P+ 
 undo the delay of the integrate-and-dump window. The reported code phase is
 floor((C + 128) / 256) modulo 16,384, which is n* + 1 or n*.
 
-The refined Doppler starts from the reported bin c (after the overlay rule) and its overlay
-metric Mc. The neighbour used is b* when c differs from b*. When c = b*, it is b* + 1 if
-M(b* + 1) ≥ M(b* − 1), else b* − 1. With Mn the neighbour's metric and s = +1 when the
-neighbour lies above c (−1 below), the offset is
+The refined Doppler starts from the reported bin c (after the overlay rule) and uses the overlay
+metrics M of the three bins, the sums of the five kept block powers described in the overlay
+rule. Let s = +1 when the offset lies above c and −1 when it lies below. When c = b*, both
+neighbours are used. With Ma the larger and Mb the smaller of M(b* − 1) and M(b* + 1), s = +1
+when M(b* + 1) ≥ M(b* − 1), and the offset is
 
-  d = floor(256 × isqrt(Mn) / (isqrt(Mc) + isqrt(Mn))), or 0 when the divisor is 0,
+  d = min(128, floor(256 × (isqrt(Ma) − isqrt(Mb)) / (isqrt(Ma) + isqrt(Mb)))), or 0 when the
+  divisor is 0.
 
-where isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit
-two's complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the
-reported bin. The overlay metrics of the three bins are the sums of the five kept block powers
-described in the overlay rule. Note that each metric holds the noise of a single cell, so near
-the centre of a bin, where both neighbours hold mostly noise, the estimate leans toward the
-stronger one. Its measured accuracy is given under Timing.
+When the overlay rule moved c away from b*, the other bin is b*, s = +1 when b* lies above c, and
+the offset is
+
+  d = floor(256 × isqrt(M(b*)) / (isqrt(M(c)) + isqrt(M(b*)))), or 0 when the divisor is 0.
+
+Here isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit two's
+complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the reported bin.
+
+A signal at δ bins above a bin centre has coherent magnitudes proportional to 1/|k − δ| in the
+bins k = −1, 0 and 1 around it, so both forms return δ exactly without noise. The two-neighbour
+form gives the noise of both neighbours the same weight, so near the centre of a bin, where both
+neighbours hold mostly noise, it does not lean toward the stronger one. Its measured accuracy is
+given under Timing.
 
 Result record
 -------------
@@ -4003,7 +4016,9 @@ Surface accuracy
 The surface differs from that of an ideal floating-point search on the same requantized snapshot,
 with unscaled forward FFTs, no stored mantissas and no rounding. The difference comes from the
 8-bit mantissas of the stored spectra, the alignment of the block products and the roundings in
-the core. These errors are independent and, except at code phase 0 (see below), have zero mean.
+the core. These errors are independent. The alignment and the core round half to even, so their
+errors have zero mean. The mantissas round half up, but the mean this leaves is common to every
+bin of a spectrum, so the correlation spreads it over all code phases like the rest of the error.
 A cell is the sum over the five blocks of ``|z|^2``, where z is one output of the inverse
 transform in core LSBs. The error of z has the variance
 
@@ -4016,7 +4031,8 @@ with these terms:
 * v_Y = (1/6 + 0.56 / 4^e) / 4^(e_top − e) is the error variance of a snapshot mantissa of block
   exponent e. The 1/6 is the rounding of both parts and 0.56 / 4^e the forward transform's own.
 * v_R = 1/6 + 0.56 / 4^e_R likewise for the replica mantissas, of exponent e_R.
-* v_A is 1/6 when the block's products are shifted for alignment, and 0 otherwise.
+* v_A is 1/4 when the block's products are shifted for alignment, and 0 otherwise. A shift of k
+  adds 1/6 + 1/(3 × 4^k) when the dropped bits are evenly spread, which is at most 1/4.
 * 16 / 16,384 is the gain from the core input (products times 4) to one output, and 0.56 the
   inverse transform's own rounding (0.28 for each part).
 
@@ -4032,11 +4048,6 @@ given. In ratios to the peak, with d the design's cells, p the design's peak cel
 ideal cells, every cell c meets
 
   |d_c / d_p − m_c / m_p| ≤ (E(m_c) + (m_c / m_p) E(m_p)) / (m_p − E(m_p)).
-
-The product alignment rounds half up, so a block shifted by k adds a mean of 2^−(k+1) to each
-part of every product. The inverse transform gathers it at code phase 0, as an offset of
-magnitude β = √2 × 2^(1−k) in z. At code phase 0, E(m) therefore grows by 2√(Bm) + B, where B is
-the sum of β² over the shifted blocks.
 
 The ideal cells are converted to cell units by the factor 2^(6 − x), where x is the surface
 exponent, because a cell holds 64 / 4^(e_top + e_R) times ``|ifft(fft(y) conj(fft(r)))|^2``
@@ -4177,22 +4188,22 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - Result
      - Target
    * - search time, two paths, 81 bins
-     - 3,623,713 cycles (9.84 ms)
+     - 3,623,720 cycles (9.84 ms)
      - 3,682,800 cycles (10 ms)
    * - search time, one path, 81 bins
-     - 7,244,575 cycles (19.67 ms)
+     - 7,244,582 cycles (19.67 ms)
      - 3,682,800 cycles (10 ms), missed
    * - search time with surface records, two paths, 81 bins
-     - 4,920,972 cycles (13.36 ms)
+     - 4,921,233 cycles (13.36 ms)
      - none
    * - seeds right at 40 dB-Hz (seeds 1001 to 1050)
      - 47 of 50 (ideal search 47 of 50)
      - 48 of 50, missed
    * - refined code phase error, same seeds
-     - 0.130 sample RMS, 0.343 largest
+     - 0.131 sample RMS, 0.347 largest
      - none
    * - refined Doppler error, same seeds
-     - 48.8 Hz RMS, 122.3 Hz largest
+     - 33.2 Hz RMS, 106.5 Hz largest
      - none
 
 The surface figure was measured with a record host that takes a header in three cycles of four
@@ -4261,25 +4272,28 @@ They write their files under ``build/acq`` in the folder they run in, and the pl
        0.05 LSB per component
    * - ``tb_acq.f``
      - Two paths. Seed 1001 at 40 dB-Hz over 81 bins against the NumPy surface model and the
-       truth, the 10 ms search time, surface records over three bins, register refusals, the
+       truth, the 10 ms search time, surface records over three bins, plain and with a gain
+       step inside the snapshot, register refusals, the
        queue, a reset in mid-search with an access in the first cycle after it, the overlay 010101
        case and a short BPSK code on band 1 with a discontinuity in the snapshot. The plusarg
        ``+acq_surface_full`` adds a surface search over all 81 bins and prints its time.
    * - ``tb_acq_one.f``
      - One path. Seed 1001 at 40 dB-Hz over 81 bins with its search time, and the surface records
-       over three bins
+       over three bins, plain and with a gain step inside the snapshot
    * - ``long_acq.f``
      - Seeds 1001 to 1050 at 40 dB-Hz, the hit count and the ideal search's hit count.
        ``dv/units/acq/run_long.sh`` builds it and runs it as parallel jobs.
 
 The NumPy model applies this specification (mixer table, resampler, requantization, overlay rule,
-refinement) in floating point from the samples the testbench feeds. The design must report the
+refinement) in floating point from the samples the testbench feeds. The testbench writes
+``CENTER`` 88 samples after its feed starts, so the mixer phase must count from the snapshot start
+rather than from reset. The design must report the
 same bin and a code phase within one sample. Its neighbour ratios to the peak must agree within
 0.05, its second-peak ratio within 10 % plus 0.02 and its sum ratio within 5 %. When the surface
 peak lies at the same n*, the refined code phase must agree within 0.1 sample and the refined
 Doppler within 0.05 bin. When the two neighbour metrics of b* differ by less than 0.05 of the
-largest of the three metrics, either neighbour may be used, and only the size of the Doppler
-offset is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
+largest of the three metrics, the fixed-point and NumPy metrics may order them differently, so
+the offset may take either sign and only its size is compared. The stimulus is an E1-like signal with a random 4,092-chip code,
 BOC(1,1), a 25-bit overlay, Doppler, code delay and noise at the set C/N0, quantized to the 3-bit
 front-end levels. These comparisons, and the overlay flag, are made only when NumPy's surface
 peak exceeds the largest cell of every other bin by more than a factor of 1.1. In a closer tie the
@@ -4290,7 +4304,12 @@ all bins must equal the peak value of the result record at n*, and its neighbour
 and P+. For this stimulus (seed 1001 at 40 dB-Hz, bins −14 to −12), every cell of the middle
 bin, divided by the peak value, must lie within 0.03 of the NumPy surface divided by its peak.
 This is a tolerance of the testbench. The same cells must also lie within the bound given under
-Surface accuracy, which holds for every signal. The top-level case ``acq_surface`` checks every
+Surface accuracy, which holds for every signal, and must equal bit for bit the cells that the
+model computes with every fixed-point step of this specification (core transforms, stored
+mantissas and product alignment). The gain-step search repeats these checks on seed 1001 with
+the input scaled by 0.25 from input sample 400,000, so that the last blocks of the snapshot carry
+smaller exponents and their products are shifted for alignment. It must shift at least two
+blocks. The top-level case ``acq_surface`` checks every
 cell of a 21-bin search against that bound, recomputing the ideal search from the front-end
 samples that the C model gives for the snapshot.
 

@@ -144,6 +144,11 @@ def signal(args):
     noise = rng.normal(0.0, 1.0, INPUT_SAMPLES) + 1j * rng.normal(0.0, 1.0, INPUT_SAMPLES)
     received = amplitude * sign * carrier + noise
 
+    # Step the front-end gain, as an AGC change would
+    if args.gain_step:
+        at, gain = args.gain_step.split(":")
+        received[int(at):] *= float(gain)
+
     # Requantize to the seven 3-bit levels
     def level(x):
         magnitude = np.abs(x)
@@ -184,7 +189,7 @@ def resample(samples, start, phase, shift, exact=False, requantize=True):
     i = samples[start:, 0]
     q = samples[start:, 1]
     if exact:
-        turns = (n * center_fcw()) % 2**32 / 2.0**32
+        turns = ((n - start) * center_fcw()) % 2**32 / 2.0**32
         x = (i + 1j * q) * np.exp(-2j * np.pi * turns) * MIXER_AMPLITUDE
         cumulative = np.concatenate([[0], np.cumsum(x)])
         span = RATE_DOWN / RATE_UP
@@ -196,7 +201,8 @@ def resample(samples, start, phase, shift, exact=False, requantize=True):
             return cumulative[whole] + (t - whole) * x[whole]
 
         return (integral(centres + 0.5 * span) - integral(centres - 0.5 * span)) / 2.0**shift
-    index = ((n * center_fcw()) % 2**32) >> 26
+    # The mixer starts at phase 0 with the first sample of the snapshot
+    index = (((n - start) * center_fcw()) % 2**32) >> 26
     angle = 2.0 * np.pi * np.arange(64) / 64
     cosine = np.floor(MIXER_AMPLITUDE * np.cos(angle) + 0.5)[index]
     sine = np.floor(MIXER_AMPLITUDE * np.sin(angle) + 0.5)[index]
@@ -358,10 +364,11 @@ class Search:
     def block_power(self, block, rotated):
         product = self.spectra[block] * np.conj(rotated)
         if 'store' in self.steps:
+            # Align to the largest block exponent, rounding half to even
             shift = self.top - self.exponents[block]
             if shift:
-                product = (np.floor(product.real / 2.0**shift + 0.5) +
-                           1j * np.floor(product.imag / 2.0**shift + 0.5))
+                product = (round_fraction(product.real.astype(np.int64), shift) +
+                           1j * round_fraction(product.imag.astype(np.int64), shift))
         if 'halve' in self.steps:
             swapped = (product.imag + 1j * product.real) * 4
             out = core_fft(swapped)
@@ -411,7 +418,8 @@ def refine(search, metric, delay):
     """Refined code phase (samples) and Doppler (bins), and the reported bin and code phase.
 
     The code phase uses the peak bin at n* - 1, n* and n* + 1, the Doppler uses the overlay
-    metric of the reported bin and its stronger neighbour. The delay moves the code phase
+    metrics of both neighbours of the peak bin, or of the moved bin and the peak bin when the
+    overlay rule moves it. The delay moves the code phase
     later, by half a sample for the integrate-and-dump window and by none for an exact one.
     """
     surface = search.surfaces[search.peak_index]
@@ -425,13 +433,17 @@ def refine(search, metric, delay):
     reported_phase = int(np.floor((code + 128) / 256)) % POINTS
     chosen = overlay_choice(metric)
     if chosen == 1:
+        # Both neighbours of the peak bin, the offset held within half a bin
         above = metric[2] >= metric[0]
-        neighbour = metric[2] if above else metric[0]
+        strong, weak = (metric[2], metric[0]) if above else (metric[0], metric[2])
+        roots = np.sqrt(strong) + np.sqrt(weak)
+        step = min(128.0, np.floor(256 * (np.sqrt(strong) - np.sqrt(weak)) / roots)) \
+            if roots > 0 else 0.0
     else:
+        # The moved bin and the peak bin
         above = chosen == 0
-        neighbour = metric[1]
-    roots = np.sqrt(metric[chosen]) + np.sqrt(neighbour)
-    step = np.floor(256 * np.sqrt(neighbour) / roots) if roots > 0 else 0.0
+        roots = np.sqrt(metric[chosen]) + np.sqrt(metric[1])
+        step = np.floor(256 * np.sqrt(metric[1]) / roots) if roots > 0 else 0.0
     reported_bin = int(search.bins[search.peak_index]) + chosen - 1
     doppler = reported_bin + (step if above else -step) / 256
     return reported_bin, reported_phase, code / 256, doppler
@@ -505,9 +517,20 @@ def check(args):
         bound = SurfaceBound(snapshot.reshape(BLOCKS, POINTS), np.fft.fft(replica(code, args.short)))
         cells = search.surfaces[index] * 2.0**(6 - bound.exponent)
         peak_cell = peak * 2.0**(6 - bound.exponent)
-        limit = bound.ratio(cells, peak_cell, np.arange(POINTS), peak_phase)
+        limit = bound.ratio(cells, peak_cell)
+
+        # Bit-exact cells of the same bin, with every fixed-point step of the specification
+        fixed = Search(snapshot, code, args.short, ("store", "halve"))
+        exact = fixed.surface(args.surface_bin)
         np.savetxt(os.path.join(args.work, "surface.txt"),
-                   np.stack([search.surfaces[index] / peak, limit], 1), fmt="%.6f")
+                   np.stack([search.surfaces[index] / peak, limit, exact], 1),
+                   fmt=["%.6f", "%.6f", "%d"])
+        shifts = [fixed.top - exponent for exponent in fixed.exponents]
+        with open(os.path.join(args.work, "shifts.txt"), "w", encoding="ascii") as handle:
+            handle.write(" ".join(str(shift) for shift in shifts) + "\n")
+        print(f"acq_model: bit-exact surface of bin {args.surface_bin}, largest cell "
+              f"{int(exact.max())} at code phase {int(np.argmax(exact))}, block alignment "
+              f"shifts {shifts}")
 
     # Ideal search: exact resampling, no requantization, float FFT, same grid and rule
     ideal = Search(resample(samples, args.start, args.phase, args.shift, exact=True), code,
@@ -581,6 +604,8 @@ def main():
     parser.add_argument("--chip0", type=float, default=None)
     parser.add_argument("--overlay", default="")
     parser.add_argument("--short", action="store_true")
+    parser.add_argument("--gain-step", dest="gain_step", default="",
+                        help="SAMPLE:GAIN scales the input from that sample on")
     parser.add_argument("--start", type=int, default=0)
     parser.add_argument("--phase", type=int, default=0)
     parser.add_argument("--shift", type=int, default=6)
