@@ -52,6 +52,26 @@ def snapshot(samples, meta):
     return (y_re + 1j * y_im).reshape(BLOCKS, POINTS)
 
 
+def compare_front_end(model, design):
+    """Count the samples where the design's front end differs from the model's, and the first."""
+    if design.shape != model.shape:
+        return -1, None
+    differ = np.nonzero(np.any(design != model, axis=1))[0]
+    return len(differ), (int(differ[0]) if len(differ) else None)
+
+
+def exact_surfaces(blocks, code_bits, boc, first_bin, bins):
+    """Surfaces of the bit-exact acquisition model (stored spectra and the core's roundings)."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "units",
+                                    "acq"))
+    import acq_model  # pylint: disable=import-outside-toplevel
+
+    search = acq_model.Search(blocks.reshape(-1), code_bits, False, ("store", "halve"))
+    if not boc:
+        raise ValueError("the bit-exact comparison is written for a BOC(1,1) replica")
+    return np.array([search.surface(first_bin + index) for index in range(bins)])
+
+
 def replica(code_bits, boc):
     sample = np.arange(POINTS)
     half_chip = sample * 1023 // 2048
@@ -166,8 +186,33 @@ def main():
     design = design.reshape(bins, POINTS)
     print(f"acq_surface: {len(samples)} input samples, {bins} bins from bin {first_bin}", flush=True)
 
+    # Compare the model's front-end samples with those the design took
+    design_path = os.path.join(work, "fe_design.txt")
+    if os.path.exists(design_path):
+        delivered = np.loadtxt(design_path, dtype=np.int64).reshape(-1, 2)
+        count, first = compare_front_end(samples.astype(np.int64), delivered)
+        where = ""
+        if first is not None:
+            where = (f", first at time index {int(meta['snap_index']) + first}: model "
+                     f"{tuple(samples[first])}, design {tuple(delivered[first])}")
+        check(count == 0, f"design's front-end samples against the model's: {count} of "
+              f"{len(samples)} differ{where}")
+    else:
+        check(False, "design's front-end samples not written, comparison not run")
+        delivered = samples
+
+    # Rebuild the snapshot from the samples the design took, then check the design's surfaces
+    # cell by cell against the bit-exact model of the specified arithmetic
+    blocks = snapshot(delivered, meta)
+    exact = exact_surfaces(blocks, code_bits, meta["boc"] == "1", first_bin, bins)
+    unequal = np.count_nonzero(exact != design)
+    worst = np.unravel_index(np.argmax(np.abs(exact - design)), design.shape)
+    check(unequal == 0,
+          f"design cells equal to the bit-exact model: {design.size - unequal} of {design.size}, "
+          f"largest difference {np.abs(exact - design).max():.0f} in bin {first_bin + worst[0]} "
+          f"at code phase {worst[1]} (design {design[worst]:.0f}, model {exact[worst]:.0f})")
+
     # Recompute the surfaces in floating point
-    blocks = snapshot(samples, meta)
     reference = np.fft.fft(replica(code_bits, meta["boc"] == "1"))
     model = surfaces(blocks, reference, first_bin, bins)
     print("acq_surface: surfaces recomputed", flush=True)

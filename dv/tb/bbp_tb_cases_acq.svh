@@ -896,6 +896,8 @@
     int status;
     int verdicts = 0;
     int written;
+    int unsigned unknown = 0;
+    longint unsigned first;
 
     if (!$value$plusargs("acq_root=%s", root)) root = ".";
     if (!$value$plusargs("acq_work=%s", work)) work = "build/acq_top";
@@ -915,6 +917,24 @@
     written = bbp_model_acq_dump(env.model, 0, longint'(result.snap_index), 820_000,
                                  {work, "/fe.bin"});
     tb_log::check(written == 820_000, $sformatf("model gave %0d snapshot samples", written));
+
+    // The same samples as the design's front end delivered them
+    first = result.snap_index - env.pins.fe_trace_from;
+    if (result.snap_index < env.pins.fe_trace_from ||
+        first + 820_000 > longint'($size(env.pins.fe_trace))) begin
+      tb_log::fail($sformatf("front-end trace from %0d does not hold the snapshot input",
+                             env.pins.fe_trace_from));
+    end else begin
+      file = $fopen({work, "/fe_design.txt"}, "w");
+      for (longint unsigned k = first; k < first + 820_000; k++) begin
+        sample_t sample = sample_t'(env.pins.fe_trace[k]);
+        if ($isunknown(env.pins.fe_trace[k])) unknown++;
+        $fwrite(file, "%0d %0d\n", int'(sample.i), int'(sample.q));
+      end
+      $fclose(file);
+      tb_log::check(unknown == 0, $sformatf("%0d unknown front-end samples in the snapshot input",
+                                            unknown));
+    end
 
     // Search settings and the code
     file = $fopen({work, "/meta.txt"}, "w");
@@ -973,6 +993,8 @@
     // Capture, then search with surfaces while memory stalls
     tb_log::note($sformatf("capturing, then %0d bins with surface records from bin %0d",
                            target.bin_count, target.first_bin));
+    env.pins.fe_trace_band = 0;
+    env.pins.fe_trace_from = env.pins.fe_index;
     fw.acq_capture(armed_before, armed_after, resp);
     tb_log::check(resp == AXI_RESP_OKAY, $sformatf("capture command answered %0d", resp));
     fw.acq_search(target.slot, 1'b1, 1'b0, target.first_bin, target.bin_count, resp, 1'b1);

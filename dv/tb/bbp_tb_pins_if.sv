@@ -6,6 +6,8 @@
 interface bbp_tb_pins_if;
   import bbp_pkg::*;
 
+  localparam int unsigned FE_TRACE_SAMPLES = 1 << 20;
+
   logic                                      clk;
   logic                                      clk_sample;
   logic                                      rst_n;
@@ -33,6 +35,12 @@ interface bbp_tb_pins_if;
   longint unsigned                           start_block   [MAX_CHANNELS];
   int unsigned                               stops         [MAX_CHANNELS];
   longint unsigned                           stop_block    [MAX_CHANNELS];
+
+  // Front-end samples of one band, kept by time index from fe_trace_from on
+  int unsigned                               fe_trace_band;
+  longint unsigned                           fe_trace_from;
+  longint unsigned                           fe_index;
+  logic            [SAMPLE_BITS-1:0]         fe_trace      [FE_TRACE_SAMPLES];
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */

@@ -142,6 +142,26 @@ module bbp_tb_top
     end
   end
 
+  // Count the front-end strobes since core reset as the time base does, and keep one band's
+  // samples over a window so that a case can compare them with the model's front end
+  initial begin
+    pins.fe_trace_band = 0;
+    pins.fe_trace_from = '1;
+    pins.fe_index = 0;
+  end
+  always @(posedge pins.clk) begin
+    if (pins.rst_n !== 1'b1) begin
+      pins.fe_index <= 0;
+    end else if (dut.fe_link.valid === 1'b1) begin
+      if (pins.fe_index >= pins.fe_trace_from &&
+          pins.fe_index - pins.fe_trace_from < longint'(pins.FE_TRACE_SAMPLES)) begin
+        pins.fe_trace[20'(pins.fe_index-pins.fe_trace_from)] <=
+            dut.fe_link.sample[pins.fe_trace_band % NUM_BANDS];
+      end
+      pins.fe_index <= pins.fe_index + 1;
+    end
+  end
+
   // Run the scenario named on the command line
   initial begin
     tb_env   env;
