@@ -4283,9 +4283,13 @@ model computes with every fixed-point step of this specification (core transform
 mantissas and product alignment). The gain-step search repeats these checks on seed 1001 with
 the input scaled by 0.25 from input sample 400,000, so that the last blocks of the snapshot carry
 smaller exponents and their products are shifted for alignment. It must shift at least two
-blocks. The top-level case ``acq_surface`` checks every
-cell of a 21-bin search against that bound, recomputing the ideal search from the front-end
-samples that the C model gives for the snapshot.
+blocks.
+
+The top-level case ``acq_surface`` runs a 21-bin search with surface records under DMA
+backpressure. The testbench keeps the band's samples from the front-end interface by strobe count
+since core reset, and they must equal the C model's front-end samples over the snapshot input. The
+snapshot is rebuilt from them as specified here, and every cell of every bin must equal the
+bit-exact model's cell and lie within the bound of Surface accuracy against the ideal search.
 
 The model also runs an ideal search for each seed, with a true exponential mixer, an
 integrate-and-dump window centred on each output instant, no requantization and floating-point
