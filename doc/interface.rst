@@ -4294,8 +4294,9 @@ blocks.
 The top-level case ``acq_surface`` runs a 21-bin search with surface records under DMA
 backpressure. The testbench keeps the band's samples from the front-end interface by strobe count
 since core reset, and they must equal the C model's front-end samples over the snapshot input. The
-snapshot is rebuilt from them as specified here, and every cell of every bin must equal the
-bit-exact model's cell and lie within the bound of Surface accuracy against the ideal search.
+snapshot is rebuilt from them as specified here. Every cell of every bin must equal the cell of
+the bit-exact model and lie within the bound of Surface accuracy against the floating-point
+surface of that snapshot.
 
 The model also runs an ideal search for each seed, with a true exponential mixer, an
 integrate-and-dump window centred on each output instant, no requantization and floating-point
