@@ -8,39 +8,39 @@ interface bbp_tb_pins_if;
 
   localparam int unsigned FE_TRACE_SAMPLES = 1 << 20;
 
-  logic                                        clk;
-  logic                                        clk_sample;
-  logic                                        rst_n;
-  logic                                        rst_sample_n;
-  logic            [  MAX_BANDS-1:0][RF_W-1:0] rf_i;
-  logic            [  MAX_BANDS-1:0][RF_W-1:0] rf_q;
-  logic                                        irq;
-  logic                                        pps_out;
-  logic                                        time_mark_in;
-  longint unsigned                             cycle;
-  longint unsigned                             sample_edge;
-  real                                         sample_period_scale = 1.0;
+  logic                                      clk;
+  logic                                      clk_sample;
+  logic                                      rst_n;
+  logic                                      rst_sample_n;
+  logic            [MAX_BANDS-1:0][RF_W-1:0] rf_i;
+  logic            [MAX_BANDS-1:0][RF_W-1:0] rf_q;
+  logic                                      irq;
+  logic                                      pps_out;
+  logic                                      time_mark_in;
+  longint unsigned                           cycle;
+  longint unsigned                           sample_edge;
+  real                                       sample_period_scale = 1.0;
 
   // Coasted rounds taken from the scheduler's round interface
-  int unsigned                                 coasts;
-  int unsigned                                 coast_round               [             256];
-  longint unsigned                             coast_block               [             256];
-  logic            [ MAX_SLICES-1:0]           coast_slices              [             256];
+  int unsigned                               coasts;
+  int unsigned                               coast_round   [256];
+  longint unsigned                           coast_block   [256];
+  logic            [MAX_SLICES-1:0]          coast_slices  [256];
 
   // Latest restore, and the latest start and stop that a restore delivered to each channel
-  int unsigned                                 restores;
-  int unsigned                                 restore_round;
-  longint unsigned                             restore_block;
-  int unsigned                                 starts                    [    MAX_CHANNELS];
-  longint unsigned                             start_block               [    MAX_CHANNELS];
-  int unsigned                                 stops                     [    MAX_CHANNELS];
-  longint unsigned                             stop_block                [    MAX_CHANNELS];
+  int unsigned                               restores;
+  int unsigned                               restore_round;
+  longint unsigned                           restore_block;
+  int unsigned                               starts        [MAX_CHANNELS];
+  longint unsigned                           start_block   [MAX_CHANNELS];
+  int unsigned                               stops         [MAX_CHANNELS];
+  longint unsigned                           stop_block    [MAX_CHANNELS];
 
   // Front-end samples of one band, kept by time index from fe_trace_from on
-  int unsigned                                 fe_trace_band;
-  longint unsigned                             fe_trace_from;
-  longint unsigned                             fe_index;
-  logic            [SAMPLE_BITS-1:0]           fe_trace                  [FE_TRACE_SAMPLES];
+  int unsigned                               fe_trace_band;
+  longint unsigned                           fe_trace_from;
+  longint unsigned                           fe_index;
+  logic            [SAMPLE_BITS-1:0]         fe_trace      [FE_TRACE_SAMPLES];
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */
