@@ -21,6 +21,12 @@ interface bbp_tb_pins_if;
   longint unsigned                           sample_edge;
   real                                       sample_period_scale = 1.0;
 
+  // Front-end samples of one band, kept by time index from fe_trace_from on
+  int unsigned                               fe_trace_band;
+  longint unsigned                           fe_trace_from;
+  longint unsigned                           fe_index;
+  logic            [SAMPLE_BITS-1:0]         fe_trace      [FE_TRACE_SAMPLES];
+
   // Coasted rounds taken from the scheduler's round interface
   int unsigned                               coasts;
   int unsigned                               coast_round   [256];
@@ -35,12 +41,6 @@ interface bbp_tb_pins_if;
   longint unsigned                           start_block   [MAX_CHANNELS];
   int unsigned                               stops         [MAX_CHANNELS];
   longint unsigned                           stop_block    [MAX_CHANNELS];
-
-  // Front-end samples of one band, kept by time index from fe_trace_from on
-  int unsigned                               fe_trace_band;
-  longint unsigned                           fe_trace_from;
-  longint unsigned                           fe_index;
-  logic            [SAMPLE_BITS-1:0]         fe_trace      [FE_TRACE_SAMPLES];
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */
