@@ -6,6 +6,8 @@
 interface bbp_tb_pins_if;
   import bbp_pkg::*;
 
+  localparam int unsigned FE_TRACE_SAMPLES = 1 << 20;
+
   logic                                      clk;
   logic                                      clk_sample;
   logic                                      rst_n;
@@ -18,6 +20,12 @@ interface bbp_tb_pins_if;
   longint unsigned                           cycle;
   longint unsigned                           sample_edge;
   real                                       sample_period_scale = 1.0;
+
+  // Front-end samples of one band, kept by time index from fe_trace_from on
+  int unsigned                               fe_trace_band;
+  longint unsigned                           fe_trace_from;
+  longint unsigned                           fe_index;
+  logic            [SAMPLE_BITS-1:0]         fe_trace      [FE_TRACE_SAMPLES];
 
   // Coasted rounds taken from the scheduler's round interface
   int unsigned                               coasts;
