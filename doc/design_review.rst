@@ -163,3 +163,12 @@ list carries the same entry.
        measurement unit waits until every dump of the latch block is processed before it reads
        the newest result at or before the latch.
      - ``tb_meas``; top-level case ``review_latch_round``
+   * - S6
+     - The capture mixer's phase accumulated ``CENTER`` from reset, so a ``CENTER`` written after
+       the first samples turned every snapshot by a constant phase, and the surface could not be
+       rebuilt from the specification.
+     - medium
+     - The mixer phase restarts at 0 with the first sample of the snapshot and is stated from
+       ``SNAP_INDEX``, which the host can read.
+     - ``tb_acq`` (``CENTER`` written 88 samples after the feed starts); top-level case
+       ``acq_surface``, which compares every surface cell with the bit-exact model

@@ -46,7 +46,7 @@ done
 echo "top: building in $dir"
 if ! (cd "$root" && timeout 5400 verilator --binary --timing --assert -Wall -Wno-fatal \
     --x-assign unique --x-initial unique --timescale 1ps/1fs -O2 -CFLAGS -O2 \
-    -CFLAGS "-I$root/dv/model" -j 4 --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb \
+    -CFLAGS "-I$root/dv/model" -j "${BUILD_JOBS:-4}" --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb \
     -f "$list" "${sva[@]}" -f dv/tb/files.f "${model[@]}") >"$dir/build.log" 2>&1; then
   echo "top: build failed, see $dir/build.log"
   tail -n 20 "$dir/build.log"
