@@ -3,11 +3,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through the plan and recomputed its budgets, and every fault they could show is
-listed below with its fix. A second review of the plan added the cases S1 to S5, and S6 is a design fault that the
-top-level surface test found. The last column
-names the test or run that covers each case. A test named there is in the repository. Where it
-does not yet pass, or a case is not yet covered, the row says so, and the README's known-issues
-list carries the same entry.
+listed below with its fix. A second review of the plan added the cases S1 to S5, and S6 is a
+design fault that the top-level surface test found. The last column names the test or run that
+covers each case. A test named there is in the repository. Where it does not yet pass, or a case
+is not yet covered, the row says so, and the README's known-issues list carries the same entry.
 
 .. list-table::
    :header-rows: 1
