@@ -60,6 +60,7 @@ rtl/meas/bbp_meas.sv
 rtl/host/bbp_host_irq.sv
 rtl/host/bbp_host_recfifo.sv
 rtl/host/bbp_host_dma.sv
+rtl/host/bbp_host_port.sv
 rtl/host/bbp_host.sv
 rtl/acq/bbp_acq_ram.sv
 rtl/acq/bbp_acq_delay.sv

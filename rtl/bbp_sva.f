@@ -10,6 +10,7 @@ rtl/loop/bbp_loop_queue_sva.sv
 rtl/loop/bbp_loop_sva.sv
 rtl/loop/bbp_loop_done_sva.sv
 rtl/meas/bbp_meas_sva.sv
+rtl/host/bbp_host_port_sva.sv
 rtl/host/bbp_host_sva.sv
 rtl/lock/bbp_lock_sva.sv
 rtl/lock/bbp_lock_update_sva.sv

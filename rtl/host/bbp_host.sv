@@ -12,9 +12,9 @@ module bbp_host
     input logic clk,
     input logic rst_n,
 
-    // Protection and the byte lane bits of the address are not used by any register.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [REG_ADDR_W-1:0] s_axil_awaddr,
+    // Protection is not used by any register.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [           2:0] s_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  s_axil_awvalid,
@@ -26,8 +26,8 @@ module bbp_host
     output logic [           1:0] s_axil_bresp,
     output logic                  s_axil_bvalid,
     input  logic                  s_axil_bready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [REG_ADDR_W-1:0] s_axil_araddr,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [           2:0] s_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  s_axil_arvalid,
@@ -114,28 +114,12 @@ module bbp_host
   logic                                         port_free;
   logic                                         write_start;
   logic                                         read_start;
-
-  // Request holding registers
-  logic                                         awready_q;
-  logic                                         wready_q;
-  logic                                         arready_q;
-  logic                                         aw_full_q;
-  logic                                         w_full_q;
-  logic                                         ar_full_q;
-  logic        [REG_ADDR_W-1:0]                 aw_addr_q;
-  logic        [REG_DATA_W-1:0]                 w_data_q;
-  logic        [           3:0]                 w_strb_q;
-  logic        [REG_ADDR_W-1:0]                 ar_addr_q;
-  logic                                         aw_take;
-  logic                                         w_take;
-  logic                                         ar_take;
-  logic                                         aw_held;
-  logic                                         w_held;
-  logic                                         ar_held;
-  logic        [REG_ADDR_W-1:0]                 aw_addr;
-  logic        [REG_DATA_W-1:0]                 w_data;
-  logic        [           3:0]                 w_strb;
-  logic        [REG_ADDR_W-1:0]                 ar_addr;
+  logic        [REG_ADDR_W-1:0]                 write_addr;
+  logic        [REG_DATA_W-1:0]                 write_data;
+  logic        [           3:0]                 write_strb;
+  logic        [REG_ADDR_W-1:0]                 read_addr;
+  logic                                         resp_valid;
+  logic                                         resp_taken;
 
   target_e                                      target;
   logic        [   NUM_BUS-1:0]                 bus_sel;
@@ -197,62 +181,43 @@ module bbp_host
   logic                                         status_clear_we;
   logic        [IRQ_CAUSES-1:0]                 status_clear;
 
-  // Take requests into the holding registers
-  assign aw_take = s_axil_awvalid && awready_q;
-  assign w_take = s_axil_wvalid && wready_q;
-  assign ar_take = s_axil_arvalid && arready_q;
+  // Hold requests and choose the next access
+  assign port_free  = (state_q == S_IDLE);
+  assign resp_valid = (state_q == S_RESP);
 
-  assign aw_held = aw_full_q || aw_take;
-  assign w_held = w_full_q || w_take;
-  assign ar_held = ar_full_q || ar_take;
-
-  assign aw_addr = aw_full_q ? aw_addr_q : {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
-  assign w_data = w_full_q ? w_data_q : s_axil_wdata;
-  assign w_strb = w_full_q ? w_strb_q : s_axil_wstrb;
-  assign ar_addr = ar_full_q ? ar_addr_q : {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
-
-  // Start a held write before a held read
-  assign port_free = (state_q == S_IDLE);
-  assign write_start = port_free && aw_held && w_held;
-  assign read_start = port_free && ar_held && !write_start;
-
-  // Keep what the port cannot start yet, and take more only into an empty register
-  // Each ready output has its own flop beside the full flag, so the port is driven from a
-  // register with no gate between.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_full_q <= 1'b0;
-      w_full_q  <= 1'b0;
-      ar_full_q <= 1'b0;
-      awready_q <= 1'b0;
-      wready_q  <= 1'b0;
-      arready_q <= 1'b0;
-    end else begin
-      aw_full_q <= aw_held && !write_start;
-      w_full_q  <= w_held && !write_start;
-      ar_full_q <= ar_held && !read_start;
-      awready_q <= !(aw_held && !write_start);
-      wready_q  <= !(w_held && !write_start);
-      arready_q <= !(ar_held && !read_start);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_take) begin
-      aw_addr_q <= {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
-    end
-    if (w_take) begin
-      w_data_q <= s_axil_wdata;
-      w_strb_q <= s_axil_wstrb;
-    end
-    if (ar_take) begin
-      ar_addr_q <= {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
-    end
-  end
-
-  assign s_axil_awready = awready_q;
-  assign s_axil_wready = wready_q;
-  assign s_axil_arready = arready_q;
+  bbp_host_port u_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .port_free     (port_free),
+      .write_start   (write_start),
+      .read_start    (read_start),
+      .write_addr    (write_addr),
+      .write_data    (write_data),
+      .write_strb    (write_strb),
+      .read_addr     (read_addr),
+      .resp_valid    (resp_valid),
+      .resp_write    (write_q),
+      .resp_error    (err_q),
+      .resp_rdata    (rdata_q),
+      .resp_taken    (resp_taken)
+  );
 
   // Decode the region of the held address
   assign chan_index = addr_q[15:9];
@@ -410,13 +375,13 @@ module bbp_host
         S_IDLE: begin
           if (write_start) begin
             write_q <= 1'b1;
-            addr_q  <= aw_addr;
-            wdata_q <= w_data;
-            wstrb_q <= w_strb;
+            addr_q  <= write_addr;
+            wdata_q <= write_data;
+            wstrb_q <= write_strb;
             state_q <= S_ACCESS;
           end else if (read_start) begin
             write_q <= 1'b0;
-            addr_q  <= ar_addr;
+            addr_q  <= read_addr;
             wstrb_q <= '0;
             state_q <= S_ACCESS;
           end
@@ -451,7 +416,7 @@ module bbp_host
           end
         end
         S_RESP: begin
-          if (write_q ? s_axil_bready : s_axil_rready) begin
+          if (resp_taken) begin
             bus_q   <= '0;
             state_q <= S_IDLE;
           end
@@ -460,12 +425,6 @@ module bbp_host
       endcase
     end
   end
-
-  assign s_axil_bvalid = (state_q == S_RESP) && write_q;
-  assign s_axil_rvalid = (state_q == S_RESP) && !write_q;
-  assign s_axil_bresp = err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-  assign s_axil_rresp = err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-  assign s_axil_rdata = rdata_q;
 
   // Read and check own registers
   assign offset = addr_q[11:0];

@@ -8,26 +8,8 @@ module bbp_host_sva
 ) (
     input logic                             clk,
     input logic                             rst_n,
-    // The byte lane bits of the addresses are ignored, as in the host.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [REG_ADDR_W-1:0]            s_axil_awaddr,
-    input logic [REG_ADDR_W-1:0]            s_axil_araddr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                             s_axil_awvalid,
-    input logic                             s_axil_awready,
-    input logic [REG_DATA_W-1:0]            s_axil_wdata,
-    input logic [           3:0]            s_axil_wstrb,
-    input logic                             s_axil_wvalid,
-    input logic                             s_axil_wready,
-    input logic                             s_axil_arvalid,
-    input logic                             s_axil_arready,
-    input logic [           1:0]            s_axil_bresp,
     input logic                             s_axil_bvalid,
-    input logic                             s_axil_bready,
-    input logic [REG_DATA_W-1:0]            s_axil_rdata,
-    input logic [           1:0]            s_axil_rresp,
     input logic                             s_axil_rvalid,
-    input logic                             s_axil_rready,
     input logic [AXI_ADDR_W-1:0]            m_axi_awaddr,
     input logic [           7:0]            m_axi_awlen,
     input logic [           3:0]            m_axi_awcache,
@@ -41,12 +23,6 @@ module bbp_host_sva
     input logic [           1:0]            m_axi_bresp,
     input logic                             m_axi_bvalid,
     input logic                             m_axi_bready,
-    input logic                             write_start,
-    input logic                             read_start,
-    input logic [REG_ADDR_W-1:0]            start_aw_addr,
-    input logic [REG_DATA_W-1:0]            start_w_data,
-    input logic [           3:0]            start_w_strb,
-    input logic [REG_ADDR_W-1:0]            start_ar_addr,
     input logic                             w_send,
     input logic                             w_send_last,
     input logic [     REC_W-1:0]            head_data,
@@ -64,31 +40,17 @@ module bbp_host_sva
     input logic                             write_index_we
 );
 
-  logic                                bus_pending_q;
-  logic                                error_seen_q;
-  logic [          31:0]               okay_total_q;
-  logic [          31:0]               published_total_q;
-  logic [           8:0]               beats_left_q;
-  logic                                in_record_q;
+  logic                      bus_pending_q;
+  logic                      error_seen_q;
+  logic [31:0]               okay_total_q;
+  logic [31:0]               published_total_q;
+  logic [ 8:0]               beats_left_q;
+  logic                      in_record_q;
 
-  // Mirrors of the request holding registers and the write data buffer
-  logic                                aw_mirror_valid_q;
-  logic [REG_ADDR_W-1:0]               aw_mirror_addr_q;
-  logic                                w_mirror_valid_q;
-  logic [REG_DATA_W-1:0]               w_mirror_data_q;
-  logic [           3:0]               w_mirror_strb_q;
-  logic                                ar_mirror_valid_q;
-  logic [REG_ADDR_W-1:0]               ar_mirror_addr_q;
-  logic                                aw_take;
-  logic                                w_take;
-  logic                                ar_take;
-  logic [REG_ADDR_W-1:0]               aw_expect;
-  logic [REG_DATA_W-1:0]               w_data_expect;
-  logic [           3:0]               w_strb_expect;
-  logic [REG_ADDR_W-1:0]               ar_expect;
-  logic [           1:0]               beat_count_q;
-  logic [           1:0][AXI_DATA_W:0] beat_mirror_q;
-  logic                                beat_take;
+  // Mirror of the write data buffer
+  logic [ 1:0]               beat_count_q;
+  logic [ 1:0][AXI_DATA_W:0] beat_mirror_q;
+  logic                      beat_take;
 
   // Track the register bus request in flight
   always_ff @(posedge clk) begin
@@ -143,68 +105,10 @@ module bbp_host_sva
   end
 
   // Ready and valid outputs low from the first edge in reset
-  assert property (@(posedge clk) !rst_n |=> !s_axil_awready && !s_axil_wready && !s_axil_arready);
-  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid);
   assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
   // Take write responses whenever out of reset
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
-
-  // Follow requests through the holding registers
-  assign aw_take = s_axil_awvalid && s_axil_awready;
-  assign w_take = s_axil_wvalid && s_axil_wready;
-  assign ar_take = s_axil_arvalid && s_axil_arready;
-  assign aw_expect = aw_mirror_valid_q ? aw_mirror_addr_q : {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
-  assign w_data_expect = w_mirror_valid_q ? w_mirror_data_q : s_axil_wdata;
-  assign w_strb_expect = w_mirror_valid_q ? w_mirror_strb_q : s_axil_wstrb;
-  assign ar_expect = ar_mirror_valid_q ? ar_mirror_addr_q : {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_mirror_valid_q <= 1'b0;
-      w_mirror_valid_q  <= 1'b0;
-      ar_mirror_valid_q <= 1'b0;
-    end else begin
-      if (aw_take && !write_start) begin
-        aw_mirror_valid_q <= 1'b1;
-        aw_mirror_addr_q  <= {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
-      end else if (write_start) begin
-        aw_mirror_valid_q <= 1'b0;
-      end
-      if (w_take && !write_start) begin
-        w_mirror_valid_q <= 1'b1;
-        w_mirror_data_q  <= s_axil_wdata;
-        w_mirror_strb_q  <= s_axil_wstrb;
-      end else if (write_start) begin
-        w_mirror_valid_q <= 1'b0;
-      end
-      if (ar_take && !read_start) begin
-        ar_mirror_valid_q <= 1'b1;
-        ar_mirror_addr_q  <= {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
-      end else if (read_start) begin
-        ar_mirror_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Accept only into an empty holding register, so no request is lost
-  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> !aw_mirror_valid_q);
-  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> !w_mirror_valid_q);
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !ar_mirror_valid_q);
-
-  // Start every accepted request once, with the values it was accepted with
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   write_start |-> (aw_mirror_valid_q || aw_take) && (w_mirror_valid_q || w_take));
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   read_start |-> (ar_mirror_valid_q || ar_take) && !write_start);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   write_start |-> start_aw_addr == aw_expect && start_w_data == w_data_expect &&
-                   start_w_strb == w_strb_expect);
-  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> start_ar_addr == ar_expect);
-
-  // Serve a held write before a held read
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   read_start |-> !(aw_mirror_valid_q && w_mirror_valid_q));
 
   // Follow beats through the write data buffer
   assign beat_take = m_axi_wvalid && m_axi_wready;
@@ -243,19 +147,6 @@ module bbp_host_sva
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid == (beat_count_q != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
                    beat_take |-> {m_axi_wlast, m_axi_wdata} == beat_mirror_q[0]);
-
-  // Hold slave responses until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s_axil_rvalid && !s_axil_rready |=>
-                   s_axil_rvalid && $stable(
-      s_axil_rresp
-  ) && $stable(
-      s_axil_rdata
-  ));
 
   // Hold master requests until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -333,23 +224,8 @@ bind bbp_host bbp_host_sva #(
 ) u_host_sva (
     .clk           (clk),
     .rst_n         (rst_n),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_bresp  (s_axil_bresp),
     .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
     .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
     .m_axi_awaddr  (m_axi_awaddr),
     .m_axi_awlen   (m_axi_awlen),
     .m_axi_awcache (m_axi_awcache),
@@ -363,12 +239,6 @@ bind bbp_host bbp_host_sva #(
     .m_axi_bresp   (m_axi_bresp),
     .m_axi_bvalid  (m_axi_bvalid),
     .m_axi_bready  (m_axi_bready),
-    .write_start   (write_start),
-    .read_start    (read_start),
-    .start_aw_addr (aw_addr),
-    .start_w_data  (w_data),
-    .start_w_strb  (w_strb),
-    .start_ar_addr (ar_addr),
     .w_send        (u_dma.w_send),
     .w_send_last   (u_dma.w_send_last),
     .head_data     (head_data),
