@@ -3310,11 +3310,17 @@ while the current access is served, a master that keeps its requests and ``BREAD
 high gets one access every three cycles on the host's own registers, the same rate as a port
 without holding registers.
 
-Whenever the port is free and holds both a whole write and a read, it starts the write. A write and
-a read offered in the same cycle are therefore both accepted, and the read starts after the write
-response handshake, so a read of the register just written returns the written value. This holds
-for any pair of addresses, in the host's own regions and in every unit. Note that a read waits for
-as long as a new write is held each time the port becomes free.
+When the port becomes free and holds both a whole write and a read, it starts the kind that did not
+start last, so writes and reads take turns. After reset the write goes first. A request that is
+held therefore waits for at most the access in service and one access of the other kind: while a
+read is held, at most one write starts, and while a whole write is held, at most one read starts.
+On the host's own registers with ``BREADY`` and ``RREADY`` held high, every access takes three
+cycles, so a request is answered within seven cycles of its acceptance even while the master keeps
+the other kind of request offered back to back.
+
+A write and a read offered in the same cycle are both accepted, and the one of the kind that did not
+start last goes first. If you need a read to return the value of a write, wait for the write's
+``BVALID`` before you offer the read.
 
 A register in the host's own regions answers two cycles after its access starts (the ``BVALID`` or
 ``RVALID`` cycle). An access forwarded to a unit is requested on the register bus in the cycle

@@ -54,6 +54,7 @@ module bbp_host_port
   logic [REG_DATA_W-1:0] w_data_q;
   logic [           3:0] w_strb_q;
   logic [REG_ADDR_W-1:0] ar_addr_q;
+  logic                  write_last_q;
   logic                  aw_take;
   logic                  w_take;
   logic                  ar_take;
@@ -77,9 +78,19 @@ module bbp_host_port
   assign write_strb = w_full_q ? w_strb_q : s_axil_wstrb;
   assign read_addr = ar_full_q ? ar_addr_q : {s_axil_araddr[REG_ADDR_W-1:2], 2'b00};
 
-  // Start a held write before a held read
-  assign write_start = port_free && write_held;
-  assign read_start = port_free && ar_held && !write_start;
+  // Alternate when both a write and a read are held
+  assign write_start = port_free && write_held && !(ar_held && write_last_q);
+  assign read_start = port_free && ar_held && !(write_held && !write_last_q);
+
+  // Remember which kind went last
+  // The flag resets to a read, so the first contest after reset goes to the write.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_last_q <= 1'b0;
+    end else if (write_start || read_start) begin
+      write_last_q <= write_start;
+    end
+  end
 
   // Keep what the port cannot start yet, and take more only into an empty register
   // Each ready output has its own flop beside the full flag, so the port is driven from a

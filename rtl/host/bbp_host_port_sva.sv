@@ -55,6 +55,11 @@ module bbp_host_port_sva
   logic [           3:0] w_strb_expect;
   logic [REG_ADDR_W-1:0] ar_expect;
 
+  // Fairness books
+  logic                  write_went_last_q;
+  logic                  writes_passed_q;
+  logic                  reads_passed_q;
+
   // Ready and valid outputs low from the first edge in reset
   assert property (@(posedge clk) !rst_n |=> !s_axil_awready && !s_axil_wready && !s_axil_arready);
   assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid);
@@ -116,9 +121,38 @@ module bbp_host_port_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_free && (write_waiting || read_waiting) |-> write_start || read_start);
 
-  // Serve a held write before a held read
+  // Count the accesses that pass a waiting request of the other kind
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_went_last_q <= 1'b0;
+      writes_passed_q   <= 1'b0;
+      reads_passed_q    <= 1'b0;
+    end else begin
+      if (write_start || read_start) begin
+        write_went_last_q <= write_start;
+      end
+      if (read_start) begin
+        writes_passed_q <= 1'b0;
+      end else if (write_start && read_waiting) begin
+        writes_passed_q <= 1'b1;
+      end
+      if (write_start) begin
+        reads_passed_q <= 1'b0;
+      end else if (read_start && write_waiting) begin
+        reads_passed_q <= 1'b1;
+      end
+    end
+  end
+
+  // Alternate when both kinds wait, so each waits for at most one access of the other
   assert property (@(posedge clk) disable iff (!rst_n)
-                   read_start |-> !(aw_mirror_valid_q && w_mirror_valid_q));
+                   write_start && read_waiting |-> !write_went_last_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_start && write_waiting |-> write_went_last_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_start && read_waiting |-> !writes_passed_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_start && write_waiting |-> !reads_passed_q);
 
   // Present each response on its own channel and hold it until taken
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -385,6 +385,30 @@ module tb_host;
   longint unsigned last_read_resp_cycle;
   longint unsigned last_write_resp_cycle;
 
+  // Log responses, and follow which kind went last as the port's choice rule needs it
+  typedef struct {
+    bit              write;
+    longint unsigned cycle;
+    logic [31:0]     rdata;
+    logic [1:0]      resp;
+  } port_event_t;
+
+  port_event_t port_log[$];
+  bit port_logging = 1'b0;
+  bit write_went_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_went_last = 1'b0;
+    end else if (s_axil_bvalid && s_axil_bready) begin
+      write_went_last = 1'b1;
+      if (port_logging) port_log.push_back('{1'b1, cycle, 32'h0, s_axil_bresp});
+    end else if (s_axil_rvalid && s_axil_rready) begin
+      write_went_last = 1'b0;
+      if (port_logging) port_log.push_back('{1'b0, cycle, s_axil_rdata, s_axil_rresp});
+    end
+  end
+
   // With skew, either the address or the data is offered up to two cycles after the other
   task automatic axil_write(input logic [19:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp, input bit skew = 1'b1);
@@ -1178,7 +1202,11 @@ module tb_host;
     logic [1:0] read_resp;
     logic [31:0] read_data;
     logic [19:0] pairs[$];
+    int unsigned writes_first;
+    int unsigned reads_first;
     $display("[%0d] same-cycle read and write", cycle);
+    writes_first = 0;
+    reads_first = 0;
     pairs = '{
         A_SCRATCH,
         A_SCRATCH,
@@ -1187,25 +1215,57 @@ module tb_host;
         A_SCRATCH,
         20'h0_1200,
         20'h1_0110,
-        A_IRQ_ENABLE
+        A_IRQ_ENABLE,
+        A_SCRATCH,
+        A_SCRATCH,
+        20'h0_3044,
+        20'h0_3044
     };
     for (int i = 0; i < pairs.size(); i += 2) begin
+      logic [31:0] mask;
       logic [31:0] value;
-      value = rnd() & ((pairs[i] == A_IRQ_ENABLE) ? 32'hFFF : 32'hFFFF_FFFF);
+      logic [31:0] old_value;
+      bit write_first;
+
+      // Make either kind go last, so that the other one wins the pair
+      mask = (pairs[i] == A_IRQ_ENABLE) ? 32'hFFF : 32'hFFFF_FFFF;
+      if (rnd_range(0, 1) == 0) begin
+        old_value = rnd() & mask;
+        reg_write(pairs[i], old_value);
+      end else begin
+        reg_read(pairs[i+1], old_value);
+      end
+      value = rnd() & mask;
       @(posedge clk);
+      write_first = !write_went_last;
+      if (write_first) writes_first++;
+      else reads_first++;
       fork
         axil_write(pairs[i], value, 4'hF, write_resp, 1'b0);
         axil_read(pairs[i+1], read_data, read_resp);
       join
       check(write_resp == AXI_RESP_OKAY && read_resp == AXI_RESP_OKAY, "same-cycle responses");
-      check(last_write_resp_cycle < last_read_resp_cycle,
-            "write not served before the same-cycle read");
+      if (write_first) begin
+        check(last_write_resp_cycle < last_read_resp_cycle,
+              "write not served first after a read went last");
+      end else begin
+        check(last_read_resp_cycle < last_write_resp_cycle,
+              "read not served first after a write went last");
+      end
       if (pairs[i] == pairs[i+1]) begin
-        check(read_data == value, $sformatf(
-              "same-cycle read of 0x%05h returns 0x%08h, wrote 0x%08h", pairs[i], read_data, value
+        check(read_data == (write_first ? value : old_value), $sformatf(
+              "same-cycle read of 0x%05h returns 0x%08h, expected 0x%08h",
+              pairs[i],
+              read_data,
+              write_first ? value : old_value
               ));
       end
     end
+    check(writes_first > 0 && reads_first > 0, $sformatf(
+          "same-cycle pairs won %0d times by the write and %0d by the read, expected both",
+          writes_first,
+          reads_first
+          ));
   endtask
 
   task automatic test_fifo_full();
@@ -1667,7 +1727,7 @@ module tb_host;
     reg_write(A_DMA_WR_INDEX, 32'h0);
   endtask
 
-  // Requests are held while the port serves another, and a held write goes before a held read
+  // Requests are held while the port serves another, and a read held behind a write goes next
   task automatic test_held_requests();
     longint unsigned write_take[3];
     longint unsigned read_take;
@@ -1754,15 +1814,248 @@ module tb_host;
     check(write_take[1] < b_cycle[0], "second write not held while the first was served");
     check(write_take[2] > b_cycle[0], "third write taken while the holding registers were full");
     check(read_take < b_cycle[0], "read not held while the first write was served");
-    check(b_cycle[0] < b_cycle[1] && b_cycle[1] < b_cycle[2] && b_cycle[2] < r_cycle,
-          "held read served before a held write");
+    check(b_cycle[0] < r_cycle && r_cycle < b_cycle[1] && b_cycle[1] < b_cycle[2],
+          "held read not served between the first and the second write");
     check(
         b_resp[0] == AXI_RESP_OKAY && b_resp[1] == AXI_RESP_OKAY && b_resp[2] == AXI_RESP_OKAY &&
           r_resp == AXI_RESP_OKAY,
         "responses of the held requests");
-    check(r_data == 32'h3333_3333, $sformatf("held read returns 0x%08h, expected 0x33333333", r_data
+    check(r_data == 32'h1111_1111, $sformatf("held read returns 0x%08h, expected 0x11111111", r_data
           ));
     reg_expect(A_SCRATCH, 32'h3333_3333, "SCRATCH after the held writes");
+  endtask
+
+  // Streams of one kind with a waiting request of the other
+  localparam int unsigned STREAM_LENGTH = 24;
+  localparam int unsigned ACCESS_CYCLES = 3;
+  localparam int unsigned FAIR_WAIT_CYCLES = 7;
+
+  int unsigned writes_taken;
+  int unsigned reads_taken;
+  longint unsigned write_take_cycle[$];
+  longint unsigned read_take_cycle[$];
+
+  // Start a clean log one edge after the last response, which the log process may still see
+  task automatic reset_streams();
+    @(posedge clk);
+    port_log.delete();
+    write_take_cycle.delete();
+    read_take_cycle.delete();
+    writes_taken = 0;
+    reads_taken  = 0;
+  endtask
+
+  // Offer writes of SCRATCH back to back, each with its own data
+  task automatic stream_writes(int unsigned count, logic [31:0] first_data);
+    for (int i = 0; i < count; i++) begin
+      bit aw_done;
+      bit w_done;
+      int unsigned waited;
+      s_axil_awaddr  <= A_SCRATCH;
+      s_axil_awvalid <= 1'b1;
+      s_axil_wdata   <= first_data + 32'(i);
+      s_axil_wstrb   <= 4'hF;
+      s_axil_wvalid  <= 1'b1;
+      aw_done = 1'b0;
+      w_done  = 1'b0;
+      waited  = 0;
+      while (!(aw_done && w_done) && waited < 400) begin
+        @(posedge clk);
+        waited++;
+        if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+        if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+
+        // Hold back the channel already taken while the other one waits
+        if (aw_done && !w_done) s_axil_awvalid <= 1'b0;
+        if (w_done && !aw_done) s_axil_wvalid <= 1'b0;
+      end
+      if (!(aw_done && w_done)) begin
+        check(1'b0, $sformatf("streamed write %0d of %0d not taken", i + 1, count));
+        s_axil_awvalid <= 1'b0;
+        s_axil_wvalid  <= 1'b0;
+        return;
+      end
+      write_take_cycle.push_back(cycle);
+      writes_taken++;
+    end
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+  endtask
+
+  // Offer reads of SCRATCH back to back
+  task automatic stream_reads(int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      int unsigned waited;
+      s_axil_araddr  <= A_SCRATCH;
+      s_axil_arvalid <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!s_axil_arready && waited < 400);
+      if (!s_axil_arready) begin
+        check(1'b0, $sformatf("streamed read %0d of %0d not taken", i + 1, count));
+        s_axil_arvalid <= 1'b0;
+        return;
+      end
+      read_take_cycle.push_back(cycle);
+      reads_taken++;
+    end
+    s_axil_arvalid <= 1'b0;
+  endtask
+
+  // Check responses, data and spacing of the logged accesses to SCRATCH
+  function automatic void check_port_log(logic [31:0] start_value, logic [31:0] first_data,
+                                         int unsigned writes, int unsigned reads, string what);
+    logic [31:0] scratch;
+    int unsigned write_count;
+    int unsigned read_count;
+    scratch     = start_value;
+    write_count = 0;
+    read_count  = 0;
+    for (int j = 0; j < port_log.size(); j++) begin
+      check(port_log[j].resp == AXI_RESP_OKAY, $sformatf("%s: response %0d not OKAY", what, j));
+      if (port_log[j].write) begin
+        scratch = first_data + 32'(write_count);
+        write_count++;
+      end else begin
+        check(port_log[j].rdata == scratch, $sformatf(
+              "%s: read returns 0x%08h, expected 0x%08h", what, port_log[j].rdata, scratch));
+        read_count++;
+      end
+      if (j > 0) begin
+        check(port_log[j].cycle - port_log[j-1].cycle == ACCESS_CYCLES, $sformatf(
+              "%s: responses %0d and %0d are %0d cycles apart, expected %0d",
+              what,
+              j - 1,
+              j,
+              port_log[j].cycle - port_log[j-1].cycle,
+              ACCESS_CYCLES
+              ));
+      end
+    end
+    check(write_count == writes && read_count == reads, $sformatf(
+          "%s: %0d write and %0d read responses, expected %0d and %0d",
+          what,
+          write_count,
+          read_count,
+          writes,
+          reads
+          ));
+  endfunction
+
+  // Check that the one request of the waiting kind passed at most one access of the other kind
+  function automatic void check_waiting(bit waiting_write, longint unsigned take_cycle,
+                                        int unsigned stream_total, string what);
+    int answer;
+    int unsigned passed_by;
+    int unsigned after;
+    answer = -1;
+    for (int j = 0; j < port_log.size(); j++) begin
+      if (port_log[j].write == waiting_write) answer = j;
+    end
+    if (answer < 0) begin
+      check(1'b0, $sformatf("%s: waiting request never answered", what));
+      return;
+    end
+    passed_by = 0;
+    after = 0;
+    for (int j = 0; j < port_log.size(); j++) begin
+      if (port_log[j].write != waiting_write) begin
+        if (j < answer && port_log[j].cycle > take_cycle) passed_by++;
+        if (j > answer) after++;
+      end
+    end
+    $display("[%0d] %s: answered %0d cycles after it was taken, passed by %0d", cycle, what,
+             port_log[answer].cycle - take_cycle, passed_by);
+    check(passed_by <= 1, $sformatf(
+          "%s: waiting request passed by %0d accesses of the other kind, at most 1 allowed",
+          what,
+          passed_by
+          ));
+    check(port_log[answer].cycle - take_cycle <= FAIR_WAIT_CYCLES, $sformatf(
+          "%s: answered %0d cycles after it was taken, at most %0d allowed",
+          what,
+          port_log[answer].cycle - take_cycle,
+          FAIR_WAIT_CYCLES
+          ));
+    check(after >= stream_total / 2, $sformatf(
+          "%s: only %0d of %0d streamed accesses came after the waiting one",
+          what,
+          after,
+          stream_total
+          ));
+  endfunction
+
+  // A held request of one kind waits for at most one access of the other
+  task automatic test_fair_port();
+    logic [31:0] start_value;
+    $display("[%0d] fair choice between held writes and reads", cycle);
+
+    // A read offered into a stream of writes
+    start_value = 32'h5A5A_0000;
+    reg_write(A_SCRATCH, start_value);
+    reset_streams();
+    port_logging = 1'b1;
+    s_axil_bready <= 1'b1;
+    s_axil_rready <= 1'b1;
+    fork
+      stream_writes(STREAM_LENGTH, 32'hA000_0000);
+      begin
+        wait (writes_taken >= 4);
+        stream_reads(1);
+      end
+    join
+    wait_cycles(4 * ACCESS_CYCLES);
+    port_logging = 1'b0;
+    s_axil_bready <= 1'b0;
+    s_axil_rready <= 1'b0;
+    check_port_log(start_value, 32'hA000_0000, STREAM_LENGTH, 1, "read in a write stream");
+    if (read_take_cycle.size() == 1) begin
+      check_waiting(1'b0, read_take_cycle[0], STREAM_LENGTH, "read in a write stream");
+    end
+
+    // A write offered into a stream of reads
+    start_value = 32'hA000_0000 + 32'(STREAM_LENGTH - 1);
+    reset_streams();
+    port_logging = 1'b1;
+    s_axil_bready <= 1'b1;
+    s_axil_rready <= 1'b1;
+    fork
+      stream_reads(STREAM_LENGTH);
+      begin
+        wait (reads_taken >= 4);
+        stream_writes(1, 32'hB000_0000);
+      end
+    join
+    wait_cycles(4 * ACCESS_CYCLES);
+    port_logging = 1'b0;
+    s_axil_bready <= 1'b0;
+    s_axil_rready <= 1'b0;
+    check_port_log(start_value, 32'hB000_0000, 1, STREAM_LENGTH, "write in a read stream");
+    if (write_take_cycle.size() == 1) begin
+      check_waiting(1'b1, write_take_cycle[0], STREAM_LENGTH, "write in a read stream");
+    end
+
+    // Two streams at once take turns
+    start_value = 32'hB000_0000;
+    reset_streams();
+    port_logging = 1'b1;
+    s_axil_bready <= 1'b1;
+    s_axil_rready <= 1'b1;
+    fork
+      stream_writes(STREAM_LENGTH, 32'hC000_0000);
+      stream_reads(STREAM_LENGTH);
+    join
+    wait_cycles(4 * ACCESS_CYCLES);
+    port_logging = 1'b0;
+    s_axil_bready <= 1'b0;
+    s_axil_rready <= 1'b0;
+    check_port_log(start_value, 32'hC000_0000, STREAM_LENGTH, STREAM_LENGTH, "two streams");
+    for (int j = 1; j < port_log.size(); j++) begin
+      check(port_log[j].write != port_log[j-1].write, $sformatf(
+            "two streams: responses %0d and %0d are of the same kind", j - 1, j));
+    end
   endtask
 
   task automatic test_config_lock();
@@ -1879,6 +2172,7 @@ module tb_host;
     test_no_acquisition();
     test_same_cycle();
     test_held_requests();
+    test_fair_port();
     test_config_lock();
     test_fifo_full();
     test_surface_share();
