@@ -103,21 +103,16 @@ module bbp_host
   } target_e;
 
   port_state_e                                  state_q;
-  logic                                         write_q;
-  logic        [REG_ADDR_W-1:0]                 addr_q;
-  logic        [REG_DATA_W-1:0]                 wdata_q;
-  logic        [           3:0]                 wstrb_q;
+  logic                                         access_start;
+  logic                                         access_write;
+  logic        [REG_ADDR_W-1:0]                 access_addr;
+  logic        [REG_DATA_W-1:0]                 access_wdata;
+  logic        [           3:0]                 access_wstrb;
   logic        [REG_DATA_W-1:0]                 rdata_q;
   logic                                         err_q;
   logic        [   TIMER_W-1:0]                 timer_q;
   logic        [   NUM_BUS-1:0]                 bus_q;
   logic                                         port_free;
-  logic                                         write_start;
-  logic                                         read_start;
-  logic        [REG_ADDR_W-1:0]                 write_addr;
-  logic        [REG_DATA_W-1:0]                 write_data;
-  logic        [           3:0]                 write_strb;
-  logic        [REG_ADDR_W-1:0]                 read_addr;
   logic                                         resp_valid;
   logic                                         resp_taken;
 
@@ -206,41 +201,39 @@ module bbp_host
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (s_axil_rready),
       .port_free     (port_free),
-      .write_start   (write_start),
-      .read_start    (read_start),
-      .write_addr    (write_addr),
-      .write_data    (write_data),
-      .write_strb    (write_strb),
-      .read_addr     (read_addr),
+      .access_start  (access_start),
+      .access_write  (access_write),
+      .access_addr   (access_addr),
+      .access_wdata  (access_wdata),
+      .access_wstrb  (access_wstrb),
       .resp_valid    (resp_valid),
-      .resp_write    (write_q),
       .resp_error    (err_q),
       .resp_rdata    (rdata_q),
       .resp_taken    (resp_taken)
   );
 
   // Decode the region of the held address
-  assign chan_index = addr_q[15:9];
+  assign chan_index = access_addr[15:9];
 
   always_comb begin
     target  = T_NONE;
     bus_sel = '0;
-    if (addr_q[19]) begin
+    if (access_addr[19]) begin
       target = T_UNIT;
       bus_sel[BUS_CODE] = 1'b1;
-    end else if (addr_q[19:16] == REG_CHAN_BASE[19:16]) begin
+    end else if (access_addr[19:16] == REG_CHAN_BASE[19:16]) begin
       if (32'(chan_index) < NUM_CHANNELS) begin
         target = T_UNIT;
-        if (addr_q[8] == 1'b0) begin
+        if (access_addr[8] == 1'b0) begin
           bus_sel[BUS_SCHED] = 1'b1;
-        end else if (addr_q[7] == 1'b0) begin
+        end else if (access_addr[7] == 1'b0) begin
           bus_sel[BUS_LOOP] = 1'b1;
         end else begin
           bus_sel[BUS_LOCK] = 1'b1;
         end
       end
-    end else if (addr_q[19:15] == 5'd0) begin
-      case (addr_q[14:12])
+    end else if (access_addr[19:15] == 5'd0) begin
+      case (access_addr[14:12])
         REG_GLOBAL_BASE[14:12]: target = T_GLOBAL;
         REG_DMA_BASE[14:12]: target = T_DMA;
         REG_BAND_BASE[14:12]: begin
@@ -285,37 +278,37 @@ module bbp_host
   assign rb_code.req = bus_req[BUS_CODE];
   assign rb_acq.req = bus_req[BUS_ACQ];
 
-  assign rb_fe.we = write_q;
-  assign rb_time.we = write_q;
-  assign rb_sched.we = write_q;
-  assign rb_loop.we = write_q;
-  assign rb_lock.we = write_q;
-  assign rb_code.we = write_q;
-  assign rb_acq.we = write_q;
+  assign rb_fe.we = access_write;
+  assign rb_time.we = access_write;
+  assign rb_sched.we = access_write;
+  assign rb_loop.we = access_write;
+  assign rb_lock.we = access_write;
+  assign rb_code.we = access_write;
+  assign rb_acq.we = access_write;
 
-  assign rb_fe.addr = addr_q;
-  assign rb_time.addr = addr_q;
-  assign rb_sched.addr = addr_q;
-  assign rb_loop.addr = addr_q;
-  assign rb_lock.addr = addr_q;
-  assign rb_code.addr = addr_q;
-  assign rb_acq.addr = addr_q;
+  assign rb_fe.addr = access_addr;
+  assign rb_time.addr = access_addr;
+  assign rb_sched.addr = access_addr;
+  assign rb_loop.addr = access_addr;
+  assign rb_lock.addr = access_addr;
+  assign rb_code.addr = access_addr;
+  assign rb_acq.addr = access_addr;
 
-  assign rb_fe.wdata = wdata_q;
-  assign rb_time.wdata = wdata_q;
-  assign rb_sched.wdata = wdata_q;
-  assign rb_loop.wdata = wdata_q;
-  assign rb_lock.wdata = wdata_q;
-  assign rb_code.wdata = wdata_q;
-  assign rb_acq.wdata = wdata_q;
+  assign rb_fe.wdata = access_wdata;
+  assign rb_time.wdata = access_wdata;
+  assign rb_sched.wdata = access_wdata;
+  assign rb_loop.wdata = access_wdata;
+  assign rb_lock.wdata = access_wdata;
+  assign rb_code.wdata = access_wdata;
+  assign rb_acq.wdata = access_wdata;
 
-  assign rb_fe.wstrb = wstrb_q;
-  assign rb_time.wstrb = wstrb_q;
-  assign rb_sched.wstrb = wstrb_q;
-  assign rb_loop.wstrb = wstrb_q;
-  assign rb_lock.wstrb = wstrb_q;
-  assign rb_code.wstrb = wstrb_q;
-  assign rb_acq.wstrb = wstrb_q;
+  assign rb_fe.wstrb = access_wstrb;
+  assign rb_time.wstrb = access_wstrb;
+  assign rb_sched.wstrb = access_wstrb;
+  assign rb_loop.wstrb = access_wstrb;
+  assign rb_lock.wstrb = access_wstrb;
+  assign rb_code.wstrb = access_wstrb;
+  assign rb_acq.wstrb = access_wstrb;
 
   assign bus_ack = {
     HAS_ACQ ? rb_acq.ack : 1'b0,
@@ -362,10 +355,6 @@ module bbp_host
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
-      write_q <= 1'b0;
-      addr_q  <= '0;
-      wdata_q <= '0;
-      wstrb_q <= '0;
       rdata_q <= '0;
       err_q   <= 1'b0;
       timer_q <= '0;
@@ -373,16 +362,7 @@ module bbp_host
     end else begin
       case (state_q)
         S_IDLE: begin
-          if (write_start) begin
-            write_q <= 1'b1;
-            addr_q  <= write_addr;
-            wdata_q <= write_data;
-            wstrb_q <= write_strb;
-            state_q <= S_ACCESS;
-          end else if (read_start) begin
-            write_q <= 1'b0;
-            addr_q  <= read_addr;
-            wstrb_q <= '0;
+          if (access_start) begin
             state_q <= S_ACCESS;
           end
         end
@@ -393,7 +373,7 @@ module bbp_host
             T_UNIT: state_q <= S_WAIT;
             T_GLOBAL, T_DMA: begin
               err_q   <= local_err;
-              rdata_q <= (local_err || write_q) ? '0 : local_rdata;
+              rdata_q <= (local_err || access_write) ? '0 : local_rdata;
               state_q <= S_RESP;
             end
             default: begin
@@ -407,7 +387,7 @@ module bbp_host
           timer_q <= timer_q + TIMER_W'(1);
           if (sel_ack) begin
             err_q   <= sel_err;
-            rdata_q <= (sel_err || write_q) ? '0 : sel_rdata;
+            rdata_q <= (sel_err || access_write) ? '0 : sel_rdata;
             state_q <= S_RESP;
           end else if (timer_q == TIMER_W'(REGBUS_TIMEOUT - 1)) begin
             err_q   <= 1'b1;
@@ -427,8 +407,10 @@ module bbp_host
   end
 
   // Read and check own registers
-  assign offset = addr_q[11:0];
-  assign strb_mask = {{8{wstrb_q[3]}}, {8{wstrb_q[2]}}, {8{wstrb_q[1]}}, {8{wstrb_q[0]}}};
+  assign offset = access_addr[11:0];
+  assign strb_mask = {
+    {8{access_wstrb[3]}}, {8{access_wstrb[2]}}, {8{access_wstrb[1]}}, {8{access_wstrb[0]}}
+  };
 
   always_comb begin
     local_err   = 1'b0;
@@ -437,17 +419,17 @@ module bbp_host
       case (offset)
         12'h000: begin
           local_rdata = BLOCK_ID;
-          local_err   = write_q;
+          local_err   = access_write;
         end
         12'h004: begin
           local_rdata = BLOCK_VERSION;
-          local_err   = write_q;
+          local_err   = access_write;
         end
         12'h008: begin
           local_rdata = {
             8'(NUM_CHANNELS), HAS_ACQ ? 8'(FFT_PATHS) : 8'd0, 8'(NUM_SLICES), 8'(NUM_BANDS)
           };
-          local_err = write_q;
+          local_err = access_write;
         end
         12'h00C: local_rdata = scratch_q;
         default: local_err = 1'b1;
@@ -458,28 +440,28 @@ module bbp_host
         12'h004: local_rdata = {26'd0, dma_error_resp, 1'b0, dma_busy, dma_stopped, dma_error};
         12'h008: begin
           local_rdata = {base_q[27:0], 4'h0};
-          local_err   = write_q && (dma_enable_q || dma_busy);
+          local_err   = access_write && (dma_enable_q || dma_busy);
         end
         12'h00C: begin
           local_rdata = {24'd0, base_q[BASE_W-1:28]};
-          local_err   = write_q && (dma_enable_q || dma_busy);
+          local_err   = access_write && (dma_enable_q || dma_busy);
         end
         12'h010: begin
           local_rdata = {size_q, 4'h0};
-          local_err   = write_q && (dma_enable_q || dma_busy);
+          local_err   = access_write && (dma_enable_q || dma_busy);
         end
         12'h014: local_rdata = {read_index_q, 4'h0};
         12'h018: begin
           local_rdata = {write_index, 4'h0};
-          local_err   = write_q && (dma_enable_q || dma_busy);
+          local_err   = access_write && (dma_enable_q || dma_busy);
         end
         12'h01C: begin
           local_rdata = 32'(fifo_level);
-          local_err   = write_q;
+          local_err   = access_write;
         end
         12'h020: begin
           local_rdata = records_q;
-          local_err   = write_q;
+          local_err   = access_write;
         end
         12'h080: local_rdata = 32'(irq_status);
         12'h084: local_rdata = 32'(irq_enable_q);
@@ -502,14 +484,14 @@ module bbp_host
     end
   end
 
-  assign local_write = (state_q == S_ACCESS) && write_q && !local_err &&
+  assign local_write = (state_q == S_ACCESS) && access_write && !local_err &&
                        (target == T_GLOBAL || target == T_DMA);
-  assign merged = (local_rdata & ~strb_mask) | (wdata_q & strb_mask);
+  assign merged = (local_rdata & ~strb_mask) | (access_wdata & strb_mask);
   assign write_index_we = local_write && (target == T_DMA) && (offset == 12'h018);
-  assign error_clear = local_write && (target == T_DMA) && (offset == 12'h004) && wstrb_q[0] &&
-                       wdata_q[0];
+  assign error_clear = local_write && (target == T_DMA) && (offset == 12'h004) && access_wstrb[0] &&
+                       access_wdata[0];
   assign status_clear_we = local_write && (target == T_DMA) && (offset == 12'h080);
-  assign status_clear = IRQ_CAUSES'(wdata_q & strb_mask);
+  assign status_clear = IRQ_CAUSES'(access_wdata & strb_mask);
 
   // Write own registers
   always_ff @(posedge clk) begin

@@ -30,15 +30,13 @@ module bbp_host_port
     input  logic                  s_axil_rready,
 
     input  logic                  port_free,
-    output logic                  write_start,
-    output logic                  read_start,
-    output logic [REG_ADDR_W-1:0] write_addr,
-    output logic [REG_DATA_W-1:0] write_data,
-    output logic [           3:0] write_strb,
-    output logic [REG_ADDR_W-1:0] read_addr,
+    output logic                  access_start,
+    output logic                  access_write,
+    output logic [REG_ADDR_W-1:0] access_addr,
+    output logic [REG_DATA_W-1:0] access_wdata,
+    output logic [           3:0] access_wstrb,
 
     input  logic                  resp_valid,
-    input  logic                  resp_write,
     input  logic                  resp_error,
     input  logic [REG_DATA_W-1:0] resp_rdata,
     output logic                  resp_taken
@@ -55,6 +53,16 @@ module bbp_host_port
   logic [           3:0] w_strb_q;
   logic [REG_ADDR_W-1:0] ar_addr_q;
   logic                  write_last_q;
+  logic                  access_write_q;
+  logic [REG_ADDR_W-1:0] access_addr_q;
+  logic [REG_DATA_W-1:0] access_wdata_q;
+  logic [           3:0] access_wstrb_q;
+  logic                  write_start;
+  logic                  read_start;
+  logic [REG_ADDR_W-1:0] write_addr;
+  logic [REG_DATA_W-1:0] write_data;
+  logic [           3:0] write_strb;
+  logic [REG_ADDR_W-1:0] read_addr;
   logic                  aw_take;
   logic                  w_take;
   logic                  ar_take;
@@ -126,16 +134,41 @@ module bbp_host_port
     end
   end
 
+  // Load the chosen request into the access registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_write_q <= 1'b0;
+      access_addr_q  <= '0;
+      access_wdata_q <= '0;
+      access_wstrb_q <= '0;
+    end else if (write_start) begin
+      access_write_q <= 1'b1;
+      access_addr_q  <= write_addr;
+      access_wdata_q <= write_data;
+      access_wstrb_q <= write_strb;
+    end else if (read_start) begin
+      access_write_q <= 1'b0;
+      access_addr_q  <= read_addr;
+      access_wstrb_q <= '0;
+    end
+  end
+
+  assign access_start = write_start || read_start;
+  assign access_write = access_write_q;
+  assign access_addr = access_addr_q;
+  assign access_wdata = access_wdata_q;
+  assign access_wstrb = access_wstrb_q;
+
   assign s_axil_awready = awready_q;
   assign s_axil_wready = wready_q;
   assign s_axil_arready = arready_q;
 
   // Offer the response on its own channel
-  assign s_axil_bvalid = resp_valid && resp_write;
-  assign s_axil_rvalid = resp_valid && !resp_write;
+  assign s_axil_bvalid = resp_valid && access_write_q;
+  assign s_axil_rvalid = resp_valid && !access_write_q;
   assign s_axil_bresp = resp_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   assign s_axil_rresp = resp_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   assign s_axil_rdata = resp_rdata;
-  assign resp_taken = resp_write ? s_axil_bready : s_axil_rready;
+  assign resp_taken = access_write_q ? s_axil_bready : s_axil_rready;
 
 endmodule

@@ -32,8 +32,12 @@ module bbp_host_port_sva
     input logic [REG_DATA_W-1:0] write_data,
     input logic [           3:0] write_strb,
     input logic [REG_ADDR_W-1:0] read_addr,
+    input logic                  access_start,
+    input logic                  access_write,
+    input logic [REG_ADDR_W-1:0] access_addr,
+    input logic [REG_DATA_W-1:0] access_wdata,
+    input logic [           3:0] access_wstrb,
     input logic                  resp_valid,
-    input logic                  resp_write,
     input logic                  resp_taken
 );
 
@@ -117,6 +121,28 @@ module bbp_host_port_sva
                    write_strb == w_strb_expect);
   assert property (@(posedge clk) disable iff (!rst_n) read_start |-> read_addr == ar_expect);
 
+  // Load the started request into the access registers
+  assert property (@(posedge clk) disable iff (!rst_n) access_start == (write_start || read_start));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_start |=> access_write && access_addr == $past(
+      write_addr
+  ) && access_wdata == $past(
+      write_data
+  ) && access_wstrb == $past(
+      write_strb
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_start |=> !access_write && access_addr == $past(
+      read_addr
+  ) && access_wstrb == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      access_addr
+  ) || !$stable(
+      access_write
+  ) |-> $past(
+      access_start
+  ));
+
   // Never leave a free port idle while a whole request waits
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_free && (write_waiting || read_waiting) |-> write_start || read_start);
@@ -156,10 +182,10 @@ module bbp_host_port_sva
 
   // Present each response on its own channel and hold it until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s_axil_bvalid == (resp_valid && resp_write) &&
-                   s_axil_rvalid == (resp_valid && !resp_write));
+                   s_axil_bvalid == (resp_valid && access_write) &&
+                   s_axil_rvalid == (resp_valid && !access_write));
   assert property (@(posedge clk) disable iff (!rst_n)
-                   resp_valid |-> resp_taken == (resp_write ? s_axil_bready : s_axil_rready));
+                   resp_valid |-> resp_taken == (access_write ? s_axil_bready : s_axil_rready));
   assert property (@(posedge clk) disable iff (!rst_n)
                    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
@@ -201,7 +227,11 @@ bind bbp_host_port bbp_host_port_sva u_port_sva (
     .write_data    (write_data),
     .write_strb    (write_strb),
     .read_addr     (read_addr),
+    .access_start  (access_start),
+    .access_write  (access_write),
+    .access_addr   (access_addr),
+    .access_wdata  (access_wdata),
+    .access_wstrb  (access_wstrb),
     .resp_valid    (resp_valid),
-    .resp_write    (resp_write),
     .resp_taken    (resp_taken)
 );
