@@ -197,7 +197,9 @@ class record_board;
   function void finish_deferred();
     release_deferred();
     tb_log::check(deferred.size() == 0, $sformatf(
-                  "%0d measurement records still wait for a command choice or an update report", deferred.size()));
+                  "%0d measurement records still wait for a command choice or an update report",
+                  deferred.size()
+                  ));
     while (deferred.size() > 0) judge(deferred.pop_front());
 
     // Every stop that an update served has reached the scheduler by now
