@@ -2683,6 +2683,11 @@ has not been started since reset. ``ack`` is high for one cycle with ``state``, 
 the cycle in which ``req`` rises (``LOCK_QUERY_LATENCY`` in ``bbp_pkg``). A new query is accepted
 from the cycle after ``ack``.
 
+The answer is taken from the channel's kept results, started flag and last answered slip count as
+they stood before the writes of the cycle in which ``req`` rises. A result written or a start of
+the channel from that cycle on affects only later answers. The answer of a query during which its
+channel was started is not kept as the last answered count, which stays at zero.
+
 ``done_valid`` rises, and ``done_block`` moves, when every dump whose boundary lies in a block up
 to ``done_block`` has been processed and its result written. ``done_block`` never moves backward.
 A measurement that waits for ``done_block`` to reach its latch block therefore sees the same
@@ -2906,6 +2911,15 @@ of the model, it also checks that the found offsets are the true ones. It covers
   the named epoch, after which the engine reports offset 0
 * settings read-back, partial writes, read-only and unlisted offsets and a channel beyond the build
 * drained blocks against an idle engine, an update in progress and updates back to back
+
+The testbench ``dv/units/lock/tb_lock_query.sv`` (seed ``0x51A7E0F500000003``, two slices) sends
+20,000 queries to the results store and compares each answer, its latency, every channel's started
+flag and last answered count, and every status read with a model of this section. Result writes,
+starts and status reads hit the queried channel in each cycle from the one in which ``req`` rises
+to the ``ack`` cycle (at least 2,600 writes, 1,100 starts and 7,000 reads in each), and 11 answers
+come from a channel that was first started during its own query. The bound checker of the store
+asserts that a channel not started in the ``req`` cycle answers zeros and that a start during a
+query leaves the last answered count at zero.
 
 The testbench ``dv/units/lock/tb_lock_done.sv`` (seed ``0xD0E5B10C00000001``) runs the dump queue
 and the drained block tracker of the loop engine with 16 slices, an engine of 240 to 290 cycles

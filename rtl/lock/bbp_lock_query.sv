@@ -100,23 +100,35 @@ module bbp_lock_query
   assign pair_re = query_read || status_read;
   assign pair_raddr = query_read ? CH_IDX_W'(query.channel) : status_channel;
 
+  // Take the flags in the req cycle beside the read-first RAM read. The answer then rests on the
+  // results and flags as they stood before any write of that cycle, whatever lands later.
   always_ff @(posedge clk) begin
     if (query_accept) begin
       query_channel <= CH_IDX_W'(query.channel);
       query_time <= query.time_index;
+      started_q <= started[CH_IDX_W'(query.channel)];
+      answer_slips_q <= reported_slips[CH_IDX_W'(query.channel)];
+    end
+  end
+
+  // Note a restart of the queried channel in the req or load cycle. Its zero slip count must
+  // then survive the answer, while a restart in the select cycle wins by assignment order.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restarted_q <= 1'b0;
+    end else if (query_accept) begin
+      restarted_q <= clear && (pair_waddr == CH_IDX_W'(query.channel));
+    end else if (query_load && clear && (pair_waddr == query_channel)) begin
+      restarted_q <= 1'b1;
     end
   end
 
   // Register the read results straight from the RAM, because its macro output arrives late
-  // after placement. A restart of the queried channel in this cycle keeps its zero slip count,
-  // while the answer still compares with the count read before the restart.
+  // after placement
   always_ff @(posedge clk) begin
     if (query_load) begin
       newest_q <= pair.tally.newest;
-      older_q <= pair.older;
-      started_q <= started[query_channel];
-      answer_slips_q <= reported_slips[query_channel];
-      restarted_q <= clear && (pair_waddr == query_channel);
+      older_q  <= pair.older;
     end
   end
 

@@ -128,9 +128,11 @@ module tb_lock_query;
   bit picked_any = 1'b0;
   bit picked_older = 1'b0;
 
-  // Answer of a query, reporting its slip count
-  function automatic lock_state_t expected_answer(int unsigned channel,
-                                                  logic [TIME_W-1:0] time_index);
+  logic [7:0] picked_slips = '0;
+
+  // Answer of a query from the channel as it stood in the req cycle
+  function automatic lock_state_t expected_answer(
+      lock_pair_t pair, bit is_started, logic [7:0] reported, logic [TIME_W-1:0] time_index);
     lock_state_t answer;
     lock_result_t pick;
     bit found;
@@ -138,23 +140,21 @@ module tb_lock_query;
     found = 1'b0;
     picked_any = 1'b0;
     picked_older = 1'b0;
-    if (model_started[channel]) begin
-      if (model_pair[channel].tally.newest.valid &&
-          (model_pair[channel].tally.newest.state.boundary_time <= time_index)) begin
-        pick  = model_pair[channel].tally.newest;
+    if (is_started) begin
+      if (pair.tally.newest.valid && (pair.tally.newest.state.boundary_time <= time_index)) begin
+        pick  = pair.tally.newest;
         found = 1'b1;
-      end else if (model_pair[channel].older.valid &&
-                   (model_pair[channel].older.state.boundary_time <= time_index)) begin
-        pick = model_pair[channel].older;
+      end else if (pair.older.valid && (pair.older.state.boundary_time <= time_index)) begin
+        pick = pair.older;
         found = 1'b1;
         picked_older = 1'b1;
       end
     end
     if (found) begin
       picked_any = 1'b1;
+      picked_slips = pick.slips;
       answer = pick.state;
-      answer.slip = (pick.slips != model_reported[channel]);
-      model_reported[channel] = pick.slips;
+      answer.slip = (pick.slips != reported);
     end
     return answer;
   endfunction
@@ -175,18 +175,43 @@ module tb_lock_query;
   int unsigned write_pct = 25;
   int unsigned clear_pct = 10;
   int unsigned read_pct = 30;
+  int unsigned race_pct = 0;
+  bit queried_restarts_only = 1'b0;
+
+  // Snapshot of the queried channel before the writes of the req cycle
+  lock_pair_t snap_pair = '0;
+  bit snap_started = 1'b0;
+  logic [7:0] snap_reported = '0;
+  bit restart_in_window = 1'b0;
+
+  // Traffic on the queried channel by kind (write, restart, status read) and query cycle
+  localparam int unsigned RACE_KINDS = 3;
+  localparam int unsigned RACE_CYCLES = LOCK_QUERY_LATENCY + 1;
+  localparam int unsigned RACE_MIN_HITS = 100;
+  int unsigned race_hits[RACE_KINDS][RACE_CYCLES];
+  int unsigned restarts_kept = 0;
+  int unsigned unstarted_restarts = 0;
 
   // Hold req through the ack cycle as the measurement unit does, then raise the next query or
-  // drop it. Writes and restarts avoid the queried channel until its answer, because the
-  // specification defines the answer only over settled results.
+  // drop it. The cycle in which req rises is query cycle 0, and ack arrives in cycle 3.
   always @(negedge clk) begin
     lock_state_t expected;
     int unsigned channel;
+    bit restart;
+    bit answered;
+    answered = 1'b0;
     if (running) begin
       if (in_flight) begin
         flight_age++;
         if (query.ack) begin
-          expected = expected_answer(flight_channel, flight_time);
+          expected = expected_answer(snap_pair, snap_started, snap_reported, flight_time);
+          if (picked_any && !restart_in_window) begin
+            model_reported[flight_channel] = picked_slips;
+          end
+          if (restart_in_window) begin
+            restarts_kept++;
+            unstarted_restarts += !snap_started;
+          end
           check(flight_age == LOCK_QUERY_LATENCY, $sformatf(
                 "query of channel %0d answered %0d cycles after req, expected %0d",
                 flight_channel,
@@ -209,9 +234,10 @@ module tb_lock_query;
             answers_slip += expected.slip;
             answers_older += picked_older;
           end
-          answers_unstarted += !model_started[flight_channel];
+          answers_unstarted += !snap_started;
           queries_done++;
           in_flight = 1'b0;
+          answered = 1'b1;
           gap = rnd() % 4;
         end else if (flight_age > LOCK_QUERY_LATENCY) begin
           check(1'b0, $sformatf("query of channel %0d not answered", flight_channel));
@@ -223,6 +249,10 @@ module tb_lock_query;
         flight_time = random_time();
         flight_age = 0;
         in_flight = 1'b1;
+        snap_pair = model_pair[flight_channel];
+        snap_started = model_started[flight_channel];
+        snap_reported = model_reported[flight_channel];
+        restart_in_window = 1'b0;
         query.req <= 1'b1;
         query.channel <= CHAN_W'(flight_channel);
         query.time_index <= flight_time;
@@ -231,19 +261,32 @@ module tb_lock_query;
         query.req <= 1'b0;
       end
 
+      // Write, restart and read any channel, the queried one by choice in a race
       pair_we <= 1'b0;
       clear   <= 1'b0;
       if ((rnd() % 100) < write_pct) begin
         channel = rnd() % NUM_CH;
-        if (!in_flight || (channel != flight_channel)) begin
-          pair_we <= 1'b1;
-          pair_waddr <= CH_IDX_W'(channel);
-          pair_wdata <= random_pair();
-          clear <= (rnd() % 100) < clear_pct;
+        if ((in_flight || answered) && ((rnd() % 100) < race_pct)) channel = flight_channel;
+        restart = (rnd() % 100) < clear_pct;
+        if (queried_restarts_only && !((in_flight || answered) && (channel == flight_channel))) begin
+          restart = 1'b0;
+        end
+        pair_we <= 1'b1;
+        pair_waddr <= CH_IDX_W'(channel);
+        pair_wdata <= random_pair();
+        clear <= restart;
+        if ((in_flight || answered) && (channel == flight_channel) && (flight_age < RACE_CYCLES)) begin
+          race_hits[restart?1 : 0][flight_age]++;
+          if (restart && (flight_age < LOCK_QUERY_LATENCY)) restart_in_window = 1'b1;
         end
       end
       status_read <= (rnd() % 100) < read_pct;
-      status_channel <= CH_IDX_W'(rnd() % NUM_CH);
+      channel = rnd() % NUM_CH;
+      if ((in_flight || answered) && ((rnd() % 100) < race_pct)) channel = flight_channel;
+      status_channel <= CH_IDX_W'(channel);
+      if ((in_flight || answered) && (channel == flight_channel) && (flight_age < RACE_CYCLES)) begin
+        race_hits[2][flight_age]++;
+      end
     end else begin
       query.req <= 1'b0;
       pair_we <= 1'b0;
@@ -283,7 +326,7 @@ module tb_lock_query;
           check(1'b0, $sformatf(
                 "channel %0d started %b, expected %b", c, started[c], model_started[c]));
         end
-        if (!(in_flight && (c == flight_channel)) && (reported_slips[c] != model_reported[c])) begin
+        if (reported_slips[c] != model_reported[c]) begin
           check(1'b0, $sformatf(
                 "channel %0d reported slips %0d, expected %0d",
                 c,
@@ -306,14 +349,16 @@ module tb_lock_query;
 
   // Run one phase of queries with the given traffic
   task automatic run_phase(string what, int unsigned count, int unsigned writes,
-                           int unsigned clears, int unsigned reads);
+                           int unsigned clears, int unsigned reads, int unsigned races);
     int unsigned target;
     write_pct = writes;
     clear_pct = clears;
     read_pct = reads;
+    race_pct = races;
     target = queries_done + count;
-    $display("phase %s: %0d queries, %0d%% writes, %0d%% restarts, %0d%% status reads", what,
-             count, writes, clears, reads);
+    $display(
+        "phase %s: %0d queries, %0d%% writes, %0d%% restarts, %0d%% status reads, %0d%% on the queried channel",
+        what, count, writes, clears, reads, races);
     while (queries_done < target) @(posedge clk);
     $display(
         "phase %s: %0d answers with a result, %0d older, %0d slips, %0d unstarted, %0d status reads",
@@ -326,6 +371,9 @@ module tb_lock_query;
       model_started[c] = 1'b0;
       model_reported[c] = '0;
     end
+    for (int k = 0; k < RACE_KINDS; k++) begin
+      for (int a = 0; a < RACE_CYCLES; a++) race_hits[k][a] = 0;
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -336,12 +384,31 @@ module tb_lock_query;
     repeat (2) @(posedge clk);
 
     running = 1'b1;
-    run_phase("unstarted", QUERIES / 20, 20, 0, 30);
+    run_phase("unstarted", QUERIES / 20, 20, 0, 30, 30);
     check(answers_found == 0, $sformatf("%0d answers before any start", answers_found));
-    run_phase("restarts", QUERIES / 4, 30, 40, 30);
-    run_phase("writes", QUERIES - QUERIES / 4 - QUERIES / 20, 40, 5, 50);
+    // Start channels only beside their own queries, so that many first starts race a query
+    queried_restarts_only = 1'b1;
+    run_phase("first starts", QUERIES / 20, 40, 40, 30, 100);
+    queried_restarts_only = 1'b0;
+    run_phase("restarts", QUERIES / 4, 40, 40, 30, 30);
+    run_phase("writes", QUERIES / 2 - QUERIES / 10, 40, 5, 50, 0);
+    run_phase("races", QUERIES / 4, 70, 30, 50, 70);
     running = 1'b0;
     repeat (10) @(posedge clk);
+
+    // Report and check the traffic on the queried channel in every query cycle
+    for (int a = 0; a < RACE_CYCLES; a++) begin
+      $display("query cycle %0d: %0d writes, %0d restarts, %0d status reads of the queried channel",
+               a, race_hits[0][a], race_hits[1][a], race_hits[2][a]);
+      for (int k = 0; k < RACE_KINDS; k++) begin
+        check(race_hits[k][a] >= RACE_MIN_HITS, $sformatf(
+              "only %0d hits of kind %0d in query cycle %0d", race_hits[k][a], k, a));
+      end
+    end
+    $display("%0d answers kept a restart's zero slip count, %0d of them on an unstarted channel",
+             restarts_kept, unstarted_restarts);
+    check(unstarted_restarts >= NUM_CH / 4, $sformatf(
+          "only %0d restarts of an unstarted channel during its query", unstarted_restarts));
 
     check(answers_found > QUERIES / 4, $sformatf("only %0d answers found a result", answers_found));
     check(answers_older > QUERIES / 20, $sformatf(
