@@ -2916,7 +2916,7 @@ The testbench ``dv/units/lock/tb_lock_query.sv`` (seed ``0x51A7E0F500000003``, t
 20,000 queries to the results store and compares each answer, its latency, every channel's started
 flag and last answered count, and every status read with a model of this section. Result writes,
 starts and status reads hit the queried channel in each cycle from the one in which ``req`` rises
-to the ``ack`` cycle (at least 2,600 writes, 1,100 starts and 7,000 reads in each), and 11 answers
+to the ``ack`` cycle (at least 2,600 writes, 1,100 starts and 2,900 reads in each), and 11 answers
 come from a channel that was first started during its own query. The bound checker of the store
 asserts that a channel not started in the ``req`` cycle answers zeros and that a start during a
 query leaves the last answered count at zero.

@@ -185,6 +185,9 @@ module tb_lock_query;
   bit restart_in_window = 1'b0;
 
   // Traffic on the queried channel by kind (write, restart, status read) and query cycle
+  localparam int unsigned RACE_WRITE = 0;
+  localparam int unsigned RACE_RESTART = 1;
+  localparam int unsigned RACE_READ = 2;
   localparam int unsigned RACE_KINDS = 3;
   localparam int unsigned RACE_CYCLES = LOCK_QUERY_LATENCY + 1;
   localparam int unsigned RACE_MIN_HITS = 100;
@@ -198,6 +201,8 @@ module tb_lock_query;
     lock_state_t expected;
     int unsigned channel;
     bit restart;
+    bit read;
+    int unsigned kind;
     bit answered;
     answered = 1'b0;
     if (running) begin
@@ -276,16 +281,18 @@ module tb_lock_query;
         pair_wdata <= random_pair();
         clear <= restart;
         if ((in_flight || answered) && (channel == flight_channel) && (flight_age < RACE_CYCLES)) begin
-          race_hits[restart?1 : 0][flight_age]++;
+          kind = restart ? RACE_RESTART : RACE_WRITE;
+          race_hits[kind][flight_age]++;
           if (restart && (flight_age < LOCK_QUERY_LATENCY)) restart_in_window = 1'b1;
         end
       end
-      status_read <= (rnd() % 100) < read_pct;
+      read = (rnd() % 100) < read_pct;
+      status_read <= read;
       channel = rnd() % NUM_CH;
       if ((in_flight || answered) && ((rnd() % 100) < race_pct)) channel = flight_channel;
       status_channel <= CH_IDX_W'(channel);
-      if ((in_flight || answered) && (channel == flight_channel) && (flight_age < RACE_CYCLES)) begin
-        race_hits[2][flight_age]++;
+      if (read && (in_flight || answered) && (channel == flight_channel) && (flight_age < RACE_CYCLES)) begin
+        race_hits[RACE_READ][flight_age]++;
       end
     end else begin
       query.req <= 1'b0;
@@ -399,7 +406,7 @@ module tb_lock_query;
     // Report and check the traffic on the queried channel in every query cycle
     for (int a = 0; a < RACE_CYCLES; a++) begin
       $display("query cycle %0d: %0d writes, %0d restarts, %0d status reads of the queried channel",
-               a, race_hits[0][a], race_hits[1][a], race_hits[2][a]);
+               a, race_hits[RACE_WRITE][a], race_hits[RACE_RESTART][a], race_hits[RACE_READ][a]);
       for (int k = 0; k < RACE_KINDS; k++) begin
         check(race_hits[k][a] >= RACE_MIN_HITS, $sformatf(
               "only %0d hits of kind %0d in query cycle %0d", race_hits[k][a], k, a));
