@@ -42,6 +42,11 @@
   longint unsigned acq_snap_index;
   int unsigned acq_snap_phase;
 
+  // Loss of the generator's band limit and the 3-bit front end, and the bound on a mean C/N0
+  // reading of a 4 ms channel with cn0_shift 3, both from dv/model/tools/run_cn0_track.sh
+  localparam real ACQ_FRONT_END_LOSS_DB = 0.6;
+  localparam real ACQ_CN0_TOLERANCE_DB = 3.0;
+
   // Mixer frequency in Hz that a CENTER word gives
   static function real acq_center_hz(longint center);
     return real'(center) * 40.92e6 / 4294967296.0;
@@ -554,13 +559,24 @@
     int unsigned pulled_ms = 0;
     int unsigned switched_ms = 0;
     int unsigned track_ms = env.duration_ms > 40 ? env.duration_ms - 40 : 40;
+    longint unsigned switch_time = 0;
+    int unsigned tracked = 0;
+    real tracked_cn0 = 0.0;
+    real sat_cn0 = 45.0;
+    real pilot_share = 0.5;
+    real pilot_cn0 = sat_cn0 + 10.0 * $log10(pilot_share);
+    real expected_cn0 = pilot_cn0 - ACQ_FRONT_END_LOSS_DB;
     int bin = int'($urandom_range(40)) - 20;
     real edge_hz = (110.0 + real'($urandom_range(100)) / 10.0) * ($urandom_range(1) ? 1.0 : -1.0);
 
     bring_up(1);
     acq_center = firmware::center_of(fw.band_if_hz[0]);
     fw.acq_setup(0, 6, acq_center);
-    acq_add_satellite(0, 5, 45.0, bin, edge_hz, target);
+    acq_add_satellite(0, 5, sat_cn0, bin, edge_hz, target);
+    tb_log::check(bbp_model_sat_set(env.model, target.sat, "pilot_share", pilot_share) >= 0,
+                  "model refused a satellite setting");
+    tb_log::note($sformatf("slot 5: the pilot carries %.2f dB-Hz, so C/N0 should read near %.2f",
+                           pilot_cn0, expected_cn0));
     target.bin_count = 21;
     target.first_bin = bin - 10 + int'($urandom_range(8)) - 4;
     true_carrier = fw.band_if_hz[0] + target.doppler_hz;
@@ -646,6 +662,7 @@
         tb_log::check(resp == AXI_RESP_OKAY, $sformatf("profile switch answered %0d", resp));
         expect_result(channel, 1, "switch to the tracking profile");
         switched_ms = pulled_ms;
+        switch_time = env.time_now();
         tb_log::note($sformatf("switched to the tracking profile after %0d ms (LOCK 0x%08h)",
                                switched_ms, lock));
       end
@@ -698,6 +715,27 @@
         tb_log::check(error_chips <= 0.25 && error_chips >= -0.25, $sformatf(
                       "latch %0d: code %.4f chips from the truth", points[k].latch, error_chips));
       end
+    end
+
+    // Compare the C/N0 readings on the tracking profile with the pilot's share of the signal
+    foreach (points[k]) begin
+      if (points[k].latch > switch_time) begin
+        tracked_cn0 += real'(points[k].cn0) / 256.0;
+        tracked++;
+      end
+    end
+    tb_log::check(tracked > 0, "no measurement record on the tracking profile");
+    if (tracked > 0) begin
+      tracked_cn0 = tracked_cn0 / real'(tracked);
+      tb_log::note($sformatf("C/N0 on the tracking profile: mean %.2f dB-Hz over %0d records",
+                             tracked_cn0, tracked));
+      tb_log::check(tracked_cn0 >= expected_cn0 - ACQ_CN0_TOLERANCE_DB &&
+                    tracked_cn0 <= expected_cn0 + ACQ_CN0_TOLERANCE_DB, $sformatf(
+                    "C/N0 reading %.2f dB-Hz, expected %.2f within %.1f dB",
+                    tracked_cn0,
+                    expected_cn0,
+                    ACQ_CN0_TOLERANCE_DB
+                    ));
     end
     env.rd(fw.page(channel) + 20'h184, lock);
     tb_log::check(lock[1:0] == 2'b11 && lock[3], $sformatf("LOCK 0x%08h after %0d ms", lock,
