@@ -156,17 +156,17 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   checker requires, so the unit is no longer tested with other latencies.
 - The whole small build misses 2,715 ps after global placement (-2,411.5 ps worst, 6,132 failing
   register endpoints) in its second attempt. The worst paths were the loop's dump queue RAM output
-  to the correlation record sums, the lock engine and measurement inputs (-2,411 ps to -650 ps, one to three
-  gates, mostly wire from macros placed on edge shelves), the code store read data fanning out to
-  the slices and acquisition (-2,065 ps), the DMA write data (-1,960 ps), the host's AXI4-Lite
-  ready outputs (-1,259 ps, port to port), `m_axi_bready` (-1,092 ps), the lock engine's register
-  read multiplexer (-887 ps) and query answer (-839 ps), acquisition paths (-957 ps to -157 ps)
-  and two slice replica paths (-69 ps and -29 ps). Every one of these paths except the slice
-  replica paths now starts at a register next to its source (the dump queue's head entry, the
-  code store's returned word, the lock engine's register read and query answer, the slice
-  context RAM output, the acquisition spectra, accumulator and FFT delay lines, and the host's
-  ready, write data and `BREADY` outputs), but placement has not been run again, so the new slack
-  is not measured.
+  to the correlation record sums, the lock engine and measurement inputs (-2,411 ps to -650 ps,
+  one to three gates, mostly wire from macros placed on edge shelves), the code store read data
+  fanning out to the slices and acquisition (-2,065 ps), the DMA write data (-1,960 ps), the
+  host's AXI4-Lite ready outputs (-1,259 ps, port to port), `m_axi_bready` (-1,092 ps), the lock
+  engine's register read multiplexer (-887 ps) and query answer (-839 ps), acquisition paths
+  (-957 ps to -157 ps) and two slice replica paths (-69 ps and -29 ps). Every one of these paths
+  except the slice replica paths now starts at a register next to its source (the dump queue's
+  head entry, the code store's returned word, the lock engine's register read and query answer,
+  the slice context RAM output, the acquisition spectra, accumulator and FFT delay lines, and the
+  host's ready, write data and `BREADY` outputs), but placement has not been run again, so the
+  new slack is not measured.
 - `make pnr` stops at global placement. Macros are placed by script on shelves along two core
   edges and pins by name on the left and right edges. Detailed placement, clock tree synthesis,
   routing and the fast corner have not been run. The timed netlist predates the mapping of a
