@@ -99,7 +99,7 @@ repository. A miss is stated as a miss.
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest) | `make test-long` (`long_acq`) |
-| Records against the C model | bit for bit | every record matched in every case of the CI suite (among them `track_one`, `capacity`, `cmd_random`, `retune_mid`, `sec_index`, the `sig_*` cases and the `corner_*` cases), and in the long-suite cases `corner_overrun`, `cboc_prompt`, `sig_l2`, `acq_handoff`, `bit_sync` and `sym_sync`; `acq_search` checks acquisition records against the generator's truth; the long-suite case `corner_drift` last matched with the earlier testbench loop profile | `make test-top`, `make test-top-long` |
+| Records against the C model | bit for bit | every record matched in every case of the CI suite (among them `track_one`, `capacity`, `cmd_random`, `retune_mid`, `sec_index`, the `sig_*` cases and the `corner_*` cases), and in the long-suite cases `corner_overrun`, `corner_drift`, `cboc_prompt`, `sig_l2`, `acq_handoff`, `bit_sync` and `sym_sync`; `acq_search` checks acquisition records against the generator's truth | `make test-top`, `make test-top-long` |
 | Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-top-long` (case `acq_surface`) |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
 | Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
