@@ -17,7 +17,7 @@ UNIT_LISTS  = $(sort $(wildcard dv/units/*/tb_*.f))
 UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
 LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
 
-.PHONY: all lint elab test test-model test-units test-top test-top-long test-long mutants coverage formal synth pnr clean
+.PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr clean
 
 all: lint elab test
 
@@ -80,6 +80,10 @@ test-top-long:
 	for b in one small large; do \
 	  SUITE=long bash dv/run_top.sh $(BUILD)/top-long rtl/bbp_$$b.f || status=1; \
 	done; exit $$status
+
+# Measure the C/N0 readings of the hand-off channel on the model alone
+cn0-track:
+	@BUILD=$(abspath $(BUILD)) bash dv/model/tools/run_cn0_track.sh
 
 mutants:
 	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants

@@ -2536,7 +2536,8 @@ longer integration or a larger ``k`` there.
 With ``k = 3`` and 4 ms integrations on a tracked BOC(1,1) channel of the model, front end
 included, the long-run mean agrees within 0.2 dB with the C/N0 formed from the prompt and noise
 correlator powers. Single readings then have a standard deviation of 1.0 to 1.5 dB, and means
-over 94 ms vary by 0.5 to 1.1 dB, so judge the estimate over a few hundred milliseconds.
+over 94 ms vary by 0.5 to 1.1 dB (``make cn0-track``), so judge the estimate over a few hundred
+milliseconds.
 
 Phase lock, code lock and slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -58,6 +58,7 @@ keeps the review of the architecture.
 | `make elab` | Yosys elaboration of every build, failing on latches, combinational loops and driver faults |
 | `make test` | the model's self-test, every unit testbench and the top-level cases of the CI suite on the one-band, small and large builds |
 | `make test-long` | the long unit runs (50 acquisition seeds, the 20,000-epoch loop targets) and the top-level cases marked `suite long` (`make test-top-long`) |
+| `make cn0-track` | the C/N0 readings of the hand-off channel on the model alone, at the hand-off seed and ten others |
 | `make mutants` | the mutant table run against each unit's own testbench |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
 | `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each |
