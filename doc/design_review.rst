@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through the plan and recomputed its budgets, and every fault they could show is
-listed below with its fix. A second review of the plan added the cases S1 to S5, and S6 is a
-design fault that the top-level surface test found. The last column names the test or run that
+listed below with its fix. A second review of the plan added the cases S1 to S5, and S6 and S7
+are design faults that the top-level surface test and the band FIFO proof found. The last column names the test or run that
 covers each case. A test named there is in the repository. Where it does not yet pass, or a case
 is not yet covered, the row says so, and the README's known-issues list carries the same entry.
 
@@ -172,3 +172,15 @@ is not yet covered, the row says so, and the README's known-issues list carries 
        ``SNAP_INDEX``, which the host can read.
      - ``tb_acq`` (``CENTER`` written 88 samples after the feed starts); top-level case
        ``acq_surface``, which compares every surface cell with the bit-exact model
+   * - S7
+     - A write reset alone cleared the read pointer only at the next read edge, while the write
+       side left reset after one write edge and synchronized the old read pointer again. With a read
+       clock about eight times slower than the write clock (two on a two-entry FIFO), the writer
+       saw free room that was not there and overwrote unread words. The core clock reads the
+       band FIFOs, so the shipped front end is not exposed.
+     - medium
+     - The write side's copy of the read pointer stays in reset until the read side has left
+       reset, through a third reset synchronizer. The write side still leaves reset at the same
+       edge as before.
+     - ``make formal`` (``afifo resets``); ``tb_afifo`` (write resets with a read clock 21 times
+       slower than the write clock)

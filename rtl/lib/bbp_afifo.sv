@@ -4,6 +4,9 @@
 // reset synchronizer, so it reaches the other side's flops at their next edge, and the read side
 // also waits for the write side's release. Both pointers and both pointer synchronizers
 // therefore leave reset at zero, the write side first, and no pointer ever jumps.
+// A write reset clears the read pointer only at the next read edge, which can come after the
+// write side has left reset. The write side's copy of the read pointer is therefore held at zero
+// until the read side has left reset too.
 module bbp_afifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH_LOG2 = 3
@@ -43,13 +46,14 @@ module bbp_afifo #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   logic read_reset_w_n;
-  // The combined write reset is a synchronous reset here and the asynchronous input of the read
-  // side's reset synchronizer, which is the intent.
+  logic write_reset_r_n;
+  logic read_view_n;
+  // Each combined reset is a synchronous reset here and the asynchronous input of a reset
+  // synchronizer on the other side, which is the intent.
   /* verilator lint_off SYNCASYNCNET */
   logic write_active_n;
-  /* verilator lint_on SYNCASYNCNET */
-  logic write_reset_r_n;
   logic read_active_n;
+  /* verilator lint_on SYNCASYNCNET */
 
   ptr_t write_bin;
   ptr_t write_gray;
@@ -79,12 +83,19 @@ module bbp_afifo #(
 
   assign read_active_n = rrst_n && write_reset_r_n;
 
+  // Release the read pointer copy after the read side
+  bbp_rst_sync u_read_active_sync (
+      .clk      (wclk),
+      .rst_in_n (read_active_n),
+      .rst_out_n(read_view_n)
+  );
+
   // Cross pointers
   bbp_sync #(
       .WIDTH(PTR_W)
   ) u_read_ptr_sync (
       .clk  (wclk),
-      .rst_n(write_active_n),
+      .rst_n(read_view_n),
       .d    (read_gray),
       .q    (read_gray_w)
   );

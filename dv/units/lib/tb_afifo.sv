@@ -232,6 +232,13 @@ module tb_afifo;
     pulse_resets(1'b0, 1'b1, 6, 6);
     run_phase("slow reader resets", 4us);
 
+    // Write resets with a reader far slower than the writer
+    wclk_half = 1.1;
+    rclk_half = 23.3;
+    pulse_resets(1'b1, 1'b0, 6, 1);
+    pulse_resets(1'b1, 1'b0, 6, 3);
+    run_phase("very slow reader resets", 20us);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_afifo failed");
