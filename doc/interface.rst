@@ -443,10 +443,12 @@ FIFO resets
 side's reset reaches the other side through a reset synchronizer, which asserts at once and
 releases two edges of the other clock after the reset ends, so it takes effect at the other side's
 next edge. The read side also stays in reset until two of its own edges after the write side has
-left reset. Both pointers and both pointer synchronizers therefore restart at zero, the write
-side first, and no pointer ever moves by more than one step. The FIFO is empty after any reset,
-of any length, on either side. The write side refuses writes (``wbusy`` high) while it is in
-reset.
+left reset. The write side's copy of the read pointer stays at zero until two of its own edges
+after the read side has left reset, because a write reset alone clears the read pointer only at
+the next read edge. Both pointers and both pointer synchronizers therefore restart at zero, the
+write side first, and no pointer ever moves by more than one step. The FIFO is empty after any
+reset, of any length, on either side. The write side refuses writes (``wbusy`` high) while it is
+in reset.
 
 Ring
 ----
@@ -639,7 +641,38 @@ and pops are at least 8 cycles apart, that each notch filter has its terms ready
 sample reaches it, that replay requests meet the rule above, that no replay reads a word after
 the writer has overwritten it, that every band reads back the same break mark, and that every
 replay stream starts 5 cycles after its start, runs in order without a gap and ends with ``last``
-on position 4,091.
+on position 4,091. ``bbp_afifo_sva`` also counts the words written and read since the latest
+restart. It asserts that a read never passes the writes (``a_read_written``), that the FIFO never
+holds more than its depth (``a_write_room``), and that a followed word, taken at the first write
+after the previous one has been read, comes out at its own place with its own data
+(``a_read_order``).
+
+``make formal`` proves the band FIFO unbounded (PDR) on two entries, the smallest size at which
+the pointers wrap, with free clocks and the synchronizers as two-edge delays. The solver picks
+two words freely and every other word carries the same value, which stands for every pair of
+words because the FIFO never looks at its data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 30 55
+
+   * - Task
+     - Resets
+     - Properties
+   * - ``afifo order``
+     - both sides released after power-up and never reset again
+     - Every word read was written and is read once, in the order written, and none is lost.
+       No word is written while the FIFO holds two.
+   * - ``afifo resets``
+     - either side asserted at any edge, for any length, alone or together
+     - Every word read was written and is read once, in the order written. A word is lost only
+       if a reset of either side comes after it is written, and such a word is never read.
+
+Their cover tasks run to a depth of 48 steps, which is the longest sequence (the sixth read,
+after the read pointer has wrapped) with both clocks rising together. They reach a full FIFO, that
+read, each reset synchronizer half released, a write in the first write cycle after a reset,
+writes while the read side is still in reset (one of them while it still holds its pointer from
+before a write reset), and a word read after an earlier one was lost to a reset.
 
 .. list-table::
    :header-rows: 1

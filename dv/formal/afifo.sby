@@ -5,18 +5,29 @@ cover_order
 cover_resets
 
 [options]
-order: mode bmc
-order: depth 36
-resets: mode bmc
-resets: depth 36
+order: mode prove
+resets: mode prove
 cover_order: mode cover
-cover_order: depth 60
 cover_resets: mode cover
-cover_resets: depth 60
+# Cover depth
+# A clock rises at most every second step, so its edge n is at step 2n - 1 or later. With both
+# clocks rising together, c_wrapped (the read after 2 DEPTH + 1 reads, 6 reads at DEPTH 2) is the
+# longest sequence. Edges 1 to 3 count the power-up reset and edge 4 takes both resets high.
+# The read reset reaches the write side at edge 6, the write release reaches the read side at
+# edge 8, and the first write pointer crosses at edge 10. From then on two words are read at
+# edges 11 and 12, and every further pair waits 4 edges for the read pointer to cross, 2 writes
+# and the write pointer to cross back, so the sixth read is at edge 24, step 47. A depth of 48
+# therefore reaches it under any clock phasing, and the solver finds it at step 41 with the
+# clocks out of step. The reset covers are shorter (c_read_after_restart is reached at step 25).
+cover_order: depth 48
+cover_resets: depth 48
 multiclock on
 
 [engines]
-smtbmc boolector
+order: abc pdr
+resets: abc pdr
+cover_order: smtbmc boolector
+cover_resets: smtbmc boolector
 
 [script]
 order: read_slang --top formal_afifo bbp_sync.sv bbp_rst_sync.sv bbp_afifo.sv formal_afifo.sv
