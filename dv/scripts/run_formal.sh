@@ -3,19 +3,19 @@
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-900}
 mkdir -p "$out"
 passed=0
 failed=0
 
-# Proof files and their tasks
+# Proof files, their tasks and time limits in seconds
+# Each limit is at least three times the task's time on two loaded cores.
 runs=(
-  "code prove" "code reset" "code cover"
-  "afifo order" "afifo resets" "afifo cover_order" "afifo cover_resets"
-  "recfifo admit" "recfifo order" "recfifo cover"
-  "loop_queue prove" "loop_queue cover"
-  "loop_done bound" "loop_done cover"
-  "lock_done prove" "lock_done cover"
+  "code prove 120" "code reset 120" "code cover 120"
+  "afifo order 1200" "afifo resets 1200" "afifo cover_order 600" "afifo cover_resets 600"
+  "recfifo admit 600" "recfifo order 1200" "recfifo cover 120"
+  "loop_queue prove 180" "loop_queue cover 120"
+  "loop_done bound 1800" "loop_done cover 120"
+  "lock_done prove 120" "lock_done cover 120"
 )
 
 # Run one task and report its verdict
@@ -23,22 +23,24 @@ for run in "${runs[@]}"; do
   set -- $run
   name=$1
   task=$2
+  limit=$3
   dir=$out/${name}_$task
+  echo "formal: $name $task (limit $limit s)"
   start=$(date +%s)
-  (cd "$root/dv/formal" && timeout "$limit" sby -f -d "$dir" "$name.sby" "$task") \
+  (cd "$root/dv/formal" && timeout -k 10 "$limit" sby -f -d "$dir" "$name.sby" "$task") \
       >"$dir.log" 2>&1
   code=$?
   seconds=$(( $(date +%s) - start ))
   status=$(grep -oE 'DONE \([A-Z]+' "$dir.log" | tail -n 1 | cut -c7-)
-  if [ "$code" -eq 124 ]; then
+  if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then
     status="TIMEOUT"
   fi
-  if [ "$status" = "PASS" ]; then
+  if [ "$status" = "PASS" ] && [ "$code" -eq 0 ]; then
     passed=$((passed + 1))
-    echo "PASS $name $task (${seconds} s)"
+    echo "PASS $name $task (${seconds} s of ${limit} s)"
   else
     failed=$((failed + 1))
-    echo "FAIL $name $task: ${status:-ERROR} (${seconds} s, log $dir.log)"
+    echo "FAIL $name $task: ${status:-ERROR} (${seconds} s of ${limit} s, log $dir.log)"
     grep -E 'failed assertion|unreached cover' "$dir.log" | sed 's/^.*summary: */  /' | sort -u
   fi
 done
