@@ -96,7 +96,7 @@ module bbp_afifo_sva #(
 
   a_read_written :
   assert property (@(posedge rclk) read_take |-> read_index < write_index)
-  else $error("afifo: read %0d of %0d words written since the restart", read_index + 1, write_index);
+  else $error("afifo: read %0d of %0d words since the restart", read_index + 1, write_index);
 
   a_read_order :
   assert property (@(posedge rclk) read_take && tracking && read_index == track_index
