@@ -1889,6 +1889,12 @@ the slice also fetches the overlay bits of the new index and the one after it fo
 the data overlay before it raises ``ready``, which adds up to four code words. No slice waits
 for a dump or snapshot to be taken before it pulses ``saved``.
 
+Each slice registers its ``cfg``, ``profile`` and ``shadow`` fields and the replay stream where
+they arrive, because they cross the die from the scheduler and the ring. The fields are used from
+the slice's load step on, at least four cycles after ``restore``, and every sample keeps its
+position, so the copies change no sum, snapshot or record. They delay ``saved`` by one cycle,
+which the 64-cycle bound above includes.
+
 Dumps and snapshots
 -------------------
 

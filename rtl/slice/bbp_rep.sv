@@ -82,6 +82,11 @@ module bbp_rep
   logic        [  TM_SLOT_W-1:0]            slot;
   logic        [   CODE_DIV_W:0]            rem_sum;
   logic                                     rem_carry;
+  logic                                     rem_carry_q;
+  logic                                     carry_keep;
+  logic                                     carry_replay;
+  logic                                     carry_shadow;
+  logic                                     carry_next;
   logic        [ CODE_DIV_W-1:0]            rem_next;
   logic        [  CODE_FRAC_W:0]            frac_plain;
   logic        [  CODE_FRAC_W:0]            frac_plus;
@@ -186,6 +191,12 @@ module bbp_rep
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic rem_wraps(input logic [CODE_DIV_W-1:0] rem,
+                                     input logic [CODE_DIV_W-1:0] rate,
+                                     input logic [CODE_DIV_W-1:0] limit);
+    return ({1'b0, rem} + {1'b0, rate}) >= {1'b0, limit};
+  endfunction
+
   function automatic logic [REPLICA_W-1:0] signed_by(input logic negate,
                                                      input logic signed [REPLICA_W-1:0] value);
     return negate ? -value : value;
@@ -202,10 +213,16 @@ module bbp_rep
   end
 
   // Step the code NCO
+  // The remainder carry of each step comes from a register that the previous step loaded, which
+  // keeps the remainder add and compare off the path into the chip count and the code window.
   always_comb begin
     rem_sum = {1'b0, state.rem} + {1'b0, state.rate_rem};
-    rem_carry = rem_sum >= {1'b0, divisor};
+    rem_carry = rem_carry_q;
     rem_next = rem_carry ? CODE_DIV_W'(rem_sum - {1'b0, divisor}) : rem_sum[CODE_DIV_W-1:0];
+    carry_keep = rem_wraps(rem_next, state.rate_rem, divisor);
+    carry_replay = rem_wraps(rem_next, replay_rate_rem, divisor);
+    carry_shadow = rem_wraps(rem_next, shadow.code_rate_rem, divisor);
+    carry_next = carry_keep;
 
     // Carry-select keeps the remainder compare out of the 48-bit add
     frac_plain = {1'b0, state.frac} + {1'b0, state.rate_int};
@@ -236,6 +253,7 @@ module bbp_rep
         state_next.seq = replay_seq;
         state_next.rate_int = replay_rate_int;
         state_next.rate_rem = replay_rate_rem;
+        carry_next = carry_replay;
         if (replay_ovl_set) begin
           index_set = 1'b1;
           state_next.ovl_index = replay_ovl_index;
@@ -246,6 +264,7 @@ module bbp_rep
       state_next.seq = shadow.seq;
       state_next.rate_int = shadow.code_rate_int;
       state_next.rate_rem = shadow.code_rate_rem;
+      carry_next = carry_shadow;
       state_next.block_int = shadow.code_block_int;
       state_next.block_rem = shadow.code_block_rem;
       if (shadow.kind == SH_UPDATE && shadow.ovl_set) begin
@@ -330,6 +349,17 @@ module bbp_rep
           end
         endcase
       end
+    end
+  end
+
+  // Keep the carry of the next step
+  // Outside a step the carry is recomputed from the state, so it is current again one cycle after
+  // a load or a jump. No step comes that early, because a load starts the slot division first.
+  always_ff @(posedge clk) begin
+    if (step && !load) begin
+      rem_carry_q <= carry_next;
+    end else begin
+      rem_carry_q <= rem_wraps(state.rem, state.rate_rem, divisor);
     end
   end
 

@@ -71,6 +71,8 @@ module bbp_rep_fetch
   logic                                                 flight_stale;
   logic                                                 req_q;
   logic         [CODE_ADDR_W-1:0]                       addr_q;
+  logic                                                 return_valid;
+  logic         [CODE_WORD_W-1:0]                       return_word;
 
   logic                                                 pick_valid;
   kind_e                                                pick_kind;
@@ -159,6 +161,19 @@ module bbp_rep_fetch
   assign code.req[SLICE_INDEX]  = req_q;
   assign code.addr[SLICE_INDEX] = addr_q;
 
+  // Register the returned word at the slice, because it crosses the die from the code store
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_valid <= 1'b0;
+    end else begin
+      return_valid <= code.rvalid[SLICE_INDEX];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_word <= code.rdata;
+  end
+
   // Issue one fetch at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,7 +210,7 @@ module bbp_rep_fetch
           end
         end
         default: begin
-          if (code.rvalid[SLICE_INDEX]) begin
+          if (return_valid) begin
             fetch_state <= FETCH_IDLE;
           end
         end
@@ -282,7 +297,7 @@ module bbp_rep_fetch
 
       // The returned word lands in whichever entry still waits for it, because a shift may
       // have moved the entry since the request left.
-      if (fetch_state == FETCH_WAIT && code.rvalid[SLICE_INDEX] && !flight_stale) begin
+      if (fetch_state == FETCH_WAIT && return_valid && !flight_stale) begin
         for (int e = 0; e < 2; e++) begin
           unique case (flight_kind)
             KIND_PILOT, KIND_DATA: begin
@@ -290,7 +305,7 @@ module bbp_rep_fetch
               c = (flight_kind == KIND_PILOT) ? PILOT : DATA;
               if (!next_word_valid[c][e] && next_word_idx[c][e] == WORD_IDX_W'(flight_idx)) begin
                 next_word_valid[c][e] = 1'b1;
-                next_word_data[c][e]  = code.rdata;
+                next_word_data[c][e]  = return_word;
               end
             end
             default: begin
@@ -298,11 +313,11 @@ module bbp_rep_fetch
               c = (flight_kind == KIND_OVL_P) ? PILOT : DATA;
               if (!next_ovl_valid[c][e] && next_ovl_idx[c][e] == flight_idx) begin
                 next_ovl_valid[c][e] = 1'b1;
-                next_ovl_bit[c][e]   = code.rdata[flight_idx[4:0]];
+                next_ovl_bit[c][e]   = return_word[flight_idx[4:0]];
               end
               if (set_pending && !next_set_valid[c][e] && set_idx[c][e] == flight_idx) begin
                 next_set_valid[c][e] = 1'b1;
-                next_set_bit[c][e]   = code.rdata[flight_idx[4:0]];
+                next_set_bit[c][e]   = return_word[flight_idx[4:0]];
               end
             end
           endcase

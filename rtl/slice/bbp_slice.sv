@@ -45,6 +45,13 @@ module bbp_slice
   logic         [         CHAN_W-1:0]                channel;
   sample_t                                           band_sample;
 
+  // Local copies of the broadcast inputs
+  logic                                              stream_valid;
+  logic         [    BLOCK_POS_W-1:0]                stream_pos;
+  sample_t                                           stream_sample;
+  logic                                              stream_disc;
+  logic                                              stream_last;
+
   // Round registers
   logic         [        ROUND_W-1:0]                round_q;
   logic         [    BLOCK_NUM_W-1:0]                block_q;
@@ -147,18 +154,40 @@ module bbp_slice
     );
   end
 
-  // Select this slice's inputs
-  assign cfg = round.cfg[SLICE_INDEX];
-  assign profile = round.profile[SLICE_INDEX];
-  assign shadow = round.shadow[SLICE_INDEX];
+  // Register this slice's round fields
+  // The scheduler holds them from the rise of restore, and the slice uses them from its load step
+  // on, at least four cycles later, so the copy is not seen at the round interface.
+  always_ff @(posedge clk) begin
+    cfg <= round.cfg[SLICE_INDEX];
+    profile <= round.profile[SLICE_INDEX];
+    shadow <= round.shadow[SLICE_INDEX];
+  end
+
   assign channel = CHAN_W'({SLICE_INDEX[SLICE_W-1:0], round_q});
   assign band_sample = (int'(cfg.band) < NUM_BANDS) ? replay.sample[cfg.band] : '0;
+
+  // Register the replay stream of this slice's band
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_valid <= 1'b0;
+      stream_last  <= 1'b0;
+    end else begin
+      stream_valid <= replay.valid;
+      stream_last  <= replay.valid && replay.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stream_pos    <= replay.pos;
+    stream_sample <= band_sample;
+    stream_disc   <= replay.discontinuity;
+  end
 
   assign round.ready[SLICE_INDEX] = ready_q;
   assign round.saved[SLICE_INDEX] = saved_q;
 
   // Decode the round steps
-  assign take_sample = slice_state == ST_STREAM && replay.valid;
+  assign take_sample = slice_state == ST_STREAM && stream_valid;
   assign restoring = slice_state == ST_IDLE && round.restore;
   assign loading = slice_state == ST_LOAD;
   assign streaming = slice_state == ST_STREAM || slice_state == ST_DRAIN;
@@ -255,7 +284,7 @@ module bbp_slice
         end
 
         ST_STREAM: begin
-          if (take_sample && replay.last) begin
+          if (take_sample && stream_last) begin
             slice_state <= runs_q ? ST_DRAIN : ST_DONE;
           end
         end
@@ -380,9 +409,9 @@ module bbp_slice
       .step            (rep_step),
       .step_sample     (rep_step_sample),
       .step_bundle     (rep_step_bundle),
-      .step_iq         (band_sample),
-      .step_disc       (replay.discontinuity),
-      .step_pos        (replay.pos),
+      .step_iq         (stream_sample),
+      .step_disc       (stream_disc),
+      .step_pos        (stream_pos),
       .jump            (rep_jump),
       .jump_done       (rep_jump_done),
       .jump_boundary   (rep_jump_boundary),
@@ -485,7 +514,7 @@ module bbp_slice
       .rep_ovl         (rep_state.ovl_index),
       .close_flags     (corr_state.flags),
       .take_sample     (take_sample),
-      .sample_pos      (replay.pos),
+      .sample_pos      (stream_pos),
       .latch_hit       (latch_hit),
       .latch_pos       (latch_pos),
       .code_taken      (code_taken),

@@ -32,7 +32,10 @@ module bbp_slice_sva
     input logic [      OVL_W-1:0] window_data_ovl,
     input logic                   set_pending,
     input logic [            1:0] set_pilot_valid,
-    input logic [            1:0] set_data_valid
+    input logic [            1:0] set_data_valid,
+    input logic                   code_step,
+    input logic                   carry_held,
+    input logic                   carry_exact
 );
 
   logic [BLOCK_POS_W:0] next_pos;
@@ -99,6 +102,10 @@ module bbp_slice_sva
   a_code_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !late);
 
+  // The held remainder carry matches the state at every step
+  a_rem_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) code_step |-> carry_held == carry_exact);
+
   // Code requests hold until granted
   a_code_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,8 +153,8 @@ bind bbp_slice bbp_slice_sva u_slice_sva (
     .ready           (ready_q),
     .saved           (saved_q),
     .take_sample     (take_sample),
-    .pos             (replay.pos),
-    .last            (replay.last),
+    .pos             (stream_pos),
+    .last            (stream_last),
     .runs            (runs_q),
     .coast           (coast_q),
     .latch_hit       (latch_hit),
@@ -168,5 +175,8 @@ bind bbp_slice bbp_slice_sva u_slice_sva (
     .window_data_ovl (u_rep.u_fetch.ovl_idx[1][0]),
     .set_pending     (u_rep.u_fetch.set_pending),
     .set_pilot_valid (u_rep.u_fetch.set_valid[0]),
-    .set_data_valid  (u_rep.u_fetch.set_valid[1])
+    .set_data_valid  (u_rep.u_fetch.set_valid[1]),
+    .code_step       (u_rep.step),
+    .carry_held      (u_rep.rem_carry_q),
+    .carry_exact     (u_rep.rem_sum >= {1'b0, u_rep.divisor})
 );
