@@ -46,6 +46,8 @@ module bbp_acq_replica
   logic [WORD_INDEX_W:0] response_count;
   logic [WORD_INDEX_W:0] word_total;
   logic fetching;
+  logic return_valid;
+  logic [CODE_WORD_W-1:0] return_word;
 
   logic [PATHS-1:0][PRODUCT_W-1:0] product;
   logic [PATHS-1:0][CHIP_INDEX_W-1:0] chip_long;
@@ -63,6 +65,19 @@ module bbp_acq_replica
   assign code_req   = fetching && (request_count < word_total);
   assign code_addr  = {slot, SLOT_WORD_W'(CODE_PILOT_BASE) + SLOT_WORD_W'(request_count)};
 
+  // Register the returned word here, because it crosses the die from the code store
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_valid <= 1'b0;
+    end else begin
+      return_valid <= code_rvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_word <= code_rdata;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetching <= 1'b0;
@@ -78,7 +93,7 @@ module bbp_acq_replica
       if (code_req && code_gnt) begin
         request_count <= request_count + 1'b1;
       end
-      if (code_rvalid) begin
+      if (return_valid) begin
         response_count <= response_count + 1'b1;
       end
       if (fetching && (response_count == word_total)) begin
@@ -89,8 +104,8 @@ module bbp_acq_replica
   end
 
   always_ff @(posedge clk) begin
-    if (code_rvalid) begin
-      code[response_count[WORD_INDEX_W-1:0]] <= code_rdata;
+    if (return_valid) begin
+      code[response_count[WORD_INDEX_W-1:0]] <= return_word;
     end
   end
 
