@@ -57,6 +57,7 @@ module bbp_meas_set
   } set_state_e;
 
   set_state_e                                  state_q;
+  logic                                        armed_q;
   logic       [PERIOD_BLOCKS_W-1:0]            period_blocks_q;
   logic       [        BLOCK_W-1:0]            base_q;
   logic       [          BLOCK_W:0]            diff_q;
@@ -377,8 +378,19 @@ module bbp_meas_set
   assign unused_fields = ^{query.state.boundary_time, snap_q.active};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Keep the armed state in a flop of its own, because it is broadcast to every slice
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (state_q == M_TIME_ADD) begin
+      armed_q <= 1'b1;
+    end else if (snap_take && (taken_q == COUNT_W'(NUM_CHANNELS - 1))) begin
+      armed_q <= 1'b0;
+    end
+  end
+
   // Drive the shared buses
-  assign latch.armed = (state_q == M_ARMED);
+  assign latch.armed = armed_q;
   assign latch.time_index = latch_time_q;
 
   assign query.req = (state_q == M_QUERY);
