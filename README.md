@@ -106,7 +106,7 @@ repository. A miss is stated as a miss.
 | Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission and the lock engine's drained-block hand-over; record FIFO order bounded to depth 10, band FIFO order and no loss to depth 36, drained-block order and bound to depth 30 | `make formal` |
 | Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
-| Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +831 ps, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +78 ps, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
+| Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +1,191 ps after its input registers, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +51.7 ps, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
 | Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
@@ -163,11 +163,13 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   host's AXI4-Lite ready outputs (-1,259 ps, port to port), `m_axi_bready` (-1,092 ps), the lock
   engine's register read multiplexer (-887 ps) and query answer (-839 ps), acquisition paths
   (-957 ps to -157 ps) and two slice replica paths (-69 ps and -29 ps). Every one of these paths
-  except the slice replica paths now starts at a register next to its source (the dump queue's
-  head entry, the code store's returned word, the lock engine's register read and query answer,
-  the slice context RAM output, the acquisition spectra, accumulator and FFT delay lines, and the
-  host's ready, write data and `BREADY` outputs), but placement has not been run again, so the
-  new slack is not measured.
+  now starts at a register next to its source (the dump queue's head entry, the code store's
+  returned word, the lock engine's register read and query answer, the slice context RAM output,
+  the acquisition spectra, accumulator and FFT delay lines, and the host's ready, write data and
+  `BREADY` outputs). The slices and the acquisition engine also register the returned code word
+  where it arrives, each slice registers its round fields and the replay stream, the measurement
+  latch's armed flag comes from a flop, and the slice's code NCO takes its remainder carry from a
+  register. Placement has not been run again, so the new slack is not measured.
 - `make pnr` stops at global placement. Macros are placed by script on shelves along two core
   edges and pins by name on the left and right edges. Detailed placement, clock tree synthesis,
   routing and the fast corner have not been run. The timed netlist predates the mapping of a
