@@ -163,13 +163,14 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   host's AXI4-Lite ready outputs (-1,259 ps, port to port), `m_axi_bready` (-1,092 ps), the lock
   engine's register read multiplexer (-887 ps) and query answer (-839 ps), acquisition paths
   (-957 ps to -157 ps) and two slice replica paths (-69 ps and -29 ps). Every one of these paths
-  now starts at a register next to its source (the dump queue's head entry, the code store's
-  returned word, the lock engine's register read and query answer, the slice context RAM output,
-  the acquisition spectra, accumulator and FFT delay lines, and the host's ready, write data and
-  `BREADY` outputs). The slices and the acquisition engine also register the returned code word
-  where it arrives, each slice registers its round fields and the replay stream, the measurement
-  latch's armed flag comes from a flop, and the slice's code NCO takes its remainder carry from a
-  register. Placement has not been run again, so the new slack is not measured.
+  except the slice replica paths now starts at a register next to its source (the dump queue's
+  head entry, the code store's returned word, the lock engine's register read and query answer,
+  the slice context RAM output, the acquisition spectra, accumulator and FFT delay lines, and the
+  host's ready, write data and `BREADY` outputs). Each slice now registers its round fields, the
+  replay stream and the returned code word where they arrive, and its code NCO takes its
+  remainder carry from a register. The acquisition engine also registers the returned code word
+  where it arrives, and the measurement latch's armed flag comes from a flop. Placement has not
+  been run again, so the new slack is not measured.
 - `make pnr` stops at global placement. Macros are placed by script on shelves along two core
   edges and pins by name on the left and right edges. Detailed placement, clock tree synthesis,
   routing and the fast corner have not been run. The timed netlist predates the mapping of a
