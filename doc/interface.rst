@@ -1127,8 +1127,8 @@ Requester ``i`` raises ``req[i]`` with ``addr[i]`` and holds both until ``gnt[i]
 cycles after the grant cycle (``CODE_RD_LAT``), ``rvalid[i]`` is high for one cycle and ``rdata``
 carries the word. The word is registered after the bank multiplexer, so ``rdata`` comes straight
 from a flop and can cross the die to every slice in a full cycle. Every slice and the acquisition
-engine register ``rvalid`` and ``rdata`` again where they arrive, so a requester uses the word 4
-cycles after its grant. A requester can raise its next request in the cycle after its grant, and
+engine register ``rvalid`` and ``rdata`` again where they arrive, so their logic uses the word 4
+cycles after the grant. A requester can raise its next request in the cycle after its grant, and
 several reads can be in flight for one requester.
 
 Requester ``i`` is slice ``i`` for ``i < NUM_SLICES``, and requester ``NUM_SLICES`` is the
