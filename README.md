@@ -127,6 +127,10 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   capture mixer fix. The hand-off case now tracks for 120 ms (phase lock came after 78 ms of
   pull-in), and its check of the mean C/N0 after the profile switch was added after that run and
   has not been run.
+- The scheduler overhead in `capacity` was measured before the slices registered their returned
+  code words and replay stream. Each fetched code word now takes one more cycle, which adds about
+  8 cycles to a round's restore, and `saved` comes one cycle later. The case has not been run
+  again.
 - The top-level testbench derives its loop profiles from loop bandwidths and the integration time
   (`firmware::loop_design`). From a 15 Hz start error, phase lock takes 150 to 170 ms
   (`bit_sync`, seed 7753), and from the search result in `acq_handoff` 78 ms.
