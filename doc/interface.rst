@@ -1159,7 +1159,9 @@ Fetch port
 Requester ``i`` raises ``req[i]`` with ``addr[i]`` and holds both until ``gnt[i]``. Exactly 3
 cycles after the grant cycle (``CODE_RD_LAT``), ``rvalid[i]`` is high for one cycle and ``rdata``
 carries the word. The word is registered after the bank multiplexer, so ``rdata`` comes straight
-from a flop and can cross the die to every slice in a full cycle. A requester can raise its next request in the cycle after its grant, and
+from a flop and can cross the die to every slice in a full cycle. Every slice and the acquisition
+engine register ``rvalid`` and ``rdata`` again where they arrive, so their logic uses the word 4
+cycles after the grant. A requester can raise its next request in the cycle after its grant, and
 several reads can be in flight for one requester.
 
 Requester ``i`` is slice ``i`` for ``i < NUM_SLICES``, and requester ``NUM_SLICES`` is the
@@ -1921,6 +1923,12 @@ unapplied ``SH_UPDATE`` entry with ``ovl_set`` is presented, or the set is repea
 the slice also fetches the overlay bits of the new index and the one after it for the pilot and
 the data overlay before it raises ``ready``, which adds up to four code words. No slice waits
 for a dump or snapshot to be taken before it pulses ``saved``.
+
+Each slice registers its ``cfg``, ``profile`` and ``shadow`` fields and the replay stream where
+they arrive, because they cross the die from the scheduler and the ring. The fields are used from
+the slice's load step on, at least four cycles after ``restore``, and every sample keeps its
+position, so the copies change no sum, snapshot or record. They delay ``saved`` by one cycle,
+which the 64-cycle bound above includes.
 
 Dumps and snapshots
 -------------------
