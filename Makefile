@@ -100,5 +100,20 @@ synth:
 pnr:
 	@bash syn/run_pnr.sh $(BUILD)/pnr
 
+# Lay out units of the large build, one at a time and smallest first
+UNIT        ?= meas
+LAYOUT_UNITS ?= meas code ring lock host fe loop sched slice acq_fft_path acq_spectra \
+                acq_accum acq_front acq_capture acq_replica acq_reorder acq_ctrl acq_regs acq_surface
+
+.PHONY: layout layout-all
+
+layout:
+	@bash syn/run_layout.sh $(UNIT) $(BUILD)/layout/$(UNIT)
+
+layout-all:
+	@status=0; for unit in $(LAYOUT_UNITS); do \
+	  bash syn/run_layout.sh $$unit $(BUILD)/layout/$$unit || status=1; \
+	done; exit $$status
+
 clean:
 	rm -rf $(BUILD)

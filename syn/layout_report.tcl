@@ -1,0 +1,75 @@
+# Sign-off report of a routed unit
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+set block [ord::get_db_block]
+
+# Count cells, macros and routed nets
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master getType] eq "BLOCK" } {
+    incr macros
+  } elseif { ![$master isFiller] && ![string match TAPCELL* [$master getName]] } {
+    incr cells
+  }
+}
+set nets 0
+set routed 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr nets
+  if { [$net getWire] ne "NULL" } {
+    incr routed
+  }
+}
+puts "layout: cells $cells"
+puts "layout: macros $macros"
+puts "layout: nets routed $routed of $nets"
+report_design_area
+
+# List the worst paths with their logic depth
+proc report_worst_paths { count args } {
+  foreach path_end [find_timing_paths -group_path_count $count -endpoint_path_count 1 \
+    -sort_by_slack {*}$args] {
+    set start_pin [get_property $path_end startpoint]
+    set depth [expr { [get_property $start_pin is_port] ? 0 : -1 }]
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      if { ![get_property $pin is_port] && [get_property $pin direction] eq "output" } {
+        incr depth
+      }
+    }
+    puts [format "layout: path %8.1f ps depth %2d %s -> %s" [get_property $path_end slack] \
+      $depth [get_full_name $start_pin] [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+
+# Report the worst slack of every corner, check and clock
+foreach corner [sta::corners] {
+  set corner_name [$corner name]
+  foreach check {setup hold} delay {max min} {
+    foreach clock [all_clocks] {
+      set clock_name [get_name $clock]
+      set paths [find_timing_paths -path_delay $delay -corner $corner_name -to $clock \
+        -group_path_count 1 -sort_by_slack]
+      if { [llength $paths] == 0 } {
+        puts "layout: $check $corner_name $clock_name none"
+        continue
+      }
+      set slack [get_property [lindex $paths 0] slack]
+      puts [format "layout: %s %s %s %.1f" $check $corner_name $clock_name $slack]
+      if { $slack < 0 } {
+        report_worst_paths 10 -path_delay $delay -corner $corner_name -to $clock -slack_max 0
+      }
+    }
+  }
+}
