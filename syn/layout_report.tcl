@@ -54,8 +54,7 @@ proc report_worst_paths { count args } {
 }
 
 # Report the worst slack of every corner, check and clock
-foreach corner [sta::corners] {
-  set corner_name [$corner name]
+foreach corner_name $::env(CORNERS) {
   foreach check {setup hold} delay {max min} {
     foreach clock [all_clocks] {
       set clock_name [get_name $clock]
