@@ -64,12 +64,22 @@ keeps the review of the architecture.
 | `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each |
 | `make synth` | Yosys synthesis and timing of the large build unit by unit, acquisition whole |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
+| `make layout UNIT=meas` | the OpenROAD flow on one unit of the large build to the final layout, timed at both corners (outside CI) |
+| `make layout-all` | the same for every unit in `LAYOUT_UNITS`, one at a time, smallest first |
 
 CI runs `.ci/run`, which installs the Debian packages it uses and then runs `make lint` and
 `make elab`, then `make test` and `make mutants` with `make formal` and `make coverage` running
 beside them. Verilator 5.052, slang, SymbiYosys and
 Yosys with `read_slang` are expected on the path. The register header for software is
 `include/bbp_regs.h`.
+
+The small build is too large to route in the 24 GB of the build machines, so `make layout` takes
+the large build through the flow one unit at a time. Each unit is cut from the elaborated large
+top by `syn/synth.tcl`, with its large-build parameters and its RAM wrappers mapped to the
+platform's macros, and then placed, routed and timed at the slow and fast corners. The
+acquisition unit (about 276,000 cells) is laid out as its submodules. The share of the clock
+period that each side of a unit port gets is stated in `syn/unit.sdc`. A run does not start when
+it would leave less than 4 GB of memory free.
 
 ## Layout
 
@@ -108,6 +118,7 @@ repository. A miss is stated as a miss.
 | Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
 | Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +831 ps, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +78 ps, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
 | Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
+| Measurement unit of the large build after clock tree synthesis, estimated wires, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 16,352 cells synthesized (21,299 placed), four macros, 4,007 um^2; setup -773 ps, all of it on the port-to-port path from `latch.valid` to `latch.ready`; hold +12.4 ps; routing not finished; missed | `make layout UNIT=meas` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
 signal the coherent PLL correlates. Read as the total CBOC signal C/N0 instead, the pilot-prompt
@@ -173,6 +184,15 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   routing and the fast corner have not been run. The timed netlist predates the mapping of a
   4,992-bit FFT delay line to one macro, so those bits were flops in that run.
 - The large build was synthesized unit by unit, not whole.
+- No unit of the large build has been routed. The measurement unit reached global routing, which
+  was stopped after 15 minutes of overflow along the snapshot bus (`latch.snap`, 16 slices into
+  one pick multiplexer) in a core of 97 um by 97 um with 4,778 pins. Its next run needs a lower
+  `CORE_UTILIZATION`. Detailed routing, the final step and the sign-off report have not been run
+  on any unit, and the other units have not been started.
+- The measurement unit picks a slice snapshot round robin from every `latch.valid` bit straight
+  to `latch.ready` (`bbp_meas_set`), 15 to 18 cells deep. The unit budget gives a port-to-port
+  path no share of the period, so it fails by 773 ps after clock tree synthesis. The pick must
+  start at a register for the unit to close.
 - The drained-block order and bound proof (`loop_done`) is bounded to depth 30. An unbounded
   attempt with 43 helper invariants closed neither with k-induction nor with PDR in 10 minutes,
   because both bounds are waiting times that need an exact measure of the work left.
