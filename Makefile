@@ -8,18 +8,32 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
+# Share one pool of JOBS slots among every build, case, proof and mutant of a run, and keep
+# going past a failure so that every report is printed
+MAKEFLAGS   += -j$(JOBS) -k --no-print-directory
+
 VERILATOR_LINT_FLAGS = --lint-only -Wall --top-module bbp_top
-VERILATOR_SIM_FLAGS  = --binary --timing --assert -Wall -Wno-fatal \
-                       --x-assign unique --x-initial unique -O2 \
-                       -CFLAGS -O2
 
 UNIT_LISTS  = $(sort $(wildcard dv/units/*/tb_*.f))
 UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
 LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
+UNIT_RESULTS = $(UNIT_TESTS:%=$(BUILD)/units/%/result)
 
-.PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr clean
+# Top-level builds and cases, the large build first because its build and cases take longest
+TOP_BUILDS   = large small one
+TOP_CASES    = $(foreach b,$(TOP_BUILDS),$(addprefix $(b)/,$(shell bash dv/run_top.sh --list - rtl/bbp_$(b).f)))
+TOP_BINARIES = $(TOP_BUILDS:%=$(BUILD)/top/top_%/obj/bbp_tb)
+TOP_RESULTS  = $(foreach c,$(TOP_CASES),$(BUILD)/top/top_$(dir $(c))logs/$(notdir $(c)).exit)
+LINE_COVERAGE = one
+
+MUTANTS      = $(shell bash dv/scripts/run_mutants.sh --list)
+MUTANT_VERDICTS = $(MUTANTS:%=$(BUILD)/mutants/%/verdict)
+
+.PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr clean FORCE
 
 all: lint elab test
+
+.NOTPARALLEL: all
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -46,7 +60,8 @@ elab:
 	    || { echo "elab: $$b FAILED (see $(BUILD)/elab/$$b.log)"; exit 1; }; \
 	done; echo "elab: clean"
 
-test: test-model test-units test-top
+# List the top level first, so that the large build starts before the unit testbenches
+test: test-top test-units test-model
 
 # Build and run the reference model's own checks
 test-model:
@@ -55,41 +70,52 @@ test-model:
 	@cc -std=c11 -O2 -Wall -Idv/model -o $(BUILD)/model/selftest dv/model/*.c -lm
 	@$(BUILD)/model/selftest
 
-# Build and run every unit testbench
-test-units:
-	@bash dv/scripts/run_units.sh $(BUILD)/units $(SEED) $(UNIT_LISTS)
+# Build and run every unit testbench with coverage on, then judge them together
+test-units: $(UNIT_RESULTS)
+	@bash dv/scripts/run_units.sh --report $(BUILD)/units $(SEED) $(UNIT_LISTS)
 
-# Run the top-level cases of every build, the three harnesses side by side
-test-top:
-	@mkdir -p $(BUILD)/top; status=0; \
-	for b in one small large; do \
-	  ( bash dv/run_top.sh $(BUILD)/top rtl/bbp_$$b.f > $(BUILD)/top/$$b.log 2>&1; \
-	    echo $$? > $(BUILD)/top/$$b.exit ) & \
-	done; wait; \
-	for b in one small large; do \
-	  cat $(BUILD)/top/$$b.log; \
-	  [ "$$(cat $(BUILD)/top/$$b.exit)" = 0 ] || status=1; \
+$(BUILD)/units/%/result: FORCE
+	@UNIT_COVERAGE=1 bash dv/scripts/run_units.sh --one $(BUILD)/units $(SEED) $(filter %/$*.f,$(UNIT_LISTS))
+
+# Build each top-level harness once and run its CI cases on it, then judge them together
+test-top: $(TOP_BINARIES) $(TOP_RESULTS)
+	@status=0; for b in $(TOP_BUILDS); do \
+	  bash dv/run_top.sh --report $(BUILD)/top rtl/bbp_$$b.f || status=1; \
 	done; exit $$status
 
+$(BUILD)/top/top_%/obj/bbp_tb: FORCE
+	@LINE_COVERAGE="$(LINE_COVERAGE)" bash dv/run_top.sh --build $(BUILD)/top rtl/bbp_$*.f || true
+
+define top_case_rule
+$(BUILD)/top/top_$(1)/logs/%.exit: $(BUILD)/top/top_$(1)/obj/bbp_tb FORCE
+	@bash dv/run_top.sh --case $(BUILD)/top rtl/bbp_$(1).f $$*
+endef
+$(foreach b,$(TOP_BUILDS),$(eval $(call top_case_rule,$(b))))
+
 test-long: test-top-long
-	@UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
+	@JOBS=$(JOBS) UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
 
 # Run the top-level cases marked "suite long", which take too long for CI
 test-top-long:
 	@mkdir -p $(BUILD)/top-long; status=0; \
 	for b in one small large; do \
-	  SUITE=long bash dv/run_top.sh $(BUILD)/top-long rtl/bbp_$$b.f || status=1; \
+	  JOBS=$(JOBS) SUITE=long bash dv/run_top.sh $(BUILD)/top-long rtl/bbp_$$b.f || status=1; \
 	done; exit $$status
 
 # Measure the C/N0 readings of the hand-off channel on the model alone
 cn0-track:
 	@BUILD=$(abspath $(BUILD)) bash dv/model/tools/run_cn0_track.sh
 
-mutants:
-	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants
+# Apply every mutant to its own copy and run its unit testbench
+mutants: $(MUTANT_VERDICTS)
+	@bash dv/scripts/run_mutants.sh --report $(BUILD)/mutants
 
-coverage:
-	@bash dv/scripts/run_coverage.sh $(BUILD)/coverage
+$(BUILD)/mutants/%/verdict: FORCE
+	@bash dv/scripts/run_mutants.sh --one $(BUILD)/mutants $*
+
+# Merge the coverage data that the unit testbenches and top-level cases of this run wrote
+coverage: $(UNIT_RESULTS) $(TOP_RESULTS)
+	@bash dv/scripts/run_coverage.sh $(BUILD) $(UNIT_TESTS) $(TOP_CASES)
 
 formal:
 	@bash dv/scripts/run_formal.sh $(abspath $(BUILD))/formal

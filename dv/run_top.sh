@@ -1,64 +1,103 @@
 #!/usr/bin/env bash
-# Build the top-level testbench for one file list and run test cases on it
+# Top-level testbench runner
 set -u
+mode=all
+case "${1:-}" in
+  --list | --build | --case | --report) mode=${1#--}; shift ;;
+esac
 if [ $# -lt 2 ]; then
-  echo "usage: dv/run_top.sh OUT_DIR FILE_LIST [CASE ...]" >&2
+  echo "usage: dv/run_top.sh [--list|--build|--case|--report] OUT_DIR FILE_LIST [CASE ...]" >&2
   exit 2
 fi
 root=$(cd "$(dirname "$0")/.." && pwd)
-mkdir -p "$1"
-out=$(cd "$1" && pwd)
+out=$1
+if [ "$mode" != list ]; then
+  mkdir -p "$out"
+  out=$(cd "$out" && pwd)
+fi
 list=$(cd "$(dirname "$2")" && pwd)/$(basename "$2")
 shift 2
 build=$(basename "$list" .f)
 build=${build#bbp_}
 dir=$out/top_$build
-mkdir -p "$dir/logs"
-rm -f "$dir"/logs/*.log "$dir"/logs/*.exit
 jobs=${JOBS:-$(( ($(nproc) + 1) / 2 ))}
 
-# Take every case of this build and suite when none is named; the default suite is "ci"
+# Take every case of this build and suite when none is named, longest time limit first
 suite=${SUITE:-ci}
-cases=("$@")
+cases=()
+for file in "$@"; do
+  case "$file" in
+    */*) cases+=("$file") ;;
+    *) cases+=("$root/dv/tests/cases/${file%.case}.case") ;;
+  esac
+done
 if [ ${#cases[@]} -eq 0 ]; then
   for file in "$root"/dv/tests/cases/*.case; do
     grep -qE "^build +$build *$" "$file" || continue
     case_suite=$(awk '$1 == "suite" {print $2}' "$file")
-    if [ "${case_suite:-ci}" = "$suite" ]; then cases+=("$file"); fi
-  done
+    if [ "${case_suite:-ci}" = "$suite" ]; then
+      echo "$(awk '$1 == "timeout_s" {print $2}' "$file") $file"
+    fi
+  done | sort -k1,1nr -k2 >"${TMPDIR:-/tmp}/cases_$$"
+  while read -r _ file; do cases+=("$file"); done <"${TMPDIR:-/tmp}/cases_$$"
+  rm -f "${TMPDIR:-/tmp}/cases_$$"
 fi
-echo "top: build $build, suite $suite, ${#cases[@]} cases, $jobs jobs"
-if [ ${#cases[@]} -eq 0 ]; then
-  echo "0 passed, 0 failed"
+if [ "$mode" = list ]; then
+  for file in "${cases[@]}"; do basename "$file" .case; done
   exit 0
 fi
 
-# Build the harness with the model and, where they exist, the bound checkers
-sva=()
-if [ -f "$root/rtl/bbp_sva.f" ]; then sva=(-f rtl/bbp_sva.f); fi
-model=()
-for file in "$root"/dv/model/*.c; do
-  case "$(basename "$file")" in
-    selftest.c) ;;
-    *) model+=("$file") ;;
-  esac
-done
-echo "top: building in $dir"
-if ! (cd "$root" && timeout 5400 verilator --binary --timing --assert -Wall -Wno-fatal \
-    --x-assign unique --x-initial unique --timescale 1ps/1fs -O2 -CFLAGS -O2 \
-    -CFLAGS "-I$root/dv/model" -j "${BUILD_JOBS:-4}" --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb \
-    -f "$list" "${sva[@]}" -f dv/tb/files.f "${model[@]}") >"$dir/build.log" 2>&1; then
-  echo "top: build failed, see $dir/build.log"
-  tail -n 20 "$dir/build.log"
-  echo "0 passed, ${#cases[@]} failed"
-  exit 1
-fi
+# Compile the model in the calling make's job pool, or with BUILD_JOBS jobs alone
+make_jobs=(-j "${BUILD_JOBS:-4}")
+if [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]]; then make_jobs=(); fi
 
-# Run one case from its key and value lines
+# Build the harness with the model, the bound checkers and user cover points
+build_harness() {
+  local sva=()
+  if [ -f "$root/rtl/bbp_sva.f" ]; then sva=(-f rtl/bbp_sva.f); fi
+  local model=()
+  local file
+  for file in "$root"/dv/model/*.c; do
+    [ "$(basename "$file")" = selftest.c ] || model+=("$file")
+  done
+
+  # Line coverage goes only into the builds named in LINE_COVERAGE, because it slows every case
+  local coverage=(--coverage-user)
+  if [[ " ${LINE_COVERAGE:-} " == *" $build "* ]]; then coverage+=(--coverage-line); fi
+  mkdir -p "$dir"
+  echo "top: building $build in $dir (${coverage[*]})"
+  local start=$SECONDS
+  if ! (cd "$root" && timeout 5400 verilator --cc --exe --main --timing --assert -Wall -Wno-fatal \
+      --x-assign unique --x-initial unique --timescale 1ps/1fs "${coverage[@]}" -O2 -CFLAGS -O2 \
+      -CFLAGS "-I$root/dv/model" --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb \
+      -f "$list" "${sva[@]}" -f dv/tb/files.f "${model[@]}" &&
+      timeout 5400 make -C "$dir/obj" -f Vbbp_tb_top.mk "${make_jobs[@]}") \
+      >"$dir/build.log" 2>&1; then
+    echo "top: build $build failed after $((SECONDS - start)) s, see $dir/build.log"
+    tail -n 20 "$dir/build.log"
+    rm -f "$dir/obj/bbp_tb"
+    return 1
+  fi
+  echo "top: built $build in $((SECONDS - start)) s"
+}
+
+# Run one case from its key and value lines, keeping its coverage data
 run_case() {
   local file=$1
   local name
   name=$(basename "$file" .case)
+  mkdir -p "$dir/logs" "$dir/cov"
+  rm -f "$dir/logs/$name.log" "$dir/logs/$name.exit" "$dir/cov/$name.dat"
+  if ! grep -qE "^build +$build *$" "$file"; then
+    echo "top: $name is not a case of build $build"
+    echo "1" >"$dir/logs/$name.exit"
+    return
+  fi
+  if [ ! -x "$dir/obj/bbp_tb" ]; then
+    echo "top: $name not run, build $build has no binary"
+    echo "none" >"$dir/logs/$name.exit"
+    return
+  fi
   local seed
   seed=$(awk '$1 == "seed" {print $2}' "$file")
   local limit
@@ -70,21 +109,62 @@ run_case() {
       *) args+=("+$key=$value") ;;
     esac
   done <"$file"
+  echo "top: starting $build $name"
+  local start=$SECONDS
   timeout "${limit:-900}" "$dir/obj/bbp_tb" +verilator+rand+reset+2 "+verilator+seed+${seed:-1}" \
-      "+case=$name" "${args[@]}" >"$dir/logs/$name.log" 2>&1
-  echo "$?" >"$dir/logs/$name.exit"
+      "+case=$name" "${args[@]}" "+verilator+coverage+file+$dir/cov/$name.dat" \
+      >"$dir/logs/$name.log" 2>&1
+  local code=$?
+  echo "$code" >"$dir/logs/$name.exit"
+  echo "top: finished $build $name, exit $code, $((SECONDS - start)) s"
 }
 
-# Start the cases a few at a time
+# Judge every case by its exit code and closing line
+report() {
+  local passed=0
+  local failed=0
+  local unexpected=0
+  local file name code closing
+  echo "top: build $build, suite $suite, ${#cases[@]} cases"
+  for file in "${cases[@]}"; do
+    name=$(basename "$file" .case)
+    code=$(cat "$dir/logs/$name.exit" 2>/dev/null || echo "none")
+    closing=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$dir/logs/$name.log" 2>/dev/null | tail -n 1)
+    if [ "$code" = "0" ] && echo "$closing" | grep -qE ' 0 failed$'; then
+      echo "PASS $name: $closing"
+      passed=$((passed + 1))
+    else
+      if grep -qE "^$name( |$)" "$root/dv/known_failures.txt" 2>/dev/null; then
+        echo "FAIL $name (known issue): exit $code, ${closing:-no closing line} (log $dir/logs/$name.log)"
+      else
+        echo "FAIL $name: exit $code, ${closing:-no closing line} (log $dir/logs/$name.log)"
+        unexpected=$((unexpected + 1))
+      fi
+      grep -E 'FAIL|watchdog|Assertion|%Error|%Fatal' "$dir/logs/$name.log" 2>/dev/null | head -n 5 |
+        sed 's/^/    /'
+      failed=$((failed + 1))
+    fi
+  done
+  echo "$passed passed, $failed failed"
+  [ "$unexpected" -eq 0 ]
+}
+
+# Serve the Makefile's single steps
+case "$mode" in
+  build) build_harness; exit ;;
+  case) run_case "${cases[0]}"; exit 0 ;;
+  report) report; exit ;;
+esac
+
+# Build, then start the cases a few at a time
+echo "top: build $build, suite $suite, ${#cases[@]} cases, $jobs jobs"
+if [ ${#cases[@]} -eq 0 ]; then
+  echo "0 passed, 0 failed"
+  exit 0
+fi
+build_harness
 running=0
 for file in "${cases[@]}"; do
-  name=$(basename "$file" .case)
-  if ! grep -qE "^build +$build *$" "$file"; then
-    echo "top: $name is not a case of build $build"
-    echo "1" >"$dir/logs/$name.exit"
-    continue
-  fi
-  echo "top: starting $name"
   run_case "$file" &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
@@ -93,30 +173,4 @@ for file in "${cases[@]}"; do
   fi
 done
 wait
-
-# Judge every case by its exit code and closing line
-passed=0
-failed=0
-unexpected=0
-for file in "${cases[@]}"; do
-  name=$(basename "$file" .case)
-  code=$(cat "$dir/logs/$name.exit" 2>/dev/null || echo "none")
-  closing=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$dir/logs/$name.log" 2>/dev/null | tail -n 1)
-  if [ "$code" = "0" ] && echo "$closing" | grep -qE ' 0 failed$'; then
-    echo "PASS $name: $closing"
-    passed=$((passed + 1))
-  else
-    if grep -qE "^$name( |$)" "$root/dv/known_failures.txt" 2>/dev/null; then
-      echo "FAIL $name (known issue): exit $code, ${closing:-no closing line} (log $dir/logs/$name.log)"
-    else
-      echo "FAIL $name: exit $code, ${closing:-no closing line} (log $dir/logs/$name.log)"
-      unexpected=$((unexpected + 1))
-    fi
-    grep -E 'FAIL|watchdog|Assertion|%Error|%Fatal' "$dir/logs/$name.log" 2>/dev/null | head -n 5 |
-      sed 's/^/    /'
-    failed=$((failed + 1))
-  fi
-done
-
-echo "$passed passed, $failed failed"
-[ "$unexpected" -eq 0 ]
+report

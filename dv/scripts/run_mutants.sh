@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# Apply each mutant of an enabled unit to a copy of the tree and run its test
+# Mutant runner
 set -u
-out=$1
+mode=all
+case "${1:-}" in
+  --list | --one | --report) mode=${1#--}; shift ;;
+esac
+out=${1:-build/mutants}
 root=$(pwd)
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled_units.txt
 waivers=dv/mutants/waivers.txt
-mkdir -p "$out"
-
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
 [ -f "$enabled" ] || { echo "mutants: no list of enabled units $enabled"; exit 1; }
 
@@ -53,22 +55,48 @@ PY
   fi
 }
 
-# Start the mutants of enabled units, a few at a time
-jobs=${JOBS:-$(nproc)}
-running=0
+# Read the mutants of enabled units
 ids=()
+declare -A rows
 while IFS=$'\t' read -r id unit file line kind old new test; do
   [ "$id" = "id" ] && continue
   grep -qx "$unit" "$enabled" || continue
   ids+=("$id")
-  run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
-  running=$((running + 1))
-  if [ "$running" -ge "$(( (jobs + 1) / 2 ))" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  rows[$id]="$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test"
 done <"$table"
-wait
+if [ "$mode" = list ]; then
+  printf '%s\n' "${ids[@]}"
+  exit 0
+fi
+mkdir -p "$out"
+
+# Run a single mutant for the Makefile, which sets the pace
+if [ "$mode" = one ]; then
+  id=$2
+  [ -n "${rows[$id]:-}" ] || { echo "mutants: $id is not an enabled mutant"; exit 1; }
+  IFS=$'\t' read -r file line old new test <<<"${rows[$id]}"
+  echo "mutants: starting $id against $test"
+  start=$SECONDS
+  run_mutant "$id" "$file" "$line" "$old" "$new" "$test"
+  echo "mutants: $id $(cat "$out/$id/verdict"), $((SECONDS - start)) s"
+  exit 0
+fi
+
+# Start every mutant, a few at a time
+if [ "$mode" = all ]; then
+  jobs=${JOBS:-$(nproc)}
+  running=0
+  for id in "${ids[@]}"; do
+    IFS=$'\t' read -r file line old new test <<<"${rows[$id]}"
+    run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+    running=$((running + 1))
+    if [ "$running" -ge "$(( (jobs + 1) / 2 ))" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+fi
 
 # Tally the verdicts
 killed=0

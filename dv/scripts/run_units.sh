@@ -1,6 +1,11 @@
 #!/usr/bin/env bash
-# Build and run unit testbenches, one Verilator build per file list
+# Unit testbench runner
 set -u
+mode=all
+case "${1:-}" in
+  --one) mode=one; shift ;;
+  --report) mode=report; shift ;;
+esac
 out=$1
 seed=$2
 shift 2
@@ -10,6 +15,21 @@ passed=0
 failed=0
 failures=()
 
+# Add line and user coverage when a data folder is given
+flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 -CFLAGS -O2)
+if [ -n "${UNIT_COVERAGE:-}" ]; then
+  flags+=(--coverage-line --coverage-user)
+fi
+
+# Compile the model in the calling make's job pool, or with BUILD_JOBS jobs alone
+compile() {
+  if [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]]; then
+    make -C "$1" -f "$2"
+  else
+    make -C "$1" -f "$2" -j "${BUILD_JOBS:-2}"
+  fi
+}
+
 # Build one testbench in its own folder, then run it
 run_one() {
   local list=$1
@@ -17,31 +37,46 @@ run_one() {
   name=$(basename "$list" .f)
   local dir=$out/$name
   local top=${name/#long_/tb_}
+  local coverage=()
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -Wall -Wno-fatal \
-      --x-assign unique --x-initial unique -O2 -CFLAGS -O2 -j 2 \
-      --top-module "$top" -Mdir "$dir/obj" -o "$name" -f "$list" \
-      >"$dir/build.log" 2>&1; then
+  rm -f "$dir/result" "$dir/coverage.dat"
+  if [ -n "${UNIT_COVERAGE:-}" ]; then
+    coverage=("+verilator+coverage+file+$(cd "$dir" && pwd)/coverage.dat")
+  fi
+  local start=$SECONDS
+  if ! { verilator "${flags[@]}" --top-module "$top" -Mdir "$dir/obj" -o "$name" -f "$list" &&
+      compile "$dir/obj" "V$top.mk"; } >"$dir/build.log" 2>&1; then
     echo "build failed" >"$dir/result"
+    echo "units: $name build failed after $((SECONDS - start)) s"
     return
   fi
+  local built=$SECONDS
   (cd "$dir" && timeout "${UNIT_TIMEOUT:-900}" "./obj/$name" +verilator+rand+reset+2 "+verilator+seed+$seed" \
-      >run.log 2>&1)
+      "${coverage[@]}" >run.log 2>&1)
   echo "exit $?" >"$dir/result"
+  echo "units: $name $(cat "$dir/result"), build $((built - start)) s, run $((SECONDS - built)) s"
 }
 
+# Build and run a single testbench for the Makefile, which sets the pace
+if [ "$mode" = one ]; then
+  run_one "$1"
+  exit 0
+fi
+
 # Start every testbench, a few at a time
-echo "units: $# testbenches, $jobs jobs"
-running=0
-for list in "$@"; do
-  run_one "$list" &
-  running=$((running + 1))
-  if [ "$running" -ge "$(( (jobs + 1) / 2 ))" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
+if [ "$mode" = all ]; then
+  echo "units: $# testbenches, $jobs jobs"
+  running=0
+  for list in "$@"; do
+    run_one "$list" &
+    running=$((running + 1))
+    if [ "$running" -ge "$(( (jobs + 1) / 2 ))" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+fi
 
 # Collect each verdict from its closing line and exit code
 for list in "$@"; do

@@ -61,15 +61,25 @@ keeps the review of the architecture.
 | `make cn0-track` | the C/N0 readings of the hand-off channel on the model alone, at the hand-off seed and ten others |
 | `make mutants` | the mutant table run against each unit's own testbench |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
-| `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each |
+| `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each, and the cover points hit by every CI case on every build |
 | `make synth` | Yosys synthesis and timing of the large build unit by unit, acquisition whole |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
 
 CI runs `.ci/run`, which installs the Debian packages it uses and then runs `make lint` and
-`make elab`, then `make test` and `make mutants` with `make formal` and `make coverage` running
-beside them. Verilator 5.052, slang, SymbiYosys and
-Yosys with `read_slang` are expected on the path. The register header for software is
-`include/bbp_regs.h`.
+`make elab`, then `make formal test mutants coverage` in one make run. Verilator 5.052, slang,
+SymbiYosys and Yosys with `read_slang` are expected on the path. The register header for
+software is `include/bbp_regs.h`.
+
+Every build, testbench run, top-level case, proof run and mutant of one make run takes a slot
+from one pool of `JOBS` slots (`nproc` by default), and the Verilator C++ compiles draw from the
+same pool, so the cores are not oversubscribed. Each top-level harness is built once per run
+with its user cover points, and the one-band harness also with line coverage. Each case writes
+its coverage data to `build/top/top_<build>/cov/<case>.dat`, and each unit testbench to
+`build/units/<testbench>/coverage.dat`. `make coverage` merges exactly these files and fails
+when one is missing. It runs the testbenches and cases it needs itself, so you can call it
+alone, and when you name it in the same make run as `make test` it reuses that run's data.
+You can run one top-level case by hand with `dv/run_top.sh build/top rtl/bbp_large.f
+capacity`.
 
 ## Layout
 
