@@ -26,8 +26,14 @@ TOP_BINARIES = $(TOP_BUILDS:%=$(BUILD)/top/top_%/obj/bbp_tb)
 TOP_RESULTS  = $(foreach c,$(TOP_CASES),$(BUILD)/top/top_$(dir $(c))logs/$(notdir $(c)).exit)
 LINE_COVERAGE = one
 
-MUTANTS      = $(shell bash dv/scripts/run_mutants.sh --list)
-MUTANT_VERDICTS = $(MUTANTS:%=$(BUILD)/mutants/%/verdict)
+MUTANT_TESTS = $(shell bash dv/scripts/run_mutants.sh --list)
+MUTANT_VERDICTS = $(foreach m,$(MUTANT_TESTS),$(BUILD)/mutants/$(firstword $(subst :, ,$(m)))/verdict)
+
+# Cache C++ objects under the build folder, so that a mutant recompiles only what its line changed
+ifneq ($(shell command -v ccache),)
+export OBJCACHE = ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 
 .PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr clean FORCE
 
@@ -110,8 +116,14 @@ cn0-track:
 mutants: $(MUTANT_VERDICTS)
 	@bash dv/scripts/run_mutants.sh --report $(BUILD)/mutants
 
+# Build each mutant with the flags of its unit testbench and after it, so the cache serves it
 $(BUILD)/mutants/%/verdict: FORCE
-	@bash dv/scripts/run_mutants.sh --one $(BUILD)/mutants $*
+	@UNIT_COVERAGE=1 bash dv/scripts/run_mutants.sh --one $(BUILD)/mutants $*
+
+define mutant_rule
+$(BUILD)/mutants/$(1)/verdict: | $(BUILD)/units/$(2)/result
+endef
+$(foreach m,$(MUTANT_TESTS),$(eval $(call mutant_rule,$(word 1,$(subst :, ,$(m))),$(word 2,$(subst :, ,$(m))))))
 
 # Merge the coverage data that the unit testbenches and top-level cases of this run wrote
 coverage: $(UNIT_RESULTS) $(TOP_RESULTS)

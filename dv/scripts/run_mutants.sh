@@ -57,15 +57,16 @@ PY
 
 # Read the mutants of enabled units
 ids=()
-declare -A rows
+declare -A rows tests
 while IFS=$'\t' read -r id unit file line kind old new test; do
   [ "$id" = "id" ] && continue
   grep -qx "$unit" "$enabled" || continue
   ids+=("$id")
+  tests[$id]=$test
   rows[$id]="$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test"
 done <"$table"
 if [ "$mode" = list ]; then
-  printf '%s\n' "${ids[@]}"
+  for id in "${ids[@]}"; do echo "$id:${tests[$id]}"; done
   exit 0
 fi
 mkdir -p "$out"
