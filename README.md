@@ -59,7 +59,7 @@ keeps the review of the architecture.
 | `make test` | the model's self-test, every unit testbench and the top-level cases of the CI suite on the one-band, small and large builds |
 | `make test-long` | the long unit runs (50 acquisition seeds, the 20,000-epoch loop targets) and the top-level cases marked `suite long` (`make test-top-long`) |
 | `make cn0-track` | the C/N0 readings of the hand-off channel on the model alone, at the hand-off seed and ten others |
-| `make mutants` | the mutant table run against each unit's own testbench |
+| `make mutants` | the mutant table run against each unit's own testbench, after that testbench's own run |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
 | `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each, and the cover points hit by every CI case on every build |
 | `make synth` | Yosys synthesis and timing of the large build unit by unit, acquisition whole |
@@ -78,8 +78,9 @@ its coverage data to `build/top/top_<build>/cov/<case>.dat`, and each unit testb
 `build/units/<testbench>/coverage.dat`. `make coverage` merges exactly these files and fails
 when one is missing. It runs the testbenches and cases it needs itself, so you can call it
 alone, and when you name it in the same make run as `make test` it reuses that run's data.
-You can run one top-level case by hand with `dv/run_top.sh build/top rtl/bbp_large.f
-capacity`.
+A mutant is built with the flags of its unit testbench, and the C++ objects are cached by
+ccache in `build/ccache`, so a mutant recompiles only the files that its line changes. You can
+run one top-level case by hand with `dv/run_top.sh build/top rtl/bbp_large.f capacity`.
 
 ## Layout
 
