@@ -67,8 +67,12 @@ build_harness() {
   mkdir -p "$dir"
   echo "top: building $build in $dir (${coverage[*]})"
   local start=$SECONDS
+
+  # Split the generated C++ finely, because a single 3 MB file of the large build otherwise
+  # takes longer to compile than all the others together
   if ! (cd "$root" && timeout 5400 verilator --cc --exe --main --timing --assert -Wall -Wno-fatal \
       --x-assign unique --x-initial unique --timescale 1ps/1fs "${coverage[@]}" -O2 -CFLAGS -O2 \
+      --output-split 5000 --output-split-cfuncs 500 \
       -CFLAGS "-I$root/dv/model" --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb \
       -f "$list" "${sva[@]}" -f dv/tb/files.f "${model[@]}" &&
       timeout 5400 make -C "$dir/obj" -f Vbbp_tb_top.mk "${make_jobs[@]}") \
