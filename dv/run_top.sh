@@ -68,11 +68,10 @@ build_harness() {
   echo "top: building $build in $dir (${coverage[*]})"
   local start=$SECONDS
 
-  # Split the generated C++ finely, because a single 3 MB file of the large build otherwise
-  # takes longer to compile than all the others together
+  # Compile the C++ at -O1, because at -O2 one 3 MB file of the large build takes longer than
+  # the whole build at -O1, and the cases measured no slower for it
   if ! (cd "$root" && timeout 5400 verilator --cc --exe --main --timing --assert -Wall -Wno-fatal \
-      --x-assign unique --x-initial unique --timescale 1ps/1fs "${coverage[@]}" -O2 -CFLAGS -O2 \
-      --output-split 5000 --output-split-cfuncs 500 \
+      --x-assign unique --x-initial unique --timescale 1ps/1fs "${coverage[@]}" -O2 -CFLAGS -O1 \
       -CFLAGS "-I$root/dv/model" --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb \
       -f "$list" "${sva[@]}" -f dv/tb/files.f "${model[@]}" &&
       timeout 5400 make -C "$dir/obj" -f Vbbp_tb_top.mk "${make_jobs[@]}") \
