@@ -68,6 +68,8 @@ def main():
     parser.add_argument("--expected", required=True, help="RTL files that must be measured")
     parser.add_argument("--gaps", required=True, help="where to write the uncovered lines")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--covers", action="store_true",
+                        help="list every cover property and covergroup bin, and fail on any not hit")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
@@ -83,11 +85,8 @@ def main():
         kind = fields.get("t")
         line = int(fields.get("l", "0"))
         if kind in ("user", "covergroup") and name.startswith(("rtl/", "dv/")):
-            where = fields.get("h", "")
-            if kind == "user":
-                where = where.rsplit(".", 1)[-1]
-            label = f"{line} {where}"
-            covers[name][label] = max(covers[name].get(label, 0), count)
+            covers[name][cover_label(fields, line)] = max(
+                covers[name].get(cover_label(fields, line), 0), count)
         if not name.startswith("rtl/"):
             continue
         if kind in ("line", "branch"):
@@ -125,15 +124,16 @@ def main():
     print(f"{'total':<{width}}{totals[0]:>7}/{totals[1]:<6}{percent(totals[0], totals[1])}"
           f"{totals[2]:>9}/{totals[3]:<6}{percent(totals[2], totals[3])}")
 
-    # List cover points, hit or not
+    # Count the cover points, and list them when asked
     print()
     cover_total = sum(len(v) for v in covers.values())
     cover_hit = sum(1 for v in covers.values() for c in v.values() if c)
     print(f"cover points: {cover_hit} of {cover_total} hit")
-    for name in sorted(covers):
-        for label, count in sorted(covers[name].items(), key=lambda i: int(i[0].split()[0])):
-            number, _, where = label.partition(" ")
-            print(f"  {'hit ' if count else 'MISS'} {name}:{number} {where} ({count})")
+    if args.covers:
+        for name in sorted(covers):
+            for label, count in sorted(covers[name].items(), key=lambda i: int(i[0].split()[0])):
+                number, _, where = label.partition(" ")
+                print(f"  {'hit ' if count else 'MISS'} {name}:{number} {where} {count}")
 
     # Write the uncovered lines and arms for the owners
     with open(args.gaps, "w") as gaps:
@@ -147,12 +147,24 @@ def main():
     line_rate = 100.0 * totals[0] / totals[1] if totals[1] else 0.0
     arm_rate = 100.0 * totals[2] / totals[3] if totals[3] else 0.0
     below = line_rate < args.target or arm_rate < args.target
-    verdict = "FAIL" if below or missing or cover_hit < cover_total else "PASS"
+    covers_missed = args.covers and cover_hit < cover_total
+    verdict = "FAIL" if below or missing or covers_missed else "PASS"
     detail = f", {len(missing)} RTL files not built" if missing else ""
-    detail += f", {cover_total - cover_hit} cover points missed" if cover_hit < cover_total else ""
+    detail += f", {cover_total - cover_hit} cover points missed" if covers_missed else ""
     print(f"\ncoverage {verdict}: lines {line_rate:.1f}%, branches {arm_rate:.1f}%, "
           f"target {args.target:.0f}% for each{detail}")
     return 1 if verdict == "FAIL" else 0
+
+
+def cover_label(fields, line):
+    """Name a cover property by its label and a covergroup bin by group, point and bin."""
+    where = fields.get("h", "")
+    if fields.get("t") == "user":
+        return f"{line} {where.rsplit('.', 1)[-1]}"
+    group = fields.get("page", "").rsplit("/", 1)[-1].replace("__vlAnonCG_", "")
+    point, _, _ = where.rpartition(".")
+    point = point.rsplit(".", 1)[-1]
+    return f"{line} {group}.{point}.{fields.get('bin', '')}"
 
 
 def compress(numbers):

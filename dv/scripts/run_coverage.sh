@@ -128,8 +128,13 @@ if [ ! -e "${data[0]}" ]; then
   echo "coverage FAIL: no run wrote coverage data"
   exit 1
 fi
-echo "coverage: merging ${#data[@]} data files"
-verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1
+
+# Add the cover data that the top-level CI runs wrote on every build
+shopt -s nullglob
+top_data=("${TOP_BUILD:-build/top}"/top_*/cov/*.dat)
+shopt -u nullglob
+echo "coverage: merging ${#data[@]} data files and ${#top_data[@]} from the top-level runs"
+verilator_coverage --write "$out/merged.dat" "${data[@]}" "${top_data[@]}" >"$out/merge.log" 2>&1
 rm -rf "$out/annotated"
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
   >"$out/annotate.log" 2>&1
@@ -146,4 +151,4 @@ grep -hE '^rtl/.*\.sv$' rtl/bbp_files.f rtl/bbp_sva.f | sort -u >"$out/expected.
 
 # Report per file and compare with the target
 python3 dv/scripts/coverage_report.py "$out/merged.dat" dv/coverage/exclusions.txt \
-  --built "$out/built.txt" --expected "$out/expected.txt" --gaps "$out/gaps.txt"
+  --built "$out/built.txt" --expected "$out/expected.txt" --gaps "$out/gaps.txt" --covers

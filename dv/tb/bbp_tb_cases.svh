@@ -1235,9 +1235,9 @@ class tb_cases;
     tb_log::check(mark > second_mark, $sformatf(
                   "MARK %0d after clearing, before %0d", mark, second_mark));
 
-    // Pulses every two blocks, 100 samples wide, with a random fine delay
+    // Pulses every two blocks from a block boundary, 100 samples wide, with a random fine delay
     tb_log::note($sformatf("PPS with fine delay %0d", fine));
-    start_sample = env.time_now() + 3000;
+    start_sample = ((env.time_now() + 3000) / 4092 + 1) * 4092;
     env.wr(R_PPS_PERIOD, 32'(period));
     env.wr(R_PPS_WIDTH, 32'(width));
     env.wr(R_PPS_START_LO, start_sample[31:0]);
@@ -1287,6 +1287,27 @@ class tb_cases;
     tb_log::check(status[MEAS_PPS_LATE], "PPS_LATE not set for a start in the past");
     tb_log::check(env.monitor.pps_rise_cycles.size() == first_pulse,
                   "a PPS pulse came from a start in the past");
+
+    // Aim marks at the first sample of a block, correcting the lead after each one
+    begin
+      longint lead = 0;
+      longint aimed_mark = 1;
+      for (int attempt = 0; attempt < 6 && aimed_mark % 4092 != 0; attempt++) begin
+        longint target;
+        int unsigned aimed_phase;
+        env.wr(R_MEAS_STATUS, 32'(1 << MEAS_MARK_VALID | 1 << MEAS_MARK_MISSED));
+        target = (env.time_now() / 4092 + 2) * 4092;
+        while (env.time_now() < target - lead) env.cycles(1);
+        time_mark(aimed_mark, aimed_phase, unused_cycle);
+        env.rd(R_MEAS_STATUS, status);
+        tb_log::check(status[MEAS_MARK_VALID] && aimed_mark >= target - 16 - lead &&
+                      aimed_mark <= target + 16 - lead, $sformatf(
+                      "mark aimed at sample %0d: STATUS 0x%08h, MARK %0d", target, status,
+                      aimed_mark));
+        lead += aimed_mark - target;
+        tb_log::note($sformatf("mark aimed at block boundary %0d landed at %0d", target, aimed_mark));
+      end
+    end
   endtask
 
   // Configure a channel to track the satellite of another channel, with its own start errors

@@ -7,6 +7,7 @@ class tb_env;
   rf_driver rf;
   pin_monitor monitor;
   record_board board;
+  tb_coverage coverage;
   chandle model;
 
   int unsigned num_bands;
@@ -68,6 +69,7 @@ class tb_env;
     rf = new(pins, model, num_bands);
     monitor = new(pins);
     board = new(mem, model);
+    coverage = new(pins, axil_vif, axi_vif);
   endfunction
 
   // Fail the test if it runs past its cycle budget
@@ -362,6 +364,7 @@ class tb_env;
       rf.run();
       monitor.run();
       dma_poll();
+      coverage.run();
     join_none
   endtask
 endclass

@@ -112,6 +112,7 @@ class firmware;
   task set_fcw_if(int unsigned band, longint fcw);
     logic [47:0] word = 48'(fcw);
     fcw_if[band] = fcw;
+    tb_coverage::band_fcw[band] = fcw;
     env.wr(20'(20'h04000 + 8 * band), word[31:0]);
     env.wr(20'(20'h04004 + 8 * band), {16'd0, word[47:32]});
     model_fe_set(int'(band), "fcw_if", fcw);

@@ -22,6 +22,7 @@ package bbp_tb_pkg;
   `include "bbp_tb_axi_mem.svh"
   `include "bbp_tb_rf_driver.svh"
   `include "bbp_tb_pin_monitor.svh"
+  `include "bbp_tb_coverage.svh"
   `include "bbp_tb_record_board.svh"
   `include "bbp_tb_env.svh"
   `include "bbp_tb_firmware.svh"

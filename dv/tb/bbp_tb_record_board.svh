@@ -113,6 +113,13 @@ class record_board;
     end
     seen[rec_type]++;
 
+    // Sample the record for coverage
+    begin
+      beat_list_t beats;
+      for (int unsigned k = 0; k < length; k++) beats.push_back(beat_at(offset + 16 * k));
+      tb_coverage::current.record_seen(beats);
+    end
+
     // Keep acquisition records aside, because the model does not predict them
     if (rec_type == ACQ_REC_RESULT || rec_type == ACQ_REC_SURFACE) begin
       beat_list_t beats;
@@ -167,6 +174,9 @@ class record_board;
     foreach (record.beats[k]) void'(bbp_model_record_beat(model, record.beats[k]));
     result = bbp_model_record_check(model);
     if (result == 1) matched[rec_type]++;
+    if (result == 1 && rec_type == REC_CORR) begin
+      tb_coverage::current.corr_matched(record.channel, record.beats);
+    end
     tb_log::check(result == 1, $sformatf(
                   "record type %0d channel %0d time %0d: %s",
                   rec_type,

@@ -108,6 +108,7 @@ module bbp_tb_top
       pins.coast_block[pins.coasts%256] <= 64'(dut.round_link.block);
       pins.coast_slices[pins.coasts%256] <= MAX_SLICES'(dut.round_link.coast);
       pins.coasts <= pins.coasts + 1;
+      tb_coverage::current.coast_seen(64'(dut.round_link.block));
     end
   end
 
@@ -135,6 +136,12 @@ module bbp_tb_top
         if (dut.round_link.start[s] === 1'b1) begin
           pins.start_block[channel] <= 64'(dut.round_link.block);
           pins.starts[channel] <= pins.starts[channel] + 1;
+          tb_coverage::current.start_seen(channel, dut.round_link.cfg[s], dut.round_link.profile[s],
+                                          dut.round_link.coast[s] === 1'b1);
+        end
+        if (dut.round_link.active[s] === 1'b1) begin
+          tb_coverage::current.entry_seen(channel, int'(dut.round_link.cfg[s].band),
+                                          longint'(dut.round_link.shadow[s].carr_fcw));
         end
         if (dut.round_link.stop[s] === 1'b1) begin
           pins.stop_channel[events%256] <= channel;

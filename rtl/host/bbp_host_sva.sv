@@ -37,7 +37,9 @@ module bbp_host_sva
     input logic                             publish,
     input logic                             rewind,
     input logic [          27:0]            write_index,
-    input logic                             write_index_we
+    input logic                             write_index_we,
+    input logic                             drop_valid,
+    input logic [           7:0]            drop_type
 );
 
   logic                      bus_pending_q;
@@ -205,6 +207,19 @@ module bbp_host_sva
                      (11'(fifo_level) + 11'(rec_data[p][15:8]) + 11'd448 <= 11'd512));
   end
 
+  // Record FIFO without room for a correlation record, and drops of each tracking type
+  c_record_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_level > 10'd506);
+
+  c_drop_correlation :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_type == REC_CORR);
+
+  c_drop_meas_header :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_type == REC_MEAS_HEADER);
+
+  c_drop_meas_channel :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_type == REC_MEAS_CHANNEL);
+
   // Publish only after good responses
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> !error_seen_q);
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> okay_total_q > published_total_q);
@@ -253,5 +268,7 @@ bind bbp_host bbp_host_sva #(
     .publish       (publish),
     .rewind        (rewind),
     .write_index   (write_index),
-    .write_index_we(write_index_we)
+    .write_index_we(write_index_we),
+    .drop_valid    (fifo_drop_valid),
+    .drop_type     (fifo_drop_type)
 );

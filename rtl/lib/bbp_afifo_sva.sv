@@ -46,6 +46,10 @@ module bbp_afifo_sva #(
   assert property (@(posedge rclk) disable iff (!settled) fill <= DEPTH)
   else $error("afifo: pointers out of range");
 
+  // FIFO at its fullest
+  c_fifo_full :
+  cover property (@(posedge wclk) disable iff (!settled) wfull && fill == DEPTH);
+
 endmodule
 
 bind bbp_afifo bbp_afifo_sva #(

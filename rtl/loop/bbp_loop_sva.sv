@@ -33,7 +33,14 @@ module bbp_loop_sva
     input logic                                     cboc_done,
     input logic         [           2:0]            cordic_index,
     input logic                                     index_busy,
-    input logic                                     engine_shadow_step
+    input logic                                     engine_shadow_step,
+    input logic                                     round_restore,
+    input logic         [   ROUND_W-1:0]            round_index,
+    input logic                                     round_coast,
+    input logic                                     issue_valid,
+    input logic         [           2:0]            issue_op,
+    input logic         [   ROUND_W-1:0]            issue_round,
+    input logic                                     issue_stopped
 );
 
   // Queue never overflows
@@ -103,6 +110,96 @@ module bbp_loop_sva
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_ack |=> !regs_ack);
 
+  // Queue at its depth
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count == COUNT_W'(QUEUE_DEPTH));
+
+  // Places where a command write can land
+  logic [4:0] landing;
+  assign landing = {
+    issue_stopped,
+    round_coast,
+    round_restore && round_index == '0,
+    queue_count >= COUNT_W'(2),
+    round_restore && round_index == issue_round
+  };
+
+  // Command writes by where they land
+  c_start_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[0]);
+
+  c_start_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[1]);
+
+  c_start_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[2]);
+
+  c_start_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[3]);
+
+  c_start_stopped_channel :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[4]);
+
+  c_stop_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[0]);
+
+  c_stop_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[1]);
+
+  c_stop_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[2]);
+
+  c_stop_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[3]);
+
+  c_stop_stopped_channel :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[4]);
+
+  c_retune_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[0]);
+
+  c_retune_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[1]);
+
+  c_retune_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[2]);
+
+  c_retune_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[3]);
+
+  c_retune_stopped_channel :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[4]);
+
+  c_secondary_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[0]);
+
+  c_secondary_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[1]);
+
+  c_secondary_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[2]);
+
+  c_secondary_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[3]);
+
+  c_secondary_stopped_channel :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[4]);
+
+  c_profile_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[0]);
+
+  c_profile_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[1]);
+
+  c_profile_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[2]);
+
+  c_profile_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[3]);
+
+  c_profile_stopped_channel :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[4]);
+
 endmodule
 
 bind bbp_loop bbp_loop_sva #(
@@ -133,5 +230,12 @@ bind bbp_loop bbp_loop_sva #(
     .cboc_done         (u_engine.u_disc.cboc_done),
     .cordic_index      (u_engine.u_disc.cordic_index),
     .index_busy        (u_engine.u_command.u_index_div.busy),
-    .engine_shadow_step(u_engine.state == E_SHADOW)
+    .engine_shadow_step(u_engine.state == E_SHADOW),
+    .round_restore     (round.restore),
+    .round_index       (round.round),
+    .round_coast       (|round.coast),
+    .issue_valid       (u_regs.issue_valid),
+    .issue_op          (u_regs.command),
+    .issue_round       (u_regs.page_index[bbp_pkg::ROUND_W-1:0]),
+    .issue_stopped     (u_regs.chan_state[u_regs.page_index] == bbp_pkg::CH_STOPPED)
 );

@@ -24,7 +24,11 @@ module bbp_meas_sva
     input logic      [  NUM_PROD-1:0]            rec_last,
     input logic      [  NUM_PROD-1:0]            rec_ready,
     input logic                                  regs_req,
-    input logic                                  regs_ack
+    input logic                                  regs_ack,
+    input logic                                  pps_rise,
+    input logic                                  mark_capture,
+    input logic      [    TIME_W-1:0]            time_now,
+    input logic      [    TIME_W-1:0]            time_next
 );
 
   // Hold the latch time while armed
@@ -78,6 +82,15 @@ module bbp_meas_sva
   // Answer every register request in the next cycle
   assert property (@(posedge clk) disable iff (!rst_n) regs_req |=> regs_ack);
 
+  // PPS and time mark on the first sample of a block
+  c_pps_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pps_rise && (time_now % TIME_W'(BLOCK_SAMPLES)) == '0);
+
+  c_mark_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mark_capture && (time_next % TIME_W'(BLOCK_SAMPLES)) == '0);
+
 endmodule
 
 bind bbp_meas bbp_meas_sva #(
@@ -102,5 +115,9 @@ bind bbp_meas bbp_meas_sva #(
     .rec_last      (records.last),
     .rec_ready     (records.ready),
     .regs_req      (regs.req),
-    .regs_ack      (regs.ack)
+    .regs_ack      (regs.ack),
+    .pps_rise      (rise_match),
+    .mark_capture  (mark_edge && !status_q[ST_MARK_VALID]),
+    .time_now      (time_q),
+    .time_next     (time_next)
 );

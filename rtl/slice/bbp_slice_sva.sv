@@ -32,7 +32,11 @@ module bbp_slice_sva
     input logic [      OVL_W-1:0] window_data_ovl,
     input logic                   set_pending,
     input logic [            1:0] set_pilot_valid,
-    input logic [            1:0] set_data_valid
+    input logic [            1:0] set_data_valid,
+    input logic                   code_rollover,
+    input logic                   secondary_rollover,
+    input logic                   dump_boundary,
+    input logic [BLOCK_POS_W-1:0] step_pos
 );
 
   logic [BLOCK_POS_W:0] next_pos;
@@ -133,6 +137,14 @@ module bbp_slice_sva
   c_index_set_priming :
   cover property (@(posedge clk) disable iff (!rst_n) index_step && index_set && priming);
 
+  c_rollover_secondary_dump :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    code_rollover && secondary_rollover && dump_boundary);
+
+  c_rollover_secondary_dump_block :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    code_rollover && secondary_rollover && dump_boundary && step_pos == '0);
+
   c_coast_latch :
   cover property (@(posedge clk) disable iff (!rst_n) saved && coast && runs && latch_hit);
 
@@ -168,5 +180,9 @@ bind bbp_slice bbp_slice_sva u_slice_sva (
     .window_data_ovl (u_rep.u_fetch.ovl_idx[1][0]),
     .set_pending     (u_rep.u_fetch.set_pending),
     .set_pilot_valid (u_rep.u_fetch.set_valid[0]),
-    .set_data_valid  (u_rep.u_fetch.set_valid[1])
+    .set_data_valid  (u_rep.u_fetch.set_valid[1]),
+    .code_rollover   (u_rep.step && u_rep.epoch_step),
+    .secondary_rollover(!u_rep.ovl_off && u_rep.state.ovl_index == u_rep.ovl_last),
+    .dump_boundary   (u_rep.state_next.boundary),
+    .step_pos        (u_rep.step_pos)
 );

@@ -1,0 +1,277 @@
+Bobr-BBP test plan
+==================
+
+Bobr-BBP is verified against one transaction-level C model, called over DPI from the top-level
+testbench and from the unit testbenches. Every expected record, sum and loop state comes from
+that model, and acquisition surfaces are also compared with NumPy's FFT. This plan maps each
+feature, target, invariant and corner case of the requirements to the tests that exercise it and
+to the cover points that show the case was reached.
+
+Running the tests
+-----------------
+
+You run the tests with the make targets below. Every test prints its progress and ends with a
+closing line of the form ``N passed, M failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What runs
+   * - ``make test``
+     - the model self-test, every unit testbench in ``dv/units`` and the top-level cases of suite
+       ``ci`` on the builds one, small and large
+   * - ``make test-long``
+     - the long unit runs and the top-level cases of suite ``long``
+   * - ``make formal``
+     - the SymbiYosys proofs in ``dv/formal``
+   * - ``make coverage``
+     - line, branch and user coverage, reported by ``dv/scripts/coverage_report.py --covers``
+   * - ``make mutants``
+     - the mutant table against each unit's own testbench
+
+A top-level case is a file in ``dv/tests/cases`` with its seed, build, suite (``ci`` unless stated)
+and duration. To run one case by hand, build the harness with ``dv/run_top.sh`` and name the case
+after the file list, for example ``dv/run_top.sh build/top rtl/bbp_one.f dv/tests/cases/smoke.case``.
+
+Cover points
+------------
+
+Cover points are of two kinds. Events that can be seen at the top-level ports, on the round and
+lock interfaces that the testbench already monitors, or in the records are sampled in the
+covergroups of the class ``tb_coverage`` (``dv/tb/bbp_tb_coverage.svh``). Internal events are cover
+properties in the bound checkers (``rtl/**/*_sva.sv``). Verilator 5.052 returns 0 from
+``get_coverage()`` and ignores ``binsof``, so every cross is plain and every count is read from the
+coverage data file.
+
+A top-level harness records user coverage when it is built with ``--coverage-user``. Run a case with
+``+verilator+coverage+file+<top build dir>/cov/<case>.dat``, merge the files with
+``verilator_coverage --write``, and list the points with
+
+.. code-block:: sh
+
+   python3 dv/scripts/coverage_report.py merged.dat dv/coverage/exclusions.txt \
+       --built built.txt --expected expected.txt --gaps gaps.txt --covers
+
+With ``--covers`` the report lists every cover property and covergroup bin with its count and
+fails when one has count 0. Without it, only the line and branch figures decide the result.
+
+The names below are those printed by the report. Covergroup bins are named
+``group.point.bin``, and cover properties by their label.
+
+Signals and replicas
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - GPS L1 C/A, BPSK(1)
+     - ``sig_l1ca`` (large), ``track_one`` and ``smoke`` (one), ``tb_slice``
+     - ``cg_signal_start.cp_signal.l1ca``, ``cg_signal_record.cp_signal.l1ca``
+   * - Galileo E1 CBOC with TM6(0.5) early and late replicas
+     - ``sig_e1_cboc`` (large), ``cboc_prompt`` (large, long), ``tb_loop_targets``
+     - ``cg_signal_start.cp_signal.e1_cboc_tm6``, ``cg_signal_record.cp_signal.e1_cboc_tm6``
+   * - GPS L1C TMBOC with the 4/33 pilot placement
+     - ``sig_l1c_tmboc`` (large), ``tb_slice``
+     - ``cg_signal_start.cp_signal.l1c_tmboc``, ``cg_signal_record.cp_signal.l1c_tmboc``
+   * - L5 BPSK(10) with the NH20 pilot and NH10 data overlays
+     - ``sig_l5`` (large), ``sig_mixed`` (large)
+     - ``cg_signal_start.cp_signal.l5_nh10_nh20``, ``cg_signal_record.cp_signal.l5_nh10_nh20``
+   * - L2C CM with the CL half-chips gated out
+     - ``sig_l2`` (large, long)
+     - ``cg_signal_start.cp_signal.l2cm``, ``cg_signal_record.cp_signal.l2cm``
+   * - The other L2 modes (C/A and BPSK(10) on band 2)
+     - ``sig_mixed`` (large), ``sig_l2`` (large, long)
+     - ``cg_signal_start.cp_signal.l2_other``, ``cg_signal_record.cp_signal.l2_other``
+   * - BOC(6,1)-only prompt correlator
+     - ``sig_l1c_tmboc``, ``sig_e1_cboc`` (large), ``tb_slice``
+     - ``cg_signal_record.cp_b61_prompt.boc61_above_noise``
+   * - Noise correlator
+     - every tracking case, ``tb_slice``, ``tb_lock``
+     - ``cg_signal_record.cp_noise.noise_below_prompt``
+
+A start is classified from the configuration and replica profile that the round interface
+delivers with it. ``cg_signal_record`` is sampled only for correlation records that matched the
+model, so each of its signal bins shows that all eight correlators of that signal were compared
+bit for bit. The BOC(6,1) bin needs a B61 power above four times the noise correlator's power on
+an E1 or L1C channel, and the noise bin needs a noise power below 1/16 of the prompt's.
+
+Loop commands
+-------------
+
+Each command kind is crossed with the place where its ``CMD`` write lands, in the loop checker.
+The cover properties are named ``c_<command>_<place>``, with the commands ``start``, ``stop``,
+``retune``, ``secondary`` and ``profile``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Condition at the acknowledged write
+   * - ``own_restore``
+     - the scheduler is restoring the channel's own round
+   * - ``dump_burst``
+     - the dump queue holds two or more dumps
+   * - ``block_boundary``
+     - the scheduler is restoring round 0, the first round of a block
+   * - ``coasted_round``
+     - the round in progress is coasted
+   * - ``stopped_channel``
+     - the channel is stopped in the loop engine, after its own stop or before its start
+
+The tests are ``cmd_random`` and ``retune_mid`` (large), ``sec_index`` (large),
+``review_cmd_stopped`` and ``review_cancel_start`` (one) and ``tb_loop``. The served commands as the
+records report them are covered by ``cg_command_record`` (opcodes ``stop``, ``retune``,
+``secondary`` and ``profile``, results ``done`` and ``refused``) and the correlation record flags
+by ``cg_corr_flags`` (``start``, ``overrun``, ``discontinuity``, ``late_code``, ``late_update`` and
+``command``).
+
+Scheduling, queues and the memory port
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature or case
+     - Tests
+     - Cover points
+   * - Coasted round and coasted block
+     - ``corner_overrun`` (large, long), ``resets`` (small), ``tb_sched``, ``tb_slice``
+     - ``cg_round.cp_event.coasted_round``, ``cg_round.cp_event.coasted_block``,
+       ``cg_round.cp_event.start_in_coast``, ``c_coast``, ``c_coast_latch``
+   * - Band FIFO at its fullest
+     - ``tb_afifo``, ``tb_frontend``, ``corner_overrun`` (large, long), formal ``afifo``
+     - ``c_fifo_full``
+   * - Dump queue full
+     - ``tb_loop``, ``dump_pressure`` (small), formal ``loop_queue``
+     - ``c_queue_full``
+   * - Record FIFO full, with drops of every tracking record type
+     - ``dma_backpressure`` (one), ``tb_host``, formal ``recfifo``
+     - ``c_record_fifo_full``, ``c_drop_correlation``, ``c_drop_meas_header``,
+       ``c_drop_meas_channel``
+   * - DMA backpressure and an error response
+     - ``dma_backpressure`` (one), ``tb_host``
+     - ``cg_dma.cp_event.aw_backpressure``, ``cg_dma.cp_event.w_backpressure``,
+       ``cg_dma.cp_event.b_delayed``, ``cg_dma.cp_event.error_response``
+   * - Every record type
+     - ``acq_search`` (large), ``track_one`` (one), ``acq_surface`` (large, long)
+     - ``cg_record.cp_type.*``
+   * - Shadow entries held in a snapshot, fetch waits, configuration accesses
+     - ``tb_sched``, ``tb_code``, every top-level case
+     - ``c_shadow_held``, ``c_start``, ``c_wait``, ``c_cfg_read``, ``c_cfg_write``
+
+Acquisition cases are counted by ``c_search_done`` in the acquisition checker.
+
+Resets
+------
+
+Each clock domain can be reset alone. The covergroup ``cg_reset`` is sampled when each reset is
+asserted. Its cross ``x_domain_records`` has a bin for each domain asserted while records are
+flowing, which means a record was read within the last two blocks, and ``cp_burst.burst_open``
+counts a core reset with a DMA burst open. ``cg_first_access`` counts a register access offered
+within two cycles of the release of each domain.
+
+The tests are ``resets`` (small), ``restart`` (one), ``review_disc_flag`` (one) and the unit
+testbenches ``tb_afifo``, ``tb_frontend`` and ``tb_host``.
+
+Tracking, lock and measurements
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature or case
+     - Tests
+     - Cover points
+   * - Bit and symbol synchronization found and lost
+     - ``tb_lock``, ``bit_sync`` (one, long), ``sym_sync`` (small, long)
+     - ``c_bit_sync_found``, ``c_bit_sync_lost``, ``c_sym_lock_found``, ``c_sym_lock_lost``,
+       ``cg_sync.cp_event.*``
+   * - PPS and time mark on a block boundary
+     - ``pps_mark`` (one), ``tb_meas``
+     - ``c_pps_block_boundary``, ``c_mark_block_boundary``
+   * - Secondary index set while streaming and while priming
+     - ``sec_index`` (large), ``tb_slice``
+     - ``c_index_set_stream``, ``c_index_set_priming``
+
+``cg_sync`` reads the lock flags of successive measurement channel records of a channel, so it is
+reached only in the long cases that measure while synchronization is gained or lost.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Tests
+     - Cover points
+   * - A code rollover on a secondary-code rollover and a dump
+     - ``corner_rollover`` (large), ``sig_l5``, ``tb_slice``
+     - ``c_rollover_secondary_dump``
+   * - The same on the first sample of a block
+     - ``corner_rollover`` (large)
+     - ``c_rollover_secondary_dump_block``
+   * - Doppler crossing zero
+     - ``corner_doppler_zero`` (large)
+     - ``cg_round.cp_event.doppler_through_zero``
+   * - A retune written in the middle of an integration
+     - ``retune_mid`` (large), ``cmd_random`` (large)
+     - ``c_retune_*``
+   * - A slice falling behind its ring
+     - ``corner_overrun`` (large, long), ``tb_sched``
+     - ``cg_round.cp_event.coasted_round``, ``c_coast``
+   * - A pulse-blanked burst across a block boundary
+     - ``corner_blank_block`` (large), ``tb_frontend``
+     - ``cg_corr_flags.cp_flag.start`` with the case's own check of every blanked sample
+
+The Doppler bin is sampled when the carrier word that a restore presents for a running channel
+changes the sign of its Doppler, read against the band's IF word.
+
+Targets and invariants
+----------------------
+
+The targets are measured, not covered. Each test below fails when its target is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target or invariant
+     - Test
+   * - Scheduler overhead at most 11% of slice cycles
+     - ``capacity`` (large)
+   * - Carrier phase within 10% of formula (13) at 45 dB-Hz, no slip at 27 dB-Hz
+     - ``long_loop_targets`` (long), ``tb_loop_targets_quick``
+   * - DLL bias on CBOC with TM6(0.5) within 2 cm of the envelope
+     - ``long_loop_targets`` (long)
+   * - E1 pilot search in at most 10 ms, 48 of 50 seeds at 40 dB-Hz
+     - ``tb_acq``, ``acq_search`` (large), ``long_acq`` (long)
+   * - Every active channel integrates every sample of its band exactly once
+     - every tracking case through ``tb_invariants``, ``tb_slice``
+   * - The accumulated delta range changes only by loop updates or with a slip flag
+     - every tracking case through ``tb_invariants``
+   * - All channels latch on the same sample index
+     - ``review_latch_round`` (one), ``corner_rollover`` (large), ``tb_meas``
+
+Points hit only in long runs
+----------------------------
+
+Some points are reached only by cases of suite ``long``, and the report of the CI runs lists them
+as missed. They stay in the list so that ``make coverage`` shows the gap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Long case that hits it
+   * - ``cg_signal_start.cp_signal.l2cm``, ``cg_signal_record.cp_signal.l2cm``
+     - ``sig_l2``
+   * - ``cg_sync.cp_event.*``
+     - ``bit_sync``, ``sym_sync``
+   * - ``c_fifo_full`` at the top level
+     - ``corner_overrun`` (``tb_afifo`` hits it in CI)
+   * - ``cg_round.cp_event.coasted_block``
+     - ``corner_overrun``
