@@ -160,7 +160,7 @@ def cover_label(fields, line):
     """Name a cover property by its label and a covergroup bin by group, point and bin."""
     where = fields.get("h", "")
     if fields.get("t") == "user":
-        return f"{line} {where.rsplit('.', 1)[-1]}"
+        return f"{line} {where.rsplit('.', 1)[-1].split('__DOT__')[-1]}"
     group = fields.get("page", "").rsplit("/", 1)[-1].replace("__vlAnonCG_", "")
     point, _, _ = where.rpartition(".")
     point = point.rsplit(".", 1)[-1]

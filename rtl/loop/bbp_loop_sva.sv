@@ -6,6 +6,7 @@ module bbp_loop_sva
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned QUEUE_DEPTH = 32,
     localparam int unsigned NUM_CH = NUM_SLICES * CH_PER_SLICE,
+    localparam int unsigned CH_IDX_W = $clog2(NUM_CH),
     localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                                     clk,
@@ -39,8 +40,7 @@ module bbp_loop_sva
     input logic                                     round_coast,
     input logic                                     issue_valid,
     input logic         [           2:0]            issue_op,
-    input logic         [   ROUND_W-1:0]            issue_round,
-    input logic                                     issue_stopped
+    input logic         [  CH_IDX_W-1:0]            issue_channel
 );
 
   // Queue never overflows
@@ -114,14 +114,35 @@ module bbp_loop_sva
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) queue_count == COUNT_W'(QUEUE_DEPTH));
 
+  // Follow stops accepted by the scheduler until the restore that delivers them
+  logic [NUM_CH-1:0] stop_in_flight;
+  logic              restore_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_in_flight <= '0;
+      restore_before <= 1'b0;
+    end else begin
+      restore_before <= round_restore;
+      for (int channel = 0; channel < NUM_CH; channel++) begin
+        if (round_restore && !restore_before && ROUND_W'(channel) == round_index) begin
+          stop_in_flight[channel] <= 1'b0;
+        end
+      end
+      if (shadow_valid && shadow_ready && shadow_kind == SH_STOP) begin
+        stop_in_flight[shadow_channel[CH_IDX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   // Places where a command write can land
   logic [4:0] landing;
   assign landing = {
-    issue_stopped,
+    stop_in_flight[issue_channel],
     round_coast,
     round_restore && round_index == '0,
     queue_count >= COUNT_W'(2),
-    round_restore && round_index == issue_round
+    round_restore && round_index == issue_channel[ROUND_W-1:0]
   };
 
   // Command writes by where they land
@@ -137,7 +158,7 @@ module bbp_loop_sva
   c_start_coasted_round :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[3]);
 
-  c_start_stopped_channel :
+  c_start_stop_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[4]);
 
   c_stop_own_restore :
@@ -152,7 +173,7 @@ module bbp_loop_sva
   c_stop_coasted_round :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[3]);
 
-  c_stop_stopped_channel :
+  c_stop_stop_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[4]);
 
   c_retune_own_restore :
@@ -167,7 +188,7 @@ module bbp_loop_sva
   c_retune_coasted_round :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[3]);
 
-  c_retune_stopped_channel :
+  c_retune_stop_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[4]);
 
   c_secondary_own_restore :
@@ -182,7 +203,7 @@ module bbp_loop_sva
   c_secondary_coasted_round :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[3]);
 
-  c_secondary_stopped_channel :
+  c_secondary_stop_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[4]);
 
   c_profile_own_restore :
@@ -197,7 +218,7 @@ module bbp_loop_sva
   c_profile_coasted_round :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[3]);
 
-  c_profile_stopped_channel :
+  c_profile_stop_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[4]);
 
 endmodule
@@ -236,6 +257,5 @@ bind bbp_loop bbp_loop_sva #(
     .round_coast       (|round.coast),
     .issue_valid       (u_regs.issue_valid),
     .issue_op          (u_regs.command),
-    .issue_round       (u_regs.page_index[bbp_pkg::ROUND_W-1:0]),
-    .issue_stopped     (u_regs.chan_state[u_regs.page_index] == bbp_pkg::CH_STOPPED)
+    .issue_channel     (u_regs.page_index)
 );

@@ -4,8 +4,9 @@ Bobr-BBP is a multi-band GNSS acquisition and tracking engine in SystemVerilog. 
 complex samples from up to three RF bands at 40.92 Msps, replays them through time-shared
 correlator slices at 368.28 MHz, closes the carrier and code loops in hardware, and writes
 correlation and measurement records to memory through an AXI4 master. Firmware programs it through
-an AXI4-Lite port. The interface specification is `doc/interface.rst`, and `doc/design_review.rst`
-keeps the review of the architecture.
+an AXI4-Lite port. The interface specification is `doc/interface.rst`, `doc/design_review.rst`
+keeps the review of the architecture, and `doc/test_plan.rst` maps every requirement to its tests
+and cover points.
 
 ```
  rf_i/rf_q[band]                                      AXI4-Lite            AXI4 write
@@ -61,7 +62,7 @@ keeps the review of the architecture.
 | `make cn0-track` | the C/N0 readings of the hand-off channel on the model alone, at the hand-off seed and ten others |
 | `make mutants` | the mutant table run against each unit's own testbench |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
-| `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each |
+| `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each, and every cover point of the test plan |
 | `make synth` | Yosys synthesis and timing of the large build unit by unit, acquisition whole |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
 
