@@ -81,7 +81,7 @@ Signals and replicas
      - ``sig_l5`` (large), ``sig_mixed`` (large)
      - ``cg_signal_start.cp_signal.l5_nh10_nh20``, ``cg_signal_record.cp_signal.l5_nh10_nh20``
    * - L2C CM with the CL half-chips gated out
-     - ``sig_l2`` (large, long)
+     - ``sig_mixed`` (large), ``sig_l2`` (large, long)
      - ``cg_signal_start.cp_signal.l2cm``, ``cg_signal_record.cp_signal.l2cm``
    * - The other L2 modes (C/A and BPSK(10) on band 2)
      - ``sig_mixed`` (large), ``sig_l2`` (large, long)
@@ -119,8 +119,9 @@ The cover properties are named ``c_<command>_<place>``, with the commands ``star
      - the scheduler is restoring round 0, the first round of a block
    * - ``coasted_round``
      - the round in progress is coasted
-   * - ``stopped_channel``
-     - the channel is stopped in the loop engine, after its own stop or before its start
+   * - ``stop_in_flight``
+     - a stop of the same channel has been accepted by the scheduler and has not yet reached the
+       restore that delivers it
 
 The tests are ``cmd_random`` and ``retune_mid`` (large), ``sec_index`` (large),
 ``review_cmd_stopped`` and ``review_cancel_start`` (one) and ``tb_loop``. The served commands as the
@@ -168,11 +169,11 @@ Acquisition cases are counted by ``c_search_done`` in the acquisition checker.
 Resets
 ------
 
-Each clock domain can be reset alone. The covergroup ``cg_reset`` is sampled when each reset is
-asserted. Its cross ``x_domain_records`` has a bin for each domain asserted while records are
-flowing, which means a record was read within the last two blocks, and ``cp_burst.burst_open``
-counts a core reset with a DMA burst open. ``cg_first_access`` counts a register access offered
-within two cycles of the release of each domain.
+Each clock domain can be reset alone. The covergroup ``cg_reset`` is sampled when a reset is
+asserted while records are flowing, which means that a record was read within the last two
+blocks. Its bins are ``core_mid_traffic``, ``sample_mid_traffic`` and ``core_burst_open``, the last
+for a core reset with a DMA burst open. ``cg_first_access`` counts a register access offered within
+two cycles of the release of each domain.
 
 The tests are ``resets`` (small), ``restart`` (one), ``review_disc_flag`` (one) and the unit
 testbenches ``tb_afifo``, ``tb_frontend`` and ``tb_host``.

@@ -132,11 +132,12 @@ class tb_coverage;
   endgroup
 
   // Resets in mid-traffic and the first access after them
-  covergroup cg_reset with function sample (domain_e domain, bit records_flowing, bit burst_open);
-    cp_domain: coverpoint domain {bins core = {RESET_CORE}; bins sample = {RESET_SAMPLE};}
-    cp_records: coverpoint records_flowing {bins mid_traffic = {1};}
-    x_domain_records: cross cp_domain, cp_records;
-    cp_burst: coverpoint burst_open {bins burst_open = {1};}
+  covergroup cg_reset with function sample (int unsigned event_kind);
+    cp_event: coverpoint event_kind {
+      bins core_mid_traffic = {0};
+      bins sample_mid_traffic = {1};
+      bins core_burst_open = {2};
+    }
   endgroup
 
   covergroup cg_first_access with function sample (domain_e domain);
@@ -275,6 +276,7 @@ class tb_coverage;
   // Watch the memory port and the resets
   task run();
     bit outstanding;
+    bit flowing;
     forever begin
       @(negedge pins.clk);
       if (pins.rst_n === 1'b1) begin
@@ -287,14 +289,14 @@ class tb_coverage;
       end
 
       // Resets, with traffic meaning a record read within the last two blocks
+      flowing = last_record_cycle != 0 && last_record_cycle + 73_656 > pins.cycle;
       if (pins.rst_n === 1'b0 && !core_low) begin
-        cg_reset.sample(RESET_CORE, last_record_cycle + 73_656 > pins.cycle &&
-                        last_record_cycle != 0, axi.wvalid === 1'b1 || outstanding);
+        if (flowing) cg_reset.sample(0);
+        if (axi.wvalid === 1'b1 || outstanding) cg_reset.sample(2);
         outstanding = 1'b0;
       end
-      if (pins.rst_sample_n === 1'b0 && !sample_low && pins.rst_n === 1'b1) begin
-        cg_reset.sample(RESET_SAMPLE, last_record_cycle + 73_656 > pins.cycle &&
-                        last_record_cycle != 0, axi.wvalid === 1'b1 || outstanding);
+      if (pins.rst_sample_n === 1'b0 && !sample_low && pins.rst_n === 1'b1 && flowing) begin
+        cg_reset.sample(1);
       end
 
       // An access offered within two cycles of the release
