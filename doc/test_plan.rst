@@ -141,8 +141,8 @@ Scheduling, queues and the memory port
      - Cover points
    * - Coasted round and coasted block
      - ``corner_overrun`` (large, long), ``resets`` (small), ``tb_sched``, ``tb_slice``
-     - ``cg_round.cp_event.coasted_round``, ``cg_round.cp_event.coasted_block``,
-       ``cg_round.cp_event.start_in_coast``, ``c_coast``, ``c_coast_latch``
+     - ``cg_round.cp_event.coasted_round``, ``cg_round.cp_event.coasted_block``, ``c_coast``,
+       ``c_coast_latch``
    * - Band FIFO at its fullest
      - ``tb_afifo``, ``tb_frontend``, ``corner_overrun`` (large, long), formal ``afifo``
      - ``c_fifo_full``

@@ -117,7 +117,6 @@ class tb_coverage;
       bins coasted_round = {0};
       bins coasted_block = {1};
       bins doppler_through_zero = {2};
-      bins start_in_coast = {3};
     }
   endgroup
 
@@ -184,14 +183,13 @@ class tb_coverage;
   endfunction
 
   // Take a start delivered by a restore
-  function void start_seen(int unsigned channel, chan_cfg_t cfg, rep_profile_t profile, bit coast);
+  function void start_seen(int unsigned channel, chan_cfg_t cfg, rep_profile_t profile);
     signal_of[channel] = signal_class(cfg, profile);
     doppler_sign[channel] = 0;
     bit_sync_seen[channel] = 1'b0;
     sym_lock_seen[channel] = 1'b0;
     meas_seen[channel] = 1'b0;
     if (signal_of[channel] != SIGNAL_NONE) cg_signal_start.sample(signal_of[channel]);
-    if (coast) cg_round.sample(3);
   endfunction
 
   // Follow the sign of each running channel's Doppler in the entries that restores present

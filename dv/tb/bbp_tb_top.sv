@@ -136,8 +136,7 @@ module bbp_tb_top
         if (dut.round_link.start[s] === 1'b1) begin
           pins.start_block[channel] <= 64'(dut.round_link.block);
           pins.starts[channel] <= pins.starts[channel] + 1;
-          tb_coverage::current.start_seen(channel, dut.round_link.cfg[s], dut.round_link.profile[s],
-                                          dut.round_link.coast[s] === 1'b1);
+          tb_coverage::current.start_seen(channel, dut.round_link.cfg[s], dut.round_link.profile[s]);
         end
         if (dut.round_link.active[s] === 1'b1) begin
           tb_coverage::current.entry_seen(channel, int'(dut.round_link.cfg[s].band),
