@@ -519,6 +519,16 @@ module tb_lock;
     check(state.sym_lock && state.sym_offset == 0, $sformatf(
           "%s aligned offset %0d lock %0d", name, state.sym_offset, state.sym_lock));
 
+    // Lose the lock on random signs
+    for (int n = 0; n < 2 * window; n++) begin
+      epoch++;
+      replica = (replica + 1) % length;
+      send_update(channel, epoch, replica, 1'(rnd()), 1'(rnd()));
+    end
+    compare(channel, $sformatf("%s on random signs", name));
+    query_newest(channel, state);
+    check(!state.sym_lock, $sformatf("%s lock kept on random signs", name));
+
     // Disable the search and keep the last hand-off registers
     settings[channel].sym_en = 0;
     apply_settings(channel);
