@@ -257,22 +257,25 @@ The targets are measured, not covered. Each test below fails when its target is 
    * - All channels latch on the same sample index
      - ``review_latch_round`` (one), ``corner_rollover`` (large), ``tb_meas``
 
-Points hit only in long runs
-----------------------------
+Points outside the CI suite
+---------------------------
 
-Some points are reached only by cases of suite ``long``, and the report of the CI runs lists them
-as missed. They stay in the list so that ``make coverage`` shows the gap.
+Some points are reached only by cases of suite ``long``, and one group by no case yet. The report
+of the CI runs lists them as missed, so ``make coverage`` fails until they are reached. They stay
+in the list so that the gap shows.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cover point
-     - Long case that hits it
-   * - ``cg_signal_start.cp_signal.l2cm``, ``cg_signal_record.cp_signal.l2cm``
-     - ``sig_l2``
+   * - Cover points
+     - Where they are reached
+   * - ``c_start_coasted_round``, ``c_stop_coasted_round``, ``c_retune_coasted_round``,
+       ``c_secondary_coasted_round``, ``c_profile_coasted_round``
+     - no case. Rounds coast only in ``corner_overrun``, which writes no command while they do.
    * - ``cg_sync.cp_event.*``
-     - ``bit_sync``, ``sym_sync``
-   * - ``c_fifo_full`` at the top level
-     - ``corner_overrun`` (``tb_afifo`` hits it in CI)
-   * - ``cg_round.cp_event.coasted_block``
-     - ``corner_overrun``
+     - ``bit_sync`` and ``sym_sync``, the only cases that measure while synchronization is found
+       and lost. The checker points ``c_bit_sync_found`` to ``c_sym_lock_lost`` are reached in CI by
+       ``tb_lock``.
+   * - ``cg_round.cp_event.coasted_round``, ``cg_round.cp_event.coasted_block``
+     - ``corner_overrun``, with the sample clock 12.4% fast. ``c_coast`` is reached in CI by
+       ``tb_sched``.
