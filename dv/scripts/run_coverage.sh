@@ -58,9 +58,5 @@ done | tr ' ' '\n' | sed "s|^$root/||" | grep -E '^rtl/.*\.sv$' | sort -u >"$out
 grep -hE '^rtl/.*\.sv$' rtl/bbp_files.f rtl/bbp_sva.f | sort -u >"$out/expected.txt"
 
 # Report per file and every cover point, and compare with the target
-covers=()
-if python3 dv/scripts/coverage_report.py --help 2>/dev/null | grep -q -- --covers; then
-  covers=(--covers)
-fi
 python3 dv/scripts/coverage_report.py "$out/merged.dat" dv/coverage/exclusions.txt \
-  --built "$out/built.txt" --expected "$out/expected.txt" --gaps "$out/gaps.txt" "${covers[@]}"
+  --built "$out/built.txt" --expected "$out/expected.txt" --gaps "$out/gaps.txt" --covers

@@ -103,6 +103,10 @@ module bbp_afifo_sva #(
                    |-> rdata == track_data)
   else $error("afifo: word %0d read as %0h, written as %0h", read_index, rdata, track_data);
 
+  // FIFO at its fullest
+  c_fifo_full :
+  cover property (@(posedge wclk) disable iff (!settled) wfull && fill == DEPTH);
+
 endmodule
 
 bind bbp_afifo bbp_afifo_sva #(

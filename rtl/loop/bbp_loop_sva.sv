@@ -6,6 +6,7 @@ module bbp_loop_sva
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned QUEUE_DEPTH = 32,
     localparam int unsigned NUM_CH = NUM_SLICES * CH_PER_SLICE,
+    localparam int unsigned CH_IDX_W = $clog2(NUM_CH),
     localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                                     clk,
@@ -33,7 +34,13 @@ module bbp_loop_sva
     input logic                                     cboc_done,
     input logic         [           2:0]            cordic_index,
     input logic                                     index_busy,
-    input logic                                     engine_shadow_step
+    input logic                                     engine_shadow_step,
+    input logic                                     round_restore,
+    input logic         [   ROUND_W-1:0]            round_index,
+    input logic                                     round_coast,
+    input logic                                     issue_valid,
+    input logic         [           2:0]            issue_op,
+    input logic         [  CH_IDX_W-1:0]            issue_channel
 );
 
   // Queue never overflows
@@ -103,6 +110,117 @@ module bbp_loop_sva
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_ack |=> !regs_ack);
 
+  // Queue at its depth
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count == COUNT_W'(QUEUE_DEPTH));
+
+  // Follow stops accepted by the scheduler until the restore that delivers them
+  logic [NUM_CH-1:0] stop_in_flight;
+  logic              restore_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_in_flight <= '0;
+      restore_before <= 1'b0;
+    end else begin
+      restore_before <= round_restore;
+      for (int channel = 0; channel < NUM_CH; channel++) begin
+        if (round_restore && !restore_before && ROUND_W'(channel) == round_index) begin
+          stop_in_flight[channel] <= 1'b0;
+        end
+      end
+      if (shadow_valid && shadow_ready && shadow_kind == SH_STOP) begin
+        stop_in_flight[shadow_channel[CH_IDX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Places where a command write can land
+  logic [4:0] landing;
+  assign landing = {
+    stop_in_flight[issue_channel],
+    round_coast,
+    round_restore && round_index == '0,
+    queue_count >= COUNT_W'(2),
+    round_restore && round_index == issue_channel[ROUND_W-1:0]
+  };
+
+  // Command writes by where they land
+  c_start_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[0]);
+
+  c_start_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[1]);
+
+  c_start_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[2]);
+
+  c_start_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[3]);
+
+  c_start_stop_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[4]);
+
+  c_stop_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[0]);
+
+  c_stop_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[1]);
+
+  c_stop_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[2]);
+
+  c_stop_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[3]);
+
+  c_stop_stop_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[4]);
+
+  c_retune_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[0]);
+
+  c_retune_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[1]);
+
+  c_retune_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[2]);
+
+  c_retune_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[3]);
+
+  c_retune_stop_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[4]);
+
+  c_secondary_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[0]);
+
+  c_secondary_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[1]);
+
+  c_secondary_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[2]);
+
+  c_secondary_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[3]);
+
+  c_secondary_stop_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[4]);
+
+  c_profile_own_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[0]);
+
+  c_profile_dump_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[1]);
+
+  c_profile_block_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[2]);
+
+  c_profile_coasted_round :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[3]);
+
+  c_profile_stop_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[4]);
+
 endmodule
 
 bind bbp_loop bbp_loop_sva #(
@@ -133,5 +251,11 @@ bind bbp_loop bbp_loop_sva #(
     .cboc_done         (u_engine.u_disc.cboc_done),
     .cordic_index      (u_engine.u_disc.cordic_index),
     .index_busy        (u_engine.u_command.u_index_div.busy),
-    .engine_shadow_step(u_engine.state == E_SHADOW)
+    .engine_shadow_step(u_engine.state == E_SHADOW),
+    .round_restore     (round.restore),
+    .round_index       (round.round),
+    .round_coast       (|round.coast),
+    .issue_valid       (u_regs.issue_valid),
+    .issue_op          (u_regs.command),
+    .issue_channel     (u_regs.page_index)
 );
