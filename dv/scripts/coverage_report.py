@@ -70,9 +70,12 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--covers", action="store_true",
                         help="list every cover property and covergroup bin, and fail on any not hit")
+    parser.add_argument("--known-misses",
+                        help="cover points that no CI run reaches yet, each with its reason")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
+    known = read_known_misses(args.known_misses) if args.known_misses else {}
     built = set(pathlib.Path(args.built).read_text().split())
     expected = [n for n in pathlib.Path(args.expected).read_text().split()]
 
@@ -128,12 +131,20 @@ def main():
     print()
     cover_total = sum(len(v) for v in covers.values())
     cover_hit = sum(1 for v in covers.values() for c in v.values() if c)
+    known_missed = 0
     print(f"cover points: {cover_hit} of {cover_total} hit")
     if args.covers:
         for name in sorted(covers):
             for label, count in sorted(covers[name].items(), key=lambda i: int(i[0].split()[0])):
                 number, _, where = label.partition(" ")
-                print(f"  {'hit ' if count else 'MISS'} {name}:{number} {where} {count}")
+                verdict = "hit " if count else "MISS"
+                if not count and where in known:
+                    verdict = "MISS (known issue)"
+                    known_missed += 1
+                print(f"  {verdict} {name}:{number} {where} {count}")
+        seen = {label.partition(" ")[2] for v in covers.values() for label in v}
+        for where in sorted(set(known) - seen):
+            print(f"  listed as a known miss but not in the data: {where}")
 
     # Write the uncovered lines and arms for the owners
     with open(args.gaps, "w") as gaps:
@@ -147,13 +158,29 @@ def main():
     line_rate = 100.0 * totals[0] / totals[1] if totals[1] else 0.0
     arm_rate = 100.0 * totals[2] / totals[3] if totals[3] else 0.0
     below = line_rate < args.target or arm_rate < args.target
-    covers_missed = args.covers and cover_hit < cover_total
+    covers_missed = args.covers and cover_hit + known_missed < cover_total
     verdict = "FAIL" if below or missing or covers_missed else "PASS"
     detail = f", {len(missing)} RTL files not built" if missing else ""
-    detail += f", {cover_total - cover_hit} cover points missed" if covers_missed else ""
+    if covers_missed:
+        detail += f", {cover_total - cover_hit - known_missed} cover points missed"
+    if args.covers and known_missed:
+        detail += f", {known_missed} cover points missed as listed known issues"
     print(f"\ncoverage {verdict}: lines {line_rate:.1f}%, branches {arm_rate:.1f}%, "
           f"target {args.target:.0f}% for each{detail}")
     return 1 if verdict == "FAIL" else 0
+
+
+def read_known_misses(path):
+    """Return {cover point: reason} from the list of known misses."""
+    known = {}
+    for text in pathlib.Path(path).read_text().splitlines():
+        text = text.strip()
+        if text and not text.startswith("#"):
+            name, _, reason = text.partition(" ")
+            if not reason.strip():
+                raise SystemExit(f"coverage: known miss {name} has no reason")
+            known[name] = reason.strip()
+    return known
 
 
 def cover_label(fields, line):

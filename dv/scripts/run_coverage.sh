@@ -59,4 +59,5 @@ grep -hE '^rtl/.*\.sv$' rtl/bbp_files.f rtl/bbp_sva.f | sort -u >"$out/expected.
 
 # Report per file and every cover point, and compare with the target
 python3 dv/scripts/coverage_report.py "$out/merged.dat" dv/coverage/exclusions.txt \
-  --built "$out/built.txt" --expected "$out/expected.txt" --gaps "$out/gaps.txt" --covers
+  --built "$out/built.txt" --expected "$out/expected.txt" --gaps "$out/gaps.txt" --covers \
+  --known-misses dv/coverage/known_misses.txt
