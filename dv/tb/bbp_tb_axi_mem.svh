@@ -228,6 +228,22 @@ class axi_mem;
       // Draw the next ready values
       vif.awready = $urandom_range(99) >= aw_stall_pct;
       vif.wready  = $urandom_range(99) >= w_stall_pct;
+
+      // Sleep while nothing is offered or owed, then draw the ready values again on the falling
+      // edge after a valid rises, as the loop would have done on that edge
+      if (idle()) begin
+        @(posedge vif.awvalid or posedge vif.wvalid);
+        @(negedge vif.clk);
+        vif.awready = $urandom_range(99) >= aw_stall_pct;
+        vif.wready  = $urandom_range(99) >= w_stall_pct;
+      end
     end
   endtask
+
+  // Tell whether no transfer is offered, queued or waiting for its response
+  function bit idle();
+    return !reset_hold && vif.awvalid !== 1'b1 && vif.wvalid !== 1'b1 && vif.bvalid !== 1'b1 &&
+        !aw_pending && !w_pending && aw_queue.size() == 0 && w_queue.size() == 0 &&
+        b_queue.size() == 0;
+  endfunction
 endclass

@@ -508,9 +508,11 @@
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
   endtask
 
-  // Spread channels over slices and rounds
-  static function int unsigned spread_channel(int unsigned index);
-    return 9 * index;
+  // Spread channels over slices and rounds. The large build keeps the diagonal 9 * index for the
+  // first eight, and a smaller build wraps the slices while the rounds keep apart.
+  function int unsigned spread_channel(int unsigned index);
+    if (index >= CH_PER_SLICE) tb_log::fail($sformatf("no spread channel for signal %0d", index));
+    return CH_PER_SLICE * (index % env.num_slices) + index % CH_PER_SLICE;
   endfunction
 
   // Add one satellite per channel of a list of signals and start them all on one block
@@ -1180,14 +1182,16 @@
     string names[$] = '{"l1ca", "l1ca", "l1ca", "e1"};
     real rates[$] = '{500.0, -500.0, 0.0, 0.0};
     real cn0s[$] = '{55.0, 55.0, 50.0, 50.0};
-    real crossing_s = 12.0e-3;
     zero_channel_t zeros[$];
     int unsigned start_ovl[$];
     int unsigned list[$];
     longint start_block;
     real start_seconds;
     firmware::loop_profile_t ramp_profile;
-    int unsigned ms = env.duration_ms < 16 ? 16 : env.duration_ms;
+    int unsigned ms = env.duration_ms < 12 ? 12 : env.duration_ms;
+
+    // Cross zero halfway through the run, so the ramped words spend as long on either sign
+    real crossing_s = 0.5e-3 * real'(ms);
 
     signal_bring_up();
     tb_log::note("band 0 at zero IF");

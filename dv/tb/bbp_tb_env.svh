@@ -72,35 +72,59 @@ class tb_env;
 
   // Fail the test if it runs past its cycle budget
   task watchdog();
-    forever begin
-      @(posedge pins.clk);
-      if (pins.cycle >= watchdog_cycles) begin
-        tb_log::fail($sformatf("watchdog fired after %0d core cycles", pins.cycle));
-        tb_log::finish();
-      end
-    end
+    while (pins.cycle < watchdog_cycles) cycles(int'(watchdog_cycles - pins.cycle));
+    tb_log::fail($sformatf("watchdog fired after %0d core cycles", pins.cycle));
+    tb_log::finish();
   endtask
 
-  // Check that no ready output is high while the core has been in reset for a few cycles
+  // Check that no ready output is high while the core has been in reset for a few cycles. The
+  // check sleeps while the core is out of reset.
   task reset_port_check();
-    int unsigned low_cycles = 0;
     forever begin
-      @(negedge pins.clk);
-      low_cycles = pins.rst_n === 1'b0 ? low_cycles + 1 : 0;
-      if (low_cycles > 3) begin
-        tb_log::check(
-            axil.vif.awready !== 1'b1 && axil.vif.wready !== 1'b1 &&
-                      axil.vif.arready !== 1'b1 && axil.vif.bvalid !== 1'b1 &&
-                      axil.vif.rvalid !== 1'b1,
-            "AXI-Lite ready or valid high during core reset");
-        tb_log::check(mem.vif.awvalid !== 1'b1 && mem.vif.wvalid !== 1'b1,
-                      "DMA AWVALID or WVALID high during core reset");
+      int unsigned low_cycles = 0;
+      wait (pins.rst_n === 1'b0);
+      while (1'b1) begin
+        @(negedge pins.clk);
+        if (pins.rst_n !== 1'b0) break;
+        low_cycles++;
+        if (low_cycles > 3) begin
+          tb_log::check(
+              axil.vif.awready !== 1'b1 && axil.vif.wready !== 1'b1 &&
+                        axil.vif.arready !== 1'b1 && axil.vif.bvalid !== 1'b1 &&
+                        axil.vif.rvalid !== 1'b1,
+              "AXI-Lite ready or valid high during core reset");
+          tb_log::check(mem.vif.awvalid !== 1'b1 && mem.vif.wvalid !== 1'b1,
+                        "DMA AWVALID or WVALID high during core reset");
+        end
       end
     end
   endtask
 
+  // Core clock period, measured from two falling edges on first use
+  realtime core_period;
+
+  // Wait for a number of falling edges of the core clock. A long wait sleeps on one delay to a
+  // quarter period before its last edge, because waking on every edge costs more than the
+  // design's own evaluation on the small builds.
   task cycles(int unsigned count);
-    repeat (count) @(negedge pins.clk);
+    realtime first_edge;
+    if (count < 16) begin
+      repeat (count) @(negedge pins.clk);
+      return;
+    end
+
+    // Measure the period, or take one edge to start from
+    @(negedge pins.clk);
+    count--;
+    if (core_period == 0.0) begin
+      first_edge = $realtime;
+      @(negedge pins.clk);
+      count--;
+      core_period = $realtime - first_edge;
+    end
+
+    #(core_period * (real'(count) - 0.25));
+    @(negedge pins.clk);
   endtask
 
   // Estimate of the time index being popped now

@@ -33,6 +33,9 @@ class pin_monitor;
         pps_high_cycles.push_back(int'(pins.cycle - pps_rise));
       irq_level = pins.irq === 1'b1;
       pps_level = pins.pps_out === 1'b1;
+
+      // Sleep until a pin moves, because the next falling edge would find nothing new
+      @(pins.irq or pins.pps_out or pins.rst_n);
     end
   endtask
 

@@ -34,12 +34,12 @@ class rf_driver;
       @(negedge pins.clk_sample);
 
       // Drive mid-cycle so the rising edge sees settled pins
-      gen  = bbp_model_rf_index(model);
-      word = bbp_model_rf_next(model);
       if (!started) begin
+        gen = bbp_model_rf_index(model);
         edge_of_gen0 = longint'(pins.sample_edge) + 1 - gen;
         started = 1'b1;
       end
+      word = bbp_model_rf_next(model);
       for (int unsigned band = 0; band < num_bands; band++) begin
         pins.rf_i[band] <= word[8*band+4+:4];
         pins.rf_q[band] <= word[8*band+:4];
