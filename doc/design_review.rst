@@ -25,7 +25,7 @@ is not yet covered, the row says so, and the README's known-issues list carries 
      - Every replica group has its own BOC(6,1) sign bit, used in the BOC(6,1), time-multiplexed
        and CBOC modes.
      - ``tb_loop_targets`` (multipath bias on CBOC with TM6(0.5)); ``tb_slice`` (TM6 and CBOC
-       replicas against the reference); top-level case ``sig_e1_cboc``
+       replicas against the reference); top-level case ``sig_e1_cboc`` (two-band build)
    * - R2
      - A stopped channel restarted on a new satellite inherited the old shadow entry, the old loop
        and lock state and a queued dump of the old satellite, and there was no way to load the
@@ -84,7 +84,7 @@ is not yet covered, the row says so, and the README's known-issues list carries 
        refused.
      - ``tb_loop`` (secondary index waiting for its boundary, served and refused); ``tb_slice``
        (index set at a block boundary, in priming and on a short data overlay); top-level case
-       ``sec_index``
+       ``sec_index`` (one-band build)
    * - R9
      - Acquisition surfaces are far larger than the record FIFO, so the drop rule made the
        diagnostic mode impossible.
@@ -154,7 +154,7 @@ is not yet covered, the row says so, and the README's known-issues list carries 
      - Every ring word carries a mark of the break it holds, the replay raises the discontinuity
        bit on that sample, and the slice flags the integration that contains it.
      - ``tb_ring``, ``tb_slice``; top-level cases ``review_disc_flag`` and
-       ``corner_three_breaks`` (three breaks in one block)
+       ``corner_three_breaks`` (three breaks in one block, two-band build)
    * - S5
      - The lock state joined to a measurement depended on the round number and on how deep the
        loop queue was.

@@ -96,7 +96,7 @@ repository. A miss is stated as a miss.
 | Carrier phase jitter, coherent pilot PLL, B_PLL 10 Hz, 45 dB-Hz, 20,000 1-ms epochs | within 10% of formula (13) of the RTK tracking paper | 0.961 of formula (13) on the pilot prompt and 0.959 on the CBOC-matched prompt, CBOC with TM6(0.5), C/N0 taken at the prompt the PLL correlates | `make test-long` (`tb_loop_targets`) |
 | Cycle slips at 27 dB-Hz, 20,000 epochs | none | none on either prompt | as above |
 | DLL bias on CBOC with TM6(0.5), one 3 dB reflection at 12 delays, against the model's floating-point envelope | within 2 cm | worst 1.2 mm; the DLL's noise bandwidth measured 1.001 Hz against its 1 Hz design | `make test-long` (`tb_loop_targets`) |
-| E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,720 cycles (9.84 ms) in the unit bench, 3,623,457 cycles at the top level | `make test-units` (`tb_acq`), `make test-top` (case `acq_search`) |
+| E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,720 cycles (9.84 ms) in the unit bench, 3,623,457 cycles at the top level | `make test-units` (`tb_acq`), `make test-top-long` (case `acq_search`) |
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest) | `make test-long` (`long_acq`) |
