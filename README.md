@@ -145,6 +145,12 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   updates made). The model takes a full update only once the design has reported it or its record
   is checked, and reports as errors a command served by an update made before its write and a
   stop outside its window.
+- `cmd_random` fails on the two-band build (seed 7711) with one command timing error: the retune
+  of channel 12 at 7.86 ms is reported served at epoch 7, an update that the model had taken
+  before the write. The testbench tells the model of a command only after its write response, so
+  an update that the design passes on between the write and the response counts as earlier.
+  Whether that or the design is at fault has not been found. The same seed passed on the large
+  build, where `cmd_random_large` (long suite) now runs it.
 - The model is not told of late updates: the monitor ignores the hand-over's late bit, so a late
   update would show as a record mismatch. No case has made one.
 - The monitor keeps only each channel's latest reported update, which is enough because a
