@@ -1182,16 +1182,14 @@
     string names[$] = '{"l1ca", "l1ca", "l1ca", "e1"};
     real rates[$] = '{500.0, -500.0, 0.0, 0.0};
     real cn0s[$] = '{55.0, 55.0, 50.0, 50.0};
+    real crossing_s = 12.0e-3;
     zero_channel_t zeros[$];
     int unsigned start_ovl[$];
     int unsigned list[$];
     longint start_block;
     real start_seconds;
     firmware::loop_profile_t ramp_profile;
-    int unsigned ms = env.duration_ms < 12 ? 12 : env.duration_ms;
-
-    // Cross zero halfway through the run, so the ramped words spend as long on either sign
-    real crossing_s = 0.5e-3 * real'(ms);
+    int unsigned ms = env.duration_ms < 16 ? 16 : env.duration_ms;
 
     signal_bring_up();
     tb_log::note("band 0 at zero IF");
