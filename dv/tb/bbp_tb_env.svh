@@ -104,8 +104,7 @@ class tb_env;
   realtime core_period;
 
   // Wait for a number of falling edges of the core clock. A long wait sleeps on one delay to a
-  // quarter period before its last edge, because waking on every edge costs more than the
-  // design's own evaluation on the small builds.
+  // quarter period before its last edge, so that the thread does not wake on every edge.
   task cycles(int unsigned count);
     realtime first_edge;
     if (count < 16) begin
