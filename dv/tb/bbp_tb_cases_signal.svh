@@ -508,9 +508,11 @@
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
   endtask
 
-  // Spread channels over slices and rounds
-  static function int unsigned spread_channel(int unsigned index);
-    return 9 * index;
+  // Spread channels over slices and rounds. The large build keeps the diagonal 9 * index for the
+  // first eight, and a smaller build wraps the slices while the rounds keep apart.
+  function int unsigned spread_channel(int unsigned index);
+    if (index >= CH_PER_SLICE) tb_log::fail($sformatf("no spread channel for signal %0d", index));
+    return CH_PER_SLICE * (index % env.num_slices) + index % CH_PER_SLICE;
   endfunction
 
   // Add one satellite per channel of a list of signals and start them all on one block

@@ -118,7 +118,7 @@ repository. A miss is stated as a miss.
 | Carrier phase jitter, coherent pilot PLL, B_PLL 10 Hz, 45 dB-Hz, 20,000 1-ms epochs | within 10% of formula (13) of the RTK tracking paper | 0.961 of formula (13) on the pilot prompt and 0.959 on the CBOC-matched prompt, CBOC with TM6(0.5), C/N0 taken at the prompt the PLL correlates | `make test-long` (`tb_loop_targets`) |
 | Cycle slips at 27 dB-Hz, 20,000 epochs | none | none on either prompt | as above |
 | DLL bias on CBOC with TM6(0.5), one 3 dB reflection at 12 delays, against the model's floating-point envelope | within 2 cm | worst 1.2 mm; the DLL's noise bandwidth measured 1.001 Hz against its 1 Hz design | `make test-long` (`tb_loop_targets`) |
-| E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,720 cycles (9.84 ms) in the unit bench, 3,623,457 cycles at the top level | `make test-units` (`tb_acq`), `make test-top` (case `acq_search`) |
+| E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,720 cycles (9.84 ms) in the unit bench, 3,623,457 cycles at the top level | `make test-units` (`tb_acq`), `make test-top-long` (case `acq_search`) |
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest) | `make test-long` (`long_acq`) |
@@ -172,6 +172,12 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   updates made). The model takes a full update only once the design has reported it or its record
   is checked, and reports as errors a command served by an update made before its write and a
   stop outside its window.
+- `cmd_random` fails on the two-band build (seed 7711) with one command timing error: the retune
+  of channel 12 at 7.86 ms is reported served at epoch 7, an update that the model had taken
+  before the write. The testbench tells the model of a command only after its write response, so
+  an update that the design passes on between the write and the response counts as earlier.
+  Whether that or the design is at fault has not been found. The same seed passed on the large
+  build, where `cmd_random_large` (long suite) now runs it.
 - The model is not told of late updates: the monitor ignores the hand-over's late bit, so a late
   update would show as a record mismatch. No case has made one.
 - The monitor keeps only each channel's latest reported update, which is enough because a
