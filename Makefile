@@ -17,7 +17,7 @@ UNIT_LISTS  = $(sort $(wildcard dv/units/*/tb_*.f))
 UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
 LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
 
-.PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr clean
+.PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr gate clean
 
 all: lint elab test
 
@@ -99,6 +99,10 @@ synth:
 
 pnr:
 	@bash syn/run_pnr.sh $(BUILD)/pnr
+
+# Run the netlist from make pnr from unknown state and through one top-level case
+gate:
+	@bash dv/gate/run_gate.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

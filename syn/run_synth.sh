@@ -1,47 +1,106 @@
 #!/usr/bin/env bash
-# Synthesis and timing of the large build
+# Hierarchical synthesis and timing of the large build
 set -euo pipefail
 
 out=${1:-build/synth}
-scope=${SYNTH_SCOPE:-units}
-units="acq slice fe ring sched code loop lock meas host"
-num_slices=$(sed -n 's/^-GNUM_SLICES=//p' rtl/bbp_large.f)
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 mkdir -p "$out"
+out=$(realpath "$out")
 
-# Synthesize the whole top when asked
-if [ "$scope" = top ]; then
-  echo "synth: large build as one top, results in $out/top"
-  exec bash syn/run_unit_timing.sh top "$out/top" large
-fi
-
-# Synthesize every unit on its own
-# One slice maps to about 60,000 cells, so the large build comes to over a million, more than
-# one Yosys run can take in half an hour on three cores. Every unit is synthesized and timed
-# with its large-build parameters instead, and the total counts every slice. Acquisition is
-# synthesized whole and started first, because it takes the longest.
-echo "synth: large build unit by unit, because the whole top is too large for one run"
-status=0
-printf '%s\n' $units | xargs -P "${SYNTH_JOBS:-3}" -I{} bash -c \
-  'echo "synth: {} started"
-   bash syn/run_unit_timing.sh {} "$0/{}" large >"$0/{}.out" 2>&1 || failed=1
-   tail -n 1 "$0/{}.out"
-   exit ${failed:-0}' "$out" || status=1
-
-# Summarize
-echo "synth: summary at the slow corner, slack in ps after buffering and as synthesized"
-printf 'synth: %-12s %8s %9s %9s %12s\n' unit cells worst register unbuffered
-total=0
-for unit in $units; do
-  cells=$(awk '$NF == "cells" {print $1; exit}' "$out/$unit/stat.txt" 2>/dev/null || true)
-  slack=$(awk '/^worst slack/ {print $NF; exit}' "$out/$unit/sta.log" 2>/dev/null || true)
-  reg_slack=$(awk '/^register slack/ {print $NF; exit}' "$out/$unit/sta.log" 2>/dev/null || true)
-  raw_slack=$(awk '/^synthesized slack/ {print $NF; exit}' "$out/$unit/sta.log" 2>/dev/null || true)
-  printf 'synth: %-12s %8s %9s %9s %12s\n' "$unit" "${cells:-none}" "${slack:-none}" \
-    "${reg_slack:-none}" "${raw_slack:-none}"
-  copies=1
-  [ "$unit" = slice ] && copies=$num_slices
-  total=$((total + copies * ${cells:-0}))
+# Unpack the slow-corner RVT libraries once
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+lib_cache=/tmp/bbp_asap7_lib
+mkdir -p "$lib_cache"
+libs=""
+for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
+  lib=$lib_cache/asap7sc7p5t_$group.lib
+  if [ ! -s "$lib" ]; then
+    zcat "$lib_dir/asap7sc7p5t_$group.lib.gz" >"$lib.$$.tmp"
+    mv "$lib.$$.tmp" "$lib"
+  fi
+  libs="$libs $lib"
 done
-echo "synth: about $total cells in all, with $num_slices slices"
-[ $status -eq 0 ] || echo "synth: some units did not finish"
-exit $status
+export SYNTH_LIBS=${libs# }
+export SYNTH_MACRO_LIBS="$(ls "$lib_dir"/fake*.lib | tr '\n' ' ')"
+export SYNTH_PERIOD=2715 SYNTH_OUT=$out STA_OUT=$out SDC_FILE=$(pwd)/syn/constraints.sdc
+
+# Swap the RAM models for the macro wrappers
+{
+  grep '^-G' rtl/bbp_large.f
+  sed 's|^rtl/lib/bbp_ram_|syn/lib/bbp_ram_|' rtl/bbp_files.f
+} >"$out/files.f"
+export SYNTH_FILE_LIST=$out/files.f
+
+# Elaborate once and find the unit boundaries
+echo "synth: elaborating the large build with its hierarchy, log in $out/elab.log"
+TMPDIR=/tmp yosys -q -l "$out/elab.log" -y syn/elab_units.py >/dev/null
+grep '^elab:' "$out/elab.log"
+export SYNTH_RTLIL=$out/design.il
+
+# Synthesize every distinct unit once, the largest first
+# The slices differ only in their index, so slice 0 stands for all of them and the top connects
+# each slice's own elements to its element 0.
+python3 - "$out/units.json" >"$out/units.txt" <<'PY'
+import json, re, sys
+top = json.load(open(sys.argv[1]))["modules"]["bbp_top"]["cells"]
+first = {}
+for name in sorted(top, key=lambda n: [int(t) if t.isdigit() else t for t in re.split(r"(\d+)", n)]):
+    first.setdefault(top[name]["type"].split("$")[0], top[name]["type"])
+for definition in sorted(first, key=lambda d: d != "bbp_acq"):
+    print(definition, first[definition])
+PY
+synthesize() {
+  local definition=$1 module=$2 start
+  mkdir -p "$out/$definition"
+  if [ -n "${SYNTH_REUSE:-}" ] && [ -s "$out/$definition/netlist.v" ]; then
+    echo "synth: $definition reusing its netlist"
+    return 0
+  fi
+  echo "synth: $definition started"
+  start=$(date +%s)
+  SYNTH_OUT=$out/$definition SYNTH_MODULE=$module SYNTH_NAME=$definition TMPDIR=/tmp \
+    timeout "${SYNTH_TIMEOUT:-7200}" yosys -q -l "$out/$definition/synth.log" -c syn/synth.tcl \
+    >/dev/null || {
+    echo "synth: $definition FAILED after $(($(date +%s) - start)) s"
+    return 1
+  }
+  echo "synth: $definition synthesized in $(($(date +%s) - start)) s"
+}
+export -f synthesize
+export out
+xargs -P "${SYNTH_JOBS:-2}" -L 1 bash -c 'synthesize "$0" "$1"' <"$out/units.txt"
+
+# Connect the units under the top
+python3 syn/bind_top.py "$out/units.json" "$out"
+
+# Time the whole top
+echo "synth: static timing of the whole top, log in $out/sta.log"
+TMPDIR=/tmp timeout "${STA_TIMEOUT:-7200}" sta -no_init -exit syn/sta_top.tcl >"$out/sta.log" 2>&1 || {
+  echo "synth: static timing FAILED"
+  tail -n 20 "$out/sta.log"
+  exit 1
+}
+grep -q '^sta: done' "$out/sta.log" || {
+  echo "synth: timing report incomplete"
+  exit 1
+}
+
+# Count cells, flops and macros per unit
+echo "synth: large build at the slow corner, $SYNTH_PERIOD ps core clock"
+printf 'synth: %-14s %6s %9s %8s %7s\n' unit copies cells flops macros
+awk '/^unit/ {print $2, NF - 2}' "$out/boundaries.txt" | {
+  total_cells=0 total_flops=0 total_macros=0
+  while read -r definition copies; do
+    stat=$out/$definition/stat.txt
+    cells=$(awk '$NF == "cells" {print $1; exit}' "$stat")
+    flops=$(awk '$NF ~ /^(DFF|ASYNC_DFF|DHL|DLL)/ {n += $1} END {print n + 0}' "$stat")
+    macros=$(awk '$NF ~ /^fake/ {n += $1} END {print n + 0}' "$stat")
+    printf 'synth: %-14s %6d %9d %8d %7d\n' "$definition" "$copies" "$cells" "$flops" "$macros"
+    total_cells=$((total_cells + copies * cells))
+    total_flops=$((total_flops + copies * flops))
+    total_macros=$((total_macros + copies * macros))
+  done
+  printf 'synth: %-14s %6s %9d %8d %7d\n' total "" "$total_cells" "$total_flops" "$total_macros"
+}
+grep -E '^(sta:|clock|all paths|ports|boundary|tns)' "$out/sta.log"

@@ -17,14 +17,19 @@ read_liberty -overwrite -setattr liberty_cell -lib {*}$libs {*}$macro_libs
 # A unit is cut out of the kept hierarchy. The whole top is elaborated flat instead, because
 # several units drive their own element of a shared interface array, and flattening kept
 # hierarchy turns those elements into x.
-set slang_args [list -D SYNTHESIS --ignore-assertions --top bbp_top -f $::env(SYNTH_FILE_LIST)]
-if { $unit ne "bbp_top" } {
-  lappend slang_args --keep-hierarchy
+# A hierarchical run reads the design that syn/elab_units.py elaborated once for every unit.
+if { [info exists ::env(SYNTH_RTLIL)] } {
+  read_rtlil $::env(SYNTH_RTLIL)
+} else {
+  set slang_args [list -D SYNTHESIS --ignore-assertions --top bbp_top -f $::env(SYNTH_FILE_LIST)]
+  if { $unit ne "bbp_top" } {
+    lappend slang_args --keep-hierarchy
+  }
+  foreach lib $macro_libs {
+    lappend slang_args --blackboxed-module [file rootname [file tail $lib]]
+  }
+  read_slang {*}$slang_args
 }
-foreach lib $macro_libs {
-  lappend slang_args --blackboxed-module [file rootname [file tail $lib]]
-}
-read_slang {*}$slang_args
 setattr -unset init
 
 # Keep only the requested unit

@@ -1,0 +1,101 @@
+# Setup timing of the large build as one design at the slow corner
+
+set out $::env(STA_OUT)
+
+# Load the cells, the unit netlists and the top
+foreach lib [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS)] {
+  read_liberty $lib
+}
+set units [dict create]
+set pairs [list]
+set file [open $out/boundaries.txt]
+foreach line [split [read $file] "\n"] {
+  switch [lindex $line 0] {
+    unit { dict set units [lindex $line 1] [lrange $line 2 end] }
+    pair { lappend pairs [lrange $line 1 2] }
+  }
+}
+close $file
+foreach unit [dict keys $units] {
+  read_verilog $out/$unit/netlist.v
+}
+read_verilog $out/top.v
+link_design bbp_top
+read_sdc $::env(SDC_FILE)
+
+# Leave out the reset trees
+# Before placement each reset is one unbuffered net with a load on every register, so only data
+# paths are timed here. The flow buffers and times the resets after placement.
+set_false_path -from [get_ports {rst_n rst_sample_n}]
+set_false_path -through [get_nets {core_rst_n sample_rst_n}]
+
+# Report the worst path of a set with its logic depth
+proc report_worst { label args } {
+  set paths [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$args]
+  if { [llength $paths] == 0 } {
+    puts [format "%-40s no paths" $label]
+    return
+  }
+  set path [lindex $paths 0]
+  set depth 0
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if { ![get_property $pin is_port] && [get_property $pin direction] eq "output" } {
+      incr depth
+    }
+  }
+  puts [format "%-40s %9.1f ps depth %2d %s -> %s" $label [get_property $path slack] $depth \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+# Time every clock
+puts "sta: worst setup slack per clock"
+foreach clock {clk clk_sample} {
+  set registers [all_registers -clock $clock -data_pins]
+  report_worst "clock $clock" -to $registers
+}
+report_worst "all paths"
+report_tns -digits 1
+set failing [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+  -slack_max 0]
+puts "sta: [llength $failing] failing endpoints"
+
+# Time every port group
+puts "sta: worst setup slack per port group"
+foreach group {s_axil m_axi rf irq pps_out time_mark_in} {
+  set inputs [get_ports -quiet ${group}* -filter "direction == input"]
+  set outputs [get_ports -quiet ${group}* -filter "direction == output"]
+  if { [llength $inputs] > 0 } {
+    report_worst "ports $group in" -from $inputs
+  }
+  if { [llength $outputs] > 0 } {
+    report_worst "ports $group out" -to $outputs
+  }
+}
+
+# Time every boundary between two units
+puts "sta: worst setup slack per unit boundary"
+# Instance names hold brackets, so they are matched by name rather than by pattern.
+proc unit_pins { instances direction } {
+  set pins [list]
+  foreach cell [get_cells *] {
+    if { [lsearch -exact $instances [get_full_name $cell]] >= 0 } {
+      lappend pins {*}[get_pins -of_objects $cell -filter "direction == $direction"]
+    }
+  }
+  return $pins
+}
+foreach pair $pairs {
+  lassign $pair from to
+  if { $from eq "bbp_rst_sync" } {
+    continue
+  }
+  report_worst "boundary $from -> $to" \
+    -through [unit_pins [dict get $units $from] output] \
+    -through [unit_pins [dict get $units $to] input]
+}
+
+# Keep the worst paths in full
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} \
+  -digits 1 > $out/paths.txt
+puts "sta: done"
