@@ -48,26 +48,22 @@ else
   done
 fi
 
-# Map the cells to plain logic for Verilator
-# Verilator does not take the kit's UDP cell models, so Yosys reads the cell functions from
-# Liberty, flattens the netlist and writes it as logic under the name bbp_top_gate.
-echo "gate: flattening the netlist for Verilator, log in $out/flatten.log"
-libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_*.lib* | grep -v -e FAKE)
-macro_libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/fake*.lib)
-lib_args=""
-for lib in $libs; do
-  lib_args="$lib_args read_liberty -ignore_miss_func $lib;"
+# Write the cells as plain logic for Verilator
+# Verilator does not take the kit's UDP cell models, so Yosys writes each cell from its Liberty
+# function. The cells are kept as modules, because inlining 600,000 of them takes Verilator far
+# more memory than the machine has.
+echo "gate: writing cell models for Verilator, log in $out/cells.log"
+read_libs=""
+for lib in $(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_*.lib* | grep -v FAKE); do
+  read_libs="$read_libs read_liberty -ignore_miss_func $lib;"
 done
-for lib in $macro_libs; do
-  lib_args="$lib_args read_liberty -lib $lib;"
-done
-if ! TMPDIR=/tmp timeout 3600 yosys -q -l "$out/flatten.log" -p "$lib_args read_verilog $netlist;
-    hierarchy -top bbp_top; flatten; rename bbp_top bbp_top_gate; opt_clean;
-    write_verilog -noattr -selected $out/bbp_top_gate.v" >/dev/null 2>&1; then
-  echo "gate: FAIL netlist could not be flattened"
-  tail -n 5 "$out/flatten.log"
+if ! TMPDIR=/tmp yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" \
+    >/dev/null 2>&1; then
+  echo "gate: FAIL cell models could not be written"
   exit 1
 fi
+sed -i 's|^\(module .*);\)$|\1 /*verilator no_inline_module*/|' "$out/cells.v"
+sed 's/^module bbp_top(/module bbp_top_gate(/' "$netlist" >"$out/bbp_top_gate.v"
 
 # Run one top-level case on the netlist, with an RTL copy for the monitored links
 sed 's/^module bbp_top$/module bbp_top_rtl/' rtl/top/bbp_top.sv >"$out/bbp_top_rtl.sv"
@@ -76,6 +72,7 @@ sed 's/^module bbp_top$/module bbp_top_rtl/' rtl/top/bbp_top.sv >"$out/bbp_top_r
   sed "s|^rtl/top/bbp_top.sv|$out/bbp_top_rtl.sv|" rtl/bbp_files.f
   echo "dv/gate/bbp_gate_top.sv"
   echo "$out/bbp_top_gate.v"
+  echo "$out/cells.v"
   printf '%s\n' $rams
 } >"$out/bbp_small.f"
 echo "gate: case $case_name on the netlist"

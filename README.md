@@ -62,8 +62,9 @@ keeps the review of the architecture.
 | `make mutants` | the mutant table run against each unit's own testbench |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
 | `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each |
-| `make synth` | Yosys synthesis and timing of the large build unit by unit, acquisition whole |
+| `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenSTA timing of the whole top at the slow corner (outside CI) |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
+| `make gate` | the netlist from `make pnr` started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
 
 CI runs `.ci/run`, which installs the Debian packages it uses and then runs `make lint` and
 `make elab`, then `make test` and `make mutants` with `make formal` and `make coverage` running
