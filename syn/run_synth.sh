@@ -34,8 +34,8 @@ export SYNTH_FILE_LIST=$out/files.f
 
 # Elaborate once and find the unit boundaries
 echo "synth: elaborating the large build with its hierarchy, log in $out/elab.log"
-TMPDIR=/tmp yosys -q -l "$out/elab.log" -y syn/elab_units.py >/dev/null
-grep '^elab:' "$out/elab.log"
+TMPDIR=/tmp yosys -q -l "$out/elab.log" -y syn/elab_units.py >"$out/elab.out" 2>&1
+grep '^elab:' "$out/elab.out"
 export SYNTH_RTLIL=$out/design.il
 
 # Synthesize every distinct unit once, the largest first

@@ -27,7 +27,7 @@ read_sdc $::env(SDC_FILE)
 # Before placement each reset is one unbuffered net with a load on every register, so only data
 # paths are timed here. The flow buffers and times the resets after placement.
 set_false_path -from [get_ports {rst_n rst_sample_n}]
-set_false_path -through [get_nets {core_rst_n sample_rst_n}]
+set_false_path -from [get_cells {u_core_rst_sync/* u_sample_rst_sync/*}]
 
 # Report the worst path of a set with its logic depth
 proc report_worst { label args } {
@@ -74,25 +74,32 @@ foreach group {s_axil m_axi rf irq pps_out time_mark_in} {
 }
 
 # Time every boundary between two units
+# Register pins are sorted by the unit that holds them, found from the first name in their path.
 puts "sta: worst setup slack per unit boundary"
-# Instance names hold brackets, so they are matched by name rather than by pattern.
-proc unit_pins { instances direction } {
-  set pins [list]
-  foreach cell [get_cells *] {
-    if { [lsearch -exact $instances [get_full_name $cell]] >= 0 } {
-      lappend pins {*}[get_pins -of_objects $cell -filter "direction == $direction"]
+set unit_of [dict create]
+dict for {unit instances} $units {
+  foreach instance $instances {
+    dict set unit_of $instance $unit
+  }
+}
+set clock_pins [dict create]
+set data_pins [dict create]
+foreach {kind pins} [list clock_pins [all_registers -clock_pins] data_pins [all_registers -data_pins]] {
+  foreach pin $pins {
+    set instance [lindex [split [get_full_name $pin] /] 0]
+    if { [dict exists $unit_of $instance] } {
+      dict lappend $kind [dict get $unit_of $instance] $pin
     }
   }
-  return $pins
 }
 foreach pair $pairs {
   lassign $pair from to
-  if { $from eq "bbp_rst_sync" } {
+  if { $from eq "bbp_rst_sync" || ![dict exists $clock_pins $from] ||
+       ![dict exists $data_pins $to] } {
     continue
   }
-  report_worst "boundary $from -> $to" \
-    -through [unit_pins [dict get $units $from] output] \
-    -through [unit_pins [dict get $units $to] input]
+  report_worst "boundary $from -> $to" -from [dict get $clock_pins $from] \
+    -to [dict get $data_pins $to]
 }
 
 # Keep the worst paths in full
