@@ -109,6 +109,8 @@ repository. A miss is stated as a miss.
 | Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
 | Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +831 ps, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +78 ps, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
 | Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
+| Large build synthesized unit by unit with the hierarchy kept and timed as one top, ASAP7 slow corner, no wires and no buffering, resets left out | no negative setup slack | 1,518,522 cells, 179,457 flops, 168 macros, the 16 slices from one slice netlist; core clock -8,995.2 ps with 5,445 failing endpoints, the worst from the loop queue's grant index to its dump write register (depth 11); sample clock +14,646.4 ps; ports +1,072.3 ps at worst (`m_axi` inputs); every unit boundary met but host to scheduler (-38.1 ps, depth 10) and measurement to lock (-971.7 ps, depth 5); missed | `make synth` |
+| Small build netlist from `make pnr`, started from unknown values in Icarus, each reset held for one cycle of its clock, together and one at a time | every output known after reset | every ready, valid and response output known, and ready and valid low from the first edge in reset, `irq`, `pps_out` and `s_axil_rdata` known; `m_axi_awaddr` bits 4 and up, `m_axi_awlen`, `m_axi_awcache`, `m_axi_awprot`, `m_axi_wdata` and `m_axi_wlast` unknown after every reset; missed | `make gate` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
 signal the coherent PLL correlates. Read as the total CBOC signal C/N0 instead, the pilot-prompt
@@ -173,7 +175,8 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   edges and pins by name on the left and right edges. Detailed placement, clock tree synthesis,
   routing and the fast corner have not been run. The timed netlist predates the mapping of a
   4,992-bit FFT delay line to one macro, so those bits were flops in that run.
-- The large build was synthesized unit by unit, not whole.
+- `make synth` times the 16 slices of the large build from the netlist of slice 0, because the
+  slices differ only in the constant of their index.
 - The drained-block order and bound proof (`loop_done`) is bounded to depth 30. An unbounded
   attempt with 43 helper invariants closed neither with k-induction nor with PDR in 10 minutes,
   because both bounds are waiting times that need an exact measure of the work left.
@@ -182,3 +185,16 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   are the longest part.
 - The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
   must be stored repeated to the pilot length.
+- The large build timed as one top misses the core clock by 8,995 ps with 5,445 failing
+  endpoints. The timing is taken as synthesized, before any buffering. The worst path starts at
+  the loop queue's grant index, whose register drives 7,793 loads and takes 7,753 ps alone. The
+  whole top has not been timed after buffering.
+- The host to scheduler (-38.1 ps) and measurement to lock (-971.7 ps) boundaries fail as
+  synthesized.
+- After a reset from unknown state the AXI master's address and write payload outputs
+  (`m_axi_awaddr` bits 4 and up, `m_axi_awlen`, `m_axi_awcache`, `m_axi_awprot`, `m_axi_wdata`,
+  `m_axi_wlast`) stay unknown while `m_axi_awvalid` and `m_axi_wvalid` are low, so `make gate`
+  fails.
+- The top-level case on the netlist in `make gate` has not been run. Verilator took 1.2 GB for a
+  63,000-cell netlist, so the 590,855-cell small build needs about 11 GB, which the machine did
+  not have free beside the layout run.
