@@ -25,9 +25,6 @@ groups = defaultdict(list)
 for name, cell in instances:
     groups[cell["type"].split("$")[0]].append(name)
 reference = {definition: top["cells"][names[0]]["type"] for definition, names in groups.items()}
-with open(f"{out_dir}/units.txt", "w") as file:
-    for definition, names in groups.items():
-        file.write(f"{definition} {reference[definition]} {len(names)}\n")
 
 
 # Find the bits that a module with logic reads or drives

@@ -33,6 +33,7 @@ for module in list(design.modules_.values()):
             module.remove(cell)
             removed += 1
 print(f"elab: {removed} x drivers removed")
+
 # Write the design without the macro boxes, which each synthesis reads from Liberty
 run("delete =A:blackbox")
 run(f"write_rtlil {out}/design.il")
