@@ -35,7 +35,7 @@ export OBJCACHE = ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr clean FORCE
+.PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr gate clean FORCE
 
 all: lint elab test
 
@@ -152,6 +152,10 @@ layout-all:
 	@status=0; for unit in $(LAYOUT_UNITS); do \
 	  bash syn/run_layout.sh $$unit $(BUILD)/layout/$$unit || status=1; \
 	done; exit $$status
+
+# Run the netlist from make pnr from unknown state and through one top-level case
+gate:
+	@bash dv/gate/run_gate.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
