@@ -3051,11 +3051,18 @@ block is no longer at least two blocks ahead, the grid points in between are ski
 flag.
 
 Every slice captures a snapshot of each of its eight channels, active or not, at sample T of its
-round, and offers it with ``valid`` and ``snap`` held until ``ready``. The unit takes at most one
-snapshot per cycle, in round-robin order over the slices, so a slice waits at most ``NUM_SLICES``
-cycles. Each channel must deliver exactly one snapshot per latch. ``armed`` falls in the cycle after
-the last of the 8 x ``NUM_SLICES`` snapshots has been taken, and ``ready`` is low while ``armed`` is
-low.
+round, and offers it with ``valid`` and ``snap`` held until ``ready``. While a latch is armed, the
+unit picks in every cycle the next slice after the last one granted, in round-robin order, among
+the slices whose ``valid`` is high and whose ``ready`` is low, and raises that slice's ``ready`` in
+the following cycle from a register. A snapshot is taken in a cycle in which ``valid[s]`` and
+``ready[s]`` are both high, so at most one is taken per cycle and no slice sees ``ready`` in two
+cycles in a row. A slice that raises ``valid`` in cycle t sees ``ready`` by cycle t +
+``NUM_SLICES`` at the latest. The unit grants no more slices than it has snapshots left to take,
+and ``ready`` is never a function of ``valid`` in the same cycle.
+
+Each channel must deliver exactly one snapshot per latch. ``armed`` falls in the cycle after the
+last of the 8 x ``NUM_SLICES`` snapshots has been taken. ``ready`` is low while ``armed`` is low
+and in every cycle in which ``rst_n`` is low.
 
 Clearing ``ENABLE`` stops further arming. A latch that is already armed is completed and its set is
 emitted.

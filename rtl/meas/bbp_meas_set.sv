@@ -74,10 +74,16 @@ module bbp_meas_set
 
   // Collection
   logic       [   SLICE_PICK_W-1:0]            last_slice_q;
+  logic       [     NUM_SLICES-1:0]            candidates;
+  logic                                        grant_room;
   logic                                        pick_valid;
   logic       [   SLICE_PICK_W-1:0]            pick;
+  logic       [     NUM_SLICES-1:0]            grant_next;
+  logic       [     NUM_SLICES-1:0]            grant_q;
+  logic       [   SLICE_PICK_W-1:0]            grant_index_q;
   logic                                        snap_take;
-  snapshot_t                                   snap_in;
+  logic                                        snap_take_q;
+  snapshot_t                                   snap_in_q;
   logic       [        COUNT_W-1:0]            taken_q;
   logic       [        COUNT_W-1:0]            active_count_q;
   logic       [   NUM_CHANNELS-1:0]            active_q;
@@ -121,9 +127,13 @@ module bbp_meas_set
   end
 
   // Restoring division step of the block distance by the period
-  assign rem_shift = {rem_q[REM_W-2:0], dividend_q[BLOCK_W-1]};
+  assign rem_shift  = {rem_q[REM_W-2:0], dividend_q[BLOCK_W-1]};
 
-  // Pick snapshots round robin after the last slice taken
+  // Pick the next slice after the last grant for the following cycle. The room check counts the
+  // grant now on ready, so the set never grants more slices than it has snapshots left to take.
+  assign candidates = latch.valid & ~grant_q;
+  assign grant_room = (taken_q + COUNT_W'(|grant_q)) < COUNT_W'(NUM_CHANNELS);
+
   always_comb begin
     int unsigned candidate;
     pick_valid = 1'b0;
@@ -133,20 +143,69 @@ module bbp_meas_set
       if (candidate >= NUM_SLICES) begin
         candidate = candidate - NUM_SLICES;
       end
-      if (!pick_valid && latch.valid[candidate]) begin
+      if (!pick_valid && candidates[candidate]) begin
         pick_valid = 1'b1;
         pick = SLICE_PICK_W'(candidate);
       end
     end
   end
 
-  assign snap_take = (state_q == M_ARMED) && pick_valid;
-  assign snap_in   = latch.snap[pick];
-
   always_comb begin
-    latch.ready = '0;
-    if (state_q == M_ARMED) begin
-      latch.ready[pick] = pick_valid;
+    grant_next = '0;
+    if ((state_q == M_ARMED) && pick_valid && grant_room) begin
+      grant_next[pick] = 1'b1;
+    end
+  end
+
+  // Register the grant, so ready never depends on valid in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_q       <= '0;
+      grant_index_q <= '0;
+      last_slice_q  <= SLICE_PICK_W'(NUM_SLICES - 1);
+    end else begin
+      grant_q <= grant_next;
+      if (|grant_next) begin
+        grant_index_q <= pick;
+        last_slice_q  <= pick;
+      end
+    end
+  end
+
+  assign snap_take   = (state_q == M_ARMED) && |(grant_q & latch.valid);
+  assign latch.ready = rst_n ? grant_q : '0;
+
+  // Register the taken snapshot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_take_q <= 1'b0;
+    end else begin
+      snap_take_q <= snap_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snap_take) begin
+      snap_in_q <= latch.snap[grant_index_q];
+    end
+  end
+
+  // Count the taken snapshots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_count_q <= '0;
+      active_q       <= '0;
+      overrun_any_q  <= 1'b0;
+    end else if (state_q == M_TIME_ADD) begin
+      active_count_q <= '0;
+      active_q       <= '0;
+      overrun_any_q  <= 1'b0;
+    end else if (snap_take_q) begin
+      active_q[snap_in_q.channel[CHAN_INDEX_W-1:0]] <= snap_in_q.active;
+      if (snap_in_q.active) begin
+        active_count_q <= active_count_q + COUNT_W'(1);
+        overrun_any_q  <= overrun_any_q | snap_in_q.overrun;
+      end
     end
   end
 
@@ -163,11 +222,7 @@ module bbp_meas_set
       latch_time_q     <= '0;
       latch_block_q    <= '0;
       expected_block_q <= '0;
-      last_slice_q     <= SLICE_PICK_W'(NUM_SLICES - 1);
       taken_q          <= '0;
-      active_count_q   <= '0;
-      active_q         <= '0;
-      overrun_any_q    <= 1'b0;
       set_late_q       <= 1'b0;
       sequence_q       <= '0;
       index_q          <= '0;
@@ -226,30 +281,22 @@ module bbp_meas_set
           state_q <= M_TIME_ADD;
         end
         M_TIME_ADD: begin
-          latch_time_q   <= time_scaled_q + TIME_W'(offset_sample);
-          have_prev_q    <= 1'b1;
-          taken_q        <= '0;
-          active_count_q <= '0;
-          active_q       <= '0;
-          overrun_any_q  <= 1'b0;
-          state_q        <= M_ARMED;
+          latch_time_q <= time_scaled_q + TIME_W'(offset_sample);
+          have_prev_q  <= 1'b1;
+          taken_q      <= '0;
+          state_q      <= M_ARMED;
         end
         M_ARMED: begin
           if (snap_take) begin
-            last_slice_q <= pick;
             taken_q <= taken_q + COUNT_W'(1);
-            active_q[snap_in.channel[CHAN_INDEX_W-1:0]] <= snap_in.active;
-            if (snap_in.active) begin
-              active_count_q <= active_count_q + COUNT_W'(1);
-              overrun_any_q  <= overrun_any_q | snap_in.overrun;
-            end
             if (taken_q == COUNT_W'(NUM_CHANNELS - 1)) begin
               state_q <= M_WAIT_DONE;
             end
           end
         end
+        // Wait for the last snapshot to be counted before the header is built
         M_WAIT_DONE: begin
-          if (done_reached) begin
+          if (done_reached && !snap_take_q) begin
             beats_q[0]       <= header_beat;
             beat_q           <= '0;
             beat_last_q      <= '0;
@@ -316,9 +363,9 @@ module bbp_meas_set
   end
 
   // Keep snapshots by channel
-  assign ram_en   = snap_take || ((state_q == M_SCAN) && !index_q[CHAN_INDEX_W]);
-  assign ram_we   = snap_take;
-  assign ram_addr = snap_take ? snap_in.channel[CHAN_INDEX_W-1:0] : index_q[CHAN_INDEX_W-1:0];
+  assign ram_en   = snap_take_q || ((state_q == M_SCAN) && !index_q[CHAN_INDEX_W]);
+  assign ram_we   = snap_take_q;
+  assign ram_addr = snap_take_q ? snap_in_q.channel[CHAN_INDEX_W-1:0] : index_q[CHAN_INDEX_W-1:0];
 
   bbp_ram_sp #(
       .DEPTH(NUM_CHANNELS),
@@ -328,7 +375,7 @@ module bbp_meas_set
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
-      .wdata(snap_in),
+      .wdata(snap_in_q),
       .rdata(ram_rdata)
   );
 

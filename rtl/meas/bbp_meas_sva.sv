@@ -39,6 +39,15 @@ module bbp_meas_sva
   assert property (@(posedge clk) disable iff (!rst_n) (|snap_ready) |-> armed);
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    // Grant from a register, never twice in a row
+    assert property (@(posedge clk) disable iff (!rst_n) snap_ready[s] |-> $past(snap_valid[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) snap_ready[s] |=> !snap_ready[s]);
+
+    // Serve every offered snapshot within one turn of the slices
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     armed && snap_valid[s] && !snap_ready[s] |-> ##[1:NUM_SLICES] snap_ready[s]);
+
+    // Hold each offer until taken
     assert property (@(posedge clk) disable iff (!rst_n)
                      snap_valid[s] && !snap_ready[s] |=> snap_valid[s] && $stable(
         snap[s]

@@ -116,7 +116,7 @@ repository. A miss is stated as a miss.
 | Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission, the lock engine's drained-block hand-over and the band FIFO's order, no loss and reset behaviour (two entries); record FIFO order bounded to depth 10, drained-block order and bound to depth 30 | `make formal` |
 | Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
-| Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +1,191 ps after its input registers, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +51.7 ps, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
+| Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +1,191 ps after its input registers, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +1,012 ps after its snapshot grant register, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
 | Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
 | Measurement unit of the large build after clock tree synthesis, estimated wires, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 16,352 cells synthesized (21,299 placed), four macros, 4,007 um^2; setup -773 ps, all of it on the port-to-port path from `latch.valid` to `latch.ready`; hold +12.4 ps; routing not finished; missed | `make layout UNIT=meas` |
 
@@ -196,10 +196,11 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   one pick multiplexer) in a core of 97 um by 97 um with 4,778 pins. Its next run needs a lower
   `CORE_UTILIZATION`. Detailed routing, the final step and the sign-off report have not been run
   on any unit, and the other units have not been started.
-- The measurement unit picks a slice snapshot round robin from every `latch.valid` bit straight
-  to `latch.ready` (`bbp_meas_set`), 15 to 18 cells deep. The unit budget gives a port-to-port
-  path no share of the period, so it fails by 773 ps after clock tree synthesis. The pick must
-  start at a register for the unit to close.
+- The layout run above predates the registered snapshot grant. In that run the round-robin pick
+  went from every `latch.valid` bit straight to `latch.ready` (`bbp_meas_set`), 15 to 18 cells
+  deep, and failed by 773 ps after clock tree synthesis. `latch.ready` now comes from a register
+  and the picked snapshot is registered before the RAM write, but the unit has not been placed
+  again, so its new slack after clock tree synthesis is not measured.
 - The drained-block order and bound proof (`loop_done`) is bounded to depth 30. An unbounded
   attempt with 43 helper invariants closed neither with k-induction nor with PDR in 10 minutes,
   because both bounds are waiting times that need an exact measure of the work left.
