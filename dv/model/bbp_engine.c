@@ -1096,6 +1096,50 @@ int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long samp
   return bbp_engine_run_to(engine, meas_done_time(sample_time) + 1);
 }
 
+/* Update reports */
+
+/* Pair the updates the design reported with those the model made, in boundary order. Both come
+ * in order, so the earlier of two unequal heads has no partner. */
+static void pair_updates(bbp_engine *engine, int channel) {
+  bbp_channel *ch = &engine->channels[channel];
+  char text[200];
+  while (ch->made_count > 0 && ch->reported_count > 0) {
+    long long made = ch->made[0];
+    long long reported = ch->reported[0];
+    if (made < reported) {
+      snprintf(text, sizeof(text),
+               "channel %d: update at boundary %lld missing from the design's reports, which went "
+               "on at %lld",
+               channel, made, reported);
+      bbp_engine_error(engine, text);
+    } else if (reported < made) {
+      snprintf(text, sizeof(text),
+               "channel %d: design reported an update at boundary %lld that the model did not make",
+               channel, reported);
+      bbp_engine_error(engine, text);
+    }
+    if (made <= reported) {
+      ch->made_count--;
+      memmove(ch->made, ch->made + 1, (size_t)ch->made_count * sizeof(ch->made[0]));
+    }
+    if (reported <= made) {
+      ch->reported_count--;
+      memmove(ch->reported, ch->reported + 1, (size_t)ch->reported_count * sizeof(ch->reported[0]));
+    }
+  }
+}
+
+void bbp_engine_update_made(bbp_engine *engine, int channel, long long boundary_time) {
+  bbp_channel *ch = &engine->channels[channel];
+  if (!engine->design_reports || engine->loop_only) return;
+  if (ch->made_count == BBP_REPORT_KEEP) {
+    bbp_engine_error(engine, "updates made without a report outran the model's list");
+    return;
+  }
+  ch->made[ch->made_count++] = boundary_time;
+  pair_updates(engine, channel);
+}
+
 /* Commands */
 
 static long long channel_time(const bbp_engine *engine, int channel) {
@@ -1144,10 +1188,24 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
     return bbp_loop_stopped(engine, channel, value);
   }
 
-  /* Record the boundary of the latest update that the design passed to the lock engine */
+  /* Record an update that the design passed to the lock engine. Every update is reported, in
+   * order, so each must pair with the next one the model makes. */
   if (!strcmp(kind, "updated")) {
     if (engine->loop_only) return -1;
-    if (value > ch->design_done) ch->design_done = value;
+    if (value <= ch->design_done) {
+      char text[160];
+      snprintf(text, sizeof(text), "channel %d: update at boundary %lld reported after %lld",
+               channel, value, ch->design_done);
+      bbp_engine_error(engine, text);
+      return -1;
+    }
+    if (ch->reported_count == BBP_REPORT_KEEP) {
+      bbp_engine_error(engine, "update reports outran the model's list");
+      return -1;
+    }
+    ch->design_done = value;
+    ch->reported[ch->reported_count++] = value;
+    pair_updates(engine, channel);
     loop_catch_up(engine, channel, ch->time);
     return 0;
   }

@@ -21,6 +21,7 @@ extern "C" {
 #define BBP_LOOP_QUEUE 16
 
 #define BBP_STOP_KEEP 4
+#define BBP_REPORT_KEEP 256
 
 /* How far a channel of the model may have run past the time of a command write. A record check
  * or a measurement set can take the model up to two blocks past the time base, and a command
@@ -289,6 +290,12 @@ typedef struct {
   int loop_blocked;
   long long design_done;
 
+  /* Boundaries of the updates the design reported and the model made, not yet paired */
+  long long reported[BBP_REPORT_KEEP];
+  int reported_count;
+  long long made[BBP_REPORT_KEEP];
+  int made_count;
+
   /* Dumps kept for the API */
   bbp_dump dumps[BBP_DUMP_KEEP];
   int dump_head;
@@ -379,6 +386,7 @@ long long bbp_loop_stop_unseen(const bbp_engine *engine, int channel);
 void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch, int opcode);
 int bbp_loop_report(bbp_engine *engine, int channel, long long status, long long epoch);
 void bbp_engine_error(bbp_engine *engine, const char *text);
+void bbp_engine_update_made(bbp_engine *engine, int channel, long long boundary_time);
 void bbp_engine_stop_running(bbp_engine *engine, int channel, long long time_index);
 void bbp_code_rate(int64_t fcw, int64_t fcw_if, int band, int div, int64_t dll, bbp_shadow *entry);
 void bbp_cordic(int64_t i, int64_t q, uint64_t *magnitude, int *phase);

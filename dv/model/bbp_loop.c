@@ -688,6 +688,7 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   ch->taken_epoch = (uint32_t)dump->epoch;
   ch->updates++;
   if (late) ch->late_updates++;
+  bbp_engine_update_made(engine, channel, dump->boundary_time);
   if (!late) {
     /* Filters */
     int64_t v_next, w_next, fcw;

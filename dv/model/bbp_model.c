@@ -478,6 +478,7 @@ long long bbp_model_status(void *handle, int channel, const char *field) {
   if (model == NULL || field == NULL || channel < 0 || channel >= BBP_CHANNELS) return -1;
   if (!strcmp(field, "stop_open")) return bbp_loop_stop_open(model->engine, channel);
   if (!strcmp(field, "stop_unseen")) return bbp_loop_stop_unseen(model->engine, channel);
+  if (!strcmp(field, "unreported")) return model->engine->channels[channel].made_count;
   bbp_engine_settle(model->engine, channel);
   return bbp_loop_status(model->engine, channel, field);
 }

@@ -134,7 +134,9 @@ int bbp_model_channel_start(void *model, int channel, long long time_index, long
  * Kind stopped tells the model that the scheduler asserted stop for the channel at
  * the restore of block value, as a monitor of the round interface sees it. Kind updated tells it
  * that the design has passed the update of the channel's dump with boundary time value to the
- * lock engine, as a monitor of the lock interface sees it.
+ * lock engine, as a monitor of the lock interface sees it. Every update is reported in boundary
+ * order, and bbp_model_error reports one that the model made but the design skipped, one that
+ * the design reported but the model did not make, and a report out of order.
  * Returns 0 if it is pending, 1 if done at once, 2 if rejected, -2 if the model has already run
  * past time_index and -4 if a command is pending. With design reports on (see
  * bbp_model_design_reports), the model takes a dump that gives a full update only once the design
@@ -256,8 +258,9 @@ long long bbp_model_lock_field(void *model, const char *field);
  * COUNTS, BOUNDARY_LO/HI, SYNC_STATUS, SYM_EPOCH and SYM_INDEX), or stop_open, the start block
  * of a started channel whose stop was served at once and whose stop block is not known yet
  * (-1 if none), or stop_unseen, the block at which a stop served by an update stops the channel
- * while the round monitor has not shown it yet (-1 if none). The lock registers of a channel
- * not started since reset read 0. */
+ * while the round monitor has not shown it yet (-1 if none), or unreported, the updates the
+ * model made that the design has not reported yet. The lock registers of a channel not started
+ * since reset read 0. */
 long long bbp_model_status(void *model, int channel, const char *field);
 
 /* Analytic correlator mode */

@@ -1646,6 +1646,8 @@ static void test_design_reports(void) {
   check(bbp_model_waiting(model) == 1, "report of an earlier boundary leaves the update waiting");
   check(bbp_model_command(model, ch, t1 + 3 * 4092, "updated", boundary, 0) == 0, "report taken");
   bbp_model_run_to(model, t1 + 3 * 4092);
+  check(strstr(bbp_model_error(model), "did not make") != NULL,
+        "report of a boundary without an update flagged");
   state = (bbp_model_status(model, ch, "cmd_status") >> 20) & 3;
   check(bbp_model_waiting(model) == 0 && state == 2, "reported update taken, channel running");
   bbp_model_destroy(model);
@@ -1729,6 +1731,48 @@ static void test_two_stops(void) {
   printf("  after both stops: %s\n", error[0] ? error : "no error");
   check(error[0] == '\0' && bbp_model_status(model, ch, "stop_unseen") == -1,
         "both stops matched in order");
+  bbp_model_destroy(model);
+}
+
+/* Every update is reported in order, and a gap in the reports is an error */
+
+static void test_update_order(void) {
+  printf("update reports: each update of a channel pairs with the next report\n");
+  const int ch = 12;
+  const long long t1 = 4092 * 9 + 2000;
+
+  /* Report three updates in turn */
+  void *model = reported_model((long long)SEED_NOISE + 23, ch, t1);
+  for (int k = 1; k <= 3; k++) {
+    long long now = t1 + 3 * 4092 + k * 40 * 4092;
+    bbp_model_run_to(model, now);
+    long long boundary = last_dump(model, ch, "boundary_time");
+    check(bbp_model_command(model, ch, now, "updated", boundary, 0) == 0, "report taken");
+    printf("  update %d reported at boundary %lld\n", k, boundary);
+  }
+  const char *error = bbp_model_error(model);
+  printf("  all reported: %s", error[0] ? error : "no error\n");
+  check(error[0] == '\0' && bbp_model_status(model, ch, "unreported") == 0,
+        "every update paired with its report");
+  bbp_model_destroy(model);
+
+  /* Skip one report and report a later boundary */
+  model = reported_model((long long)SEED_NOISE + 23, ch, t1);
+  bbp_model_run_to(model, t1 + 3 * 4092 + 40 * 4092);
+  long long skipped = last_dump(model, ch, "boundary_time");
+  check(bbp_model_command(model, ch, t1 + 3 * 4092 + 40 * 4092, "updated", skipped + 40 * 4092,
+                          0) == 0,
+        "later report taken");
+  error = bbp_model_error(model);
+  printf("  update at %lld not reported: %s", skipped, error);
+  check(strstr(error, "missing from the design's reports") != NULL, "skipped update flagged");
+  bbp_model_destroy(model);
+
+  /* A report out of order is refused */
+  model = reported_model((long long)SEED_NOISE + 23, ch, t1);
+  check(bbp_model_command(model, ch, t1 + 3 * 4092, "updated", 4092 * 9, 0) == -1,
+        "report of an earlier boundary refused");
+  check(strstr(bbp_model_error(model), "reported after") != NULL, "report out of order flagged");
   bbp_model_destroy(model);
 }
 
@@ -2121,6 +2165,7 @@ int main(void) {
   test_stop_by_update();
   test_stop_seen_first();
   test_design_reports();
+  test_update_order();
   test_two_stops();
   test_start_restore();
   test_acq_truth();
