@@ -2168,6 +2168,22 @@ as it was (so the slice keeps its previous rates), the ``LATE_COUNT`` register a
 late counter count it, ``irq_loop_late`` pulses for one cycle, and a pending command stays
 pending. The lock update and the correlation record of a late update are still made.
 
+At the top level no update is late while the sample clock stays below its limit (see `Sample
+rate`_), every round stays within the overhead limit of 506 cycles (see `Counters`_) and the
+scheduler idles for fewer than 44 cycles after round 7 when the next block is complete. Pops are at
+least 8 cycles apart, so the writer needs at least 8 x 4,092 = 32,736 cycles for a block, which is
+exactly the replay time of the eight rounds of a block. In one block the scheduler therefore falls
+behind the writer by no more than its overhead and idle cycles, at most 4,048 + 43 cycles, which is
+less than the 4,092 cycles of one replay. The writer can then enter the slot of the block in replay
+no earlier than during round 6, so only round 7 of a block can coast, and a coasted round 7 gives
+back more time than the block lost. Of the seven rounds between a dump and the next restore of its
+round, at least six replay a whole block, which takes at least 24,552 cycles. From the cycle it is
+made, a dump waits for at most the older dump of its own slice, one grant to each other slice, the
+32 queue entries and the update in progress, which in the large build is 49 entries or 12,495 cycles
+at the update budget of 255 cycles, and the commands served in between. Late updates are therefore
+tested in the loop engine's unit testbench, and a top-level case fails if the loop engine passes a
+late update to the lock engine.
+
 Commands
 --------
 

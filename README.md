@@ -145,10 +145,9 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   updates made). The model takes a full update only once the design has reported it or its record
   is checked, and reports as errors a command served by an update made before its write and a
   stop outside its window.
-- The model is not told of late updates: the monitor ignores the hand-over's late bit, so a late
-  update would show as a record mismatch. No case has made one.
-- The monitor keeps only each channel's latest reported update, which is enough because a
-  channel's updates come in order, but it cannot show an update missing from the middle.
+- The model is not told of late updates at the top level, because none can happen there within
+  the sample rate and round overhead limits (see the loop engine's shadow entries). The monitor
+  fails a case that sees one, and late updates are tested in `tb_loop` only.
 - `acq_surface` compares its cells with the bit-exact model for a BOC(1,1) replica only, the one
   it uses.
 - The refined acquisition Doppler has 33.2 Hz RMS error at 40 dB-Hz (106.5 Hz largest), because
