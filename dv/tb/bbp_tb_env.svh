@@ -276,17 +276,43 @@ class tb_env;
     return pins.restore_round >= round;
   endfunction
 
-  // Pass the boundary of each channel's latest update to the model, which then takes every
-  // update up to it
+  // Pass every update of each channel to the model in order, which pairs each with the next
+  // update it makes
   function void feed_updates();
+    string errors;
     for (int unsigned channel = 0; channel < num_channels; channel++) begin
-      if (pins.updates[channel] == updates_fed[channel]) continue;
-      updates_fed[channel] = pins.updates[channel];
-      tb_log::check(bbp_model_command(model, int'(channel), time_now(), "updated",
-                                      longint'(pins.update_time[channel]), 0) >= 0, $sformatf(
-                    "model refused the update of channel %0d at %0d",
+      int unsigned count = pins.updates[channel];
+      if (count - updates_fed[channel] > pins.UPDATE_KEEP) begin
+        tb_log::fail($sformatf(
+                     "channel %0d: %0d updates outran the monitor's %0d entries",
+                     channel,
+                     count - updates_fed[channel],
+                     pins.UPDATE_KEEP
+                     ));
+        updates_fed[channel] = count - pins.UPDATE_KEEP;
+      end
+      while (updates_fed[channel] != count) begin
+        int unsigned entry = updates_fed[channel] % pins.UPDATE_KEEP;
+        longint boundary = longint'(pins.update_time[channel][entry]);
+        updates_fed[channel]++;
+        tb_log::check(bbp_model_command(model, int'(channel), time_now(), "updated", boundary, 0) >=
+                          0, $sformatf(
+                      "model refused the update of channel %0d at %0d", channel, boundary));
+      end
+    end
+    errors = bbp_model_error(model);
+    tb_log::check(errors == "", $sformatf("model after the update reports: %s", errors));
+  endfunction
+
+  // Check that the design has reported every update that the model has made
+  function void check_updates_reported();
+    feed_updates();
+    for (int unsigned channel = 0; channel < num_channels; channel++) begin
+      longint missing = bbp_model_status(model, int'(channel), "unreported");
+      tb_log::check(missing == 0, $sformatf(
+                    "channel %0d: %0d updates of the model never reported by the design",
                     channel,
-                    pins.update_time[channel]
+                    missing
                     ));
     end
   endfunction

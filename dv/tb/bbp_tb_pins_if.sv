@@ -7,6 +7,7 @@ interface bbp_tb_pins_if;
   import bbp_pkg::*;
 
   localparam int unsigned FE_TRACE_SAMPLES = 1 << 20;
+  localparam int unsigned UPDATE_KEEP = 64;
 
   logic                                      clk;
   logic                                      clk_sample;
@@ -44,9 +45,10 @@ interface bbp_tb_pins_if;
   int unsigned                               stop_channel  [256];
   longint unsigned                           stop_block    [256];
 
-  // Updates passed to the lock engine, and the boundary time of the latest, by channel
+  // Updates passed to the lock engine by channel, with the boundary times of the latest ones in
+  // order, at updates % UPDATE_KEEP
   int unsigned                               updates       [MAX_CHANNELS];
-  longint unsigned                           update_time   [MAX_CHANNELS];
+  longint unsigned                           update_time   [MAX_CHANNELS][UPDATE_KEEP];
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */

@@ -157,8 +157,19 @@ module bbp_tb_top
     channel = int'(dut.lock_link.channel);
     if (pins.rst_n === 1'b1 && dut.lock_link.valid === 1'b1 && dut.lock_link.ready === 1'b1 &&
         dut.lock_link.clear !== 1'b1 && channel < MAX_CHANNELS) begin
-      pins.update_time[channel] <= 64'(dut.lock_link.boundary_time);
+      pins.update_time[channel][pins.updates[channel]%pins.UPDATE_KEEP] <=
+          64'(dut.lock_link.boundary_time);
       pins.updates[channel] <= pins.updates[channel] + 1;
+
+      // Fail on a late update at once. The scheduler cannot restore a round before its updates
+      // at the rates of the top level, so the model is never told of one.
+      if (dut.lock_link.late !== 1'b0) begin
+        tb_log::fail($sformatf(
+                     "channel %0d: late update at boundary %0d passed to the lock engine",
+                     channel,
+                     dut.lock_link.boundary_time
+                     ));
+      end
     end
   end
 
