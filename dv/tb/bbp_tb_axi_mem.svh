@@ -36,6 +36,11 @@ class axi_mem;
   int unsigned stalled_cycles;
   bit reset_hold;
 
+  // Hold back write responses, and keep offering one that is owed through a core reset
+  bit b_hold;
+  bit keep_response_in_reset;
+  bit reset_seen;
+
   burst_t aw_queue[$];
   beat_t w_queue[$];
   logic [1:0] b_queue[$];
@@ -153,12 +158,22 @@ class axi_mem;
 
       // Hold everything while the core is in reset
       if (reset_hold) begin
-        flush();
+        if (!keep_response_in_reset) flush();
+        reset_seen = 1'b1;
         @(negedge vif.clk);
         vif.awready = 1'b0;
         vif.wready  = 1'b0;
-        vif.bvalid  = 1'b0;
+        vif.bvalid  = b_queue.size() > 0;
+        if (b_queue.size() > 0) vif.bresp = b_queue[0];
         continue;
+      end
+
+      // Drop a response kept through the reset before BREADY can rise, because the write it
+      // answers is gone
+      if (reset_seen) begin
+        flush();
+        vif.bvalid = 1'b0;
+        reset_seen = 1'b0;
       end
 
       // Check that an offered transfer holds still
@@ -216,7 +231,7 @@ class axi_mem;
         void'(b_queue.pop_front());
         vif.bvalid  = 1'b0;
         b_countdown = $urandom_range(b_delay_max);
-      end else if (vif.bvalid !== 1'b1 && b_queue.size() > 0) begin
+      end else if (!b_hold && vif.bvalid !== 1'b1 && b_queue.size() > 0) begin
         if (b_countdown > 0) begin
           b_countdown--;
         end else if ($urandom_range(99) >= b_stall_pct) begin

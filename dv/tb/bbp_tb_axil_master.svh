@@ -8,11 +8,16 @@ class axil_master;
   int unsigned resp_delay_max = 3;
   int unsigned valid_skew_max = 2;
 
-  // Cycles from the offer to the address handshake of the last access
+  // Cycles from the offer to the address handshake of the last access, and of the last write
+  // and read
   int unsigned last_accept_wait;
+  int unsigned write_accept_wait;
+  int unsigned read_accept_wait;
 
-  // Set when the caller has just passed a falling edge and wants the offer in this cycle
+  // Set when the caller has just passed a falling edge and wants the offer in this cycle, for
+  // one access or for a write and a read together
   bit offer_now;
+  bit offer_pair_now;
 
   function new(virtual bbp_tb_axil_if port);
     vif = port;
@@ -60,7 +65,7 @@ class axil_master;
     b_lag = $urandom_range(resp_delay_max);
 
     // Offer address and data, the data possibly a few cycles later
-    if (!offer_now) @(negedge vif.clk);
+    if (!offer_now && !offer_pair_now) @(negedge vif.clk);
     offer_now = 1'b0;
     vif.awaddr = addr;
     vif.awprot = 3'b000;
@@ -80,6 +85,7 @@ class axil_master;
       @(negedge vif.clk);
       if (aw_fire) begin
         last_accept_wait = waited;
+        write_accept_wait = waited;
         aw_done = 1'b1;
         vif.awvalid = 1'b0;
       end
@@ -134,7 +140,7 @@ class axil_master;
     r_lag = $urandom_range(resp_delay_max);
 
     // Offer the address
-    if (!offer_now) @(negedge vif.clk);
+    if (!offer_now && !offer_pair_now) @(negedge vif.clk);
     offer_now = 1'b0;
     vif.araddr = addr;
     vif.arprot = 3'b000;
@@ -146,6 +152,7 @@ class axil_master;
       @(negedge vif.clk);
       if (fire) begin
         last_accept_wait = waited;
+        read_accept_wait = waited;
         break;
       end
       waited++;

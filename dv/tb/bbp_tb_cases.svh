@@ -47,6 +47,7 @@ class tb_cases;
         acq_cases(handled);
         if (!handled) loop_cases(handled);
         if (!handled) signal_cases(handled);
+        if (!handled) reset_cases(handled);
         if (!handled) tb_log::fail($sformatf("unknown scenario %s", env.scenario));
       end
     endcase
@@ -454,6 +455,7 @@ class tb_cases;
     env.cycles(8000);
     env.dma_service();
     env.board.finish_deferred();
+    env.check_updates_reported();
     tb_log::note(env.board.summary());
     tb_log::check(env.board.seen[REC_CORR] > 0, "no correlation record arrived");
     if (!drops_allowed) begin
@@ -790,7 +792,7 @@ class tb_cases;
   endtask
 
   // Program everything again after a core reset, start and check the records
-  task finish_core_restart(int unsigned count, int unsigned band_mask);
+  task finish_core_restart(int unsigned count, int unsigned band_mask, int unsigned ms = 10);
     longint start_block;
     env.board.clear_counts();
     fw.bring_up(band_mask);
@@ -803,7 +805,7 @@ class tb_cases;
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
     start_block = env.time_now() / 4092 + 4;
     for (int unsigned channel = 0; channel < count; channel++) start_near(channel, start_block);
-    run_for_ms(10);
+    run_for_ms(ms);
     finish_records(1'b0);
     check_invariants(0, count, count);
   endtask
@@ -1381,4 +1383,5 @@ class tb_cases;
   `include "bbp_tb_cases_acq.svh"
   `include "bbp_tb_cases_loop.svh"
   `include "bbp_tb_cases_signal.svh"
+  `include "bbp_tb_cases_reset.svh"
 endclass

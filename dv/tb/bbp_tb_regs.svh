@@ -102,6 +102,7 @@ localparam logic [19:0] R_BAND_BLANKED = 20'h01014;
 localparam logic [19:0] R_BAND_AGC_WINDOWS = 20'h01030;
 localparam logic [19:0] R_BAND_NOTCH_CTRL = 20'h01040;
 localparam logic [19:0] R_BAND_NOTCH_ZERO = 20'h01044;
+localparam logic [19:0] R_SP_STATUS = 20'h01F00;
 localparam logic [19:0] R_SP_OVERFLOWS = 20'h01F04;
 localparam logic [19:0] R_SP_DISCONTINUITIES = 20'h01F08;
 localparam logic [19:0] R_SP_SAMPLES = 20'h01F0C;
