@@ -168,8 +168,8 @@ class axi_mem;
         continue;
       end
 
-      // Drop a response kept through the reset before BREADY can rise, because the write it
-      // answers is gone
+      // Drop a response kept through the reset before BREADY rises, as an interconnect reset
+      // with the core would. The write it answers is gone, and a DMA that takes it stays busy.
       if (reset_seen) begin
         flush();
         vif.bvalid = 1'b0;
