@@ -181,10 +181,9 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   an update that the design passes on between the write and the response counts as earlier.
   Whether that or the design is at fault has not been found. The same seed passed on the large
   build, where `cmd_random_large` (long suite) now runs it.
-- The model is not told of late updates: the monitor ignores the hand-over's late bit, so a late
-  update would show as a record mismatch. No case has made one.
-- The monitor keeps only each channel's latest reported update, which is enough because a
-  channel's updates come in order, but it cannot show an update missing from the middle.
+- The model is not told of late updates at the top level, because none can happen there within
+  the sample rate and round overhead limits (see the loop engine's shadow entries). The monitor
+  fails a case that sees one, and late updates are tested in `tb_loop` only.
 - `acq_surface` compares its cells with the bit-exact model for a BOC(1,1) replica only, the one
   it uses.
 - The refined acquisition Doppler has 33.2 Hz RMS error at 40 dB-Hz (106.5 Hz largest), because
