@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through the plan and recomputed its budgets, and every fault they could show is
-listed below with its fix. A second review of the plan added the cases S1 to S5, and S6 and S7
-are design faults that the top-level surface test and the band FIFO proof found. The last column names the test or run that
+listed below with its fix. A second review of the plan added the cases S1 to S5. S6 to S9 are
+design faults found later by the top-level surface test, the band FIFO proof, the top-level reset
+cases and the gate-level run from unknown values. The last column names the test or run that
 covers each case. A test named there is in the repository. Where it does not yet pass, or a case
 is not yet covered, the row says so, and the README's known-issues list carries the same entry.
 
@@ -184,3 +185,17 @@ is not yet covered, the row says so, and the README's known-issues list carries 
        edge as before.
      - ``make formal`` (``afifo resets``); ``tb_afifo`` (write resets with a read clock 21 times
        slower than the write clock)
+   * - S8
+     - A core reset alone while a DMA burst waited for its write response left that response owed
+       by the interconnect. The DMA took it after the reset, its count of outstanding bursts
+       wrapped, and it stayed busy, so every later record was dropped for a full buffer.
+     - high
+     - A write response that arrives while no burst waits for one is taken and ignored.
+     - top-level case ``reset_core`` (the owed responses are offered after the reset)
+   * - S9
+     - The DMA's address and write data registers had no reset, so ``m_axi_awaddr``,
+       ``m_axi_awlen``, ``m_axi_awcache``, ``m_axi_awprot``, ``m_axi_wdata`` and ``m_axi_wlast``
+       stayed unknown after reset in the gate-level run from unknown values.
+     - low
+     - These registers are reset.
+     - ``make gate`` (run before the fix, not yet run after it)

@@ -3571,7 +3571,10 @@ The write data leaves through a two-entry skid buffer, so ``WVALID``, ``WDATA`` 
 driven from registers and ``WREADY`` reaches nothing but that buffer. A beat reaches the port at
 the earliest in the cycle after it leaves the record FIFO, and the DMA sends one beat per cycle
 while ``WREADY`` stays high. ``BREADY`` is a register that is high in every cycle from the first
-edge after reset, so every write response is taken in the cycle it is offered.
+edge after reset, so every write response is taken in the cycle it is offered. A response that
+arrives while no accepted burst is waiting for one is taken and ignored. This is what happens to a
+response owed for a burst that was accepted before a core reset, so the DMA starts from an empty
+state after every core reset whether or not the interconnect was reset with it.
 
 ``DMA_WR_INDEX`` moves past a record only when every write response of that record has returned
 OKAY, and only after every earlier record has been published or dropped. The record is then

@@ -39,6 +39,7 @@ class axi_mem;
   // Hold back write responses, and keep offering one that is owed through a core reset
   bit b_hold;
   bit keep_response_in_reset;
+  bit keep_response_after_reset;
   bit reset_seen;
 
   burst_t aw_queue[$];
@@ -146,6 +147,7 @@ class axi_mem;
     bit aw_fire;
     bit w_fire;
     bit b_fire;
+    logic [1:0] owed[$];
 
     flush();
     @(negedge vif.clk);
@@ -169,10 +171,15 @@ class axi_mem;
       end
 
       // Drop a response kept through the reset before BREADY rises, as an interconnect reset
-      // with the core would. The write it answers is gone, and a DMA that takes it stays busy.
+      // with the core would, or keep offering it to a DMA that no longer owes it one
       if (reset_seen) begin
+        owed = b_queue;
         flush();
-        vif.bvalid = 1'b0;
+        if (keep_response_after_reset) begin
+          b_queue = owed;
+        end else begin
+          vif.bvalid = 1'b0;
+        end
         reset_seen = 1'b0;
       end
 

@@ -234,7 +234,9 @@
     longint unsigned rise_cycle;
     longint capture_edge;
 
+    // Offer the owed responses after a core reset alone, which the DMA must take and ignore
     env.mem.keep_response_in_reset = 1'b1;
+    env.mem.keep_response_after_reset = !sample;
     fork
       begin
         fork
@@ -262,12 +264,15 @@
     env.mem.reset_hold = 1'b0;
     first_cycle_pair(value, name, 3);
     env.mem.keep_response_in_reset = 1'b0;
+    env.mem.keep_response_after_reset = 1'b0;
     env.mem.b_hold = 1'b0;
     tb_log::note($sformatf("%0d core edges checked with the reset pin low", reset_edges));
     tb_log::check(reset_edges > 0, "no core edge seen in reset");
 
     // The first sample delivered was captured after rst_n rose
     env.cycles(400);
+    tb_log::check(env.mem.b_queue.size() == 0, $sformatf(
+                  "%0d responses owed from before %s still offered", env.mem.b_queue.size(), name));
     env.rd(R_SP_RESTART_SAMPLE, data);
     capture_edge = longint'(env.release_edge + env.sample_sync_edges + data) - longint'(rise_edge);
     tb_log::note($sformatf(

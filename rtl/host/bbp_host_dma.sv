@@ -150,7 +150,9 @@ module bbp_host_dma
   assign aw_load = (state_q == F_BURST) && aw_free;
   assign aw_take = m_axi_awvalid && m_axi_awready;
   assign w_send  = (state_q == F_DATA) && head_valid && !w_skid_valid_q;
-  assign b_take  = m_axi_bvalid && m_axi_bready;
+
+  // Ignore a response while no burst waits for one, as after a core reset
+  assign b_take  = m_axi_bvalid && m_axi_bready && (outstanding_q != '0);
   assign restart = error_clear && stopped;
 
   // Walk records, plan bursts and send beats
@@ -260,8 +262,14 @@ module bbp_host_dma
     end
   end
 
+  // Reset the address payload, because every output port must be known after reset
   always_ff @(posedge clk) begin
-    if (aw_load) begin
+    if (!rst_n) begin
+      awaddr_q  <= '0;
+      awlen_q   <= '0;
+      awcache_q <= '0;
+      awprot_q  <= '0;
+    end else if (aw_load) begin
       awaddr_q  <= {addr_units_q, 4'h0};
       awlen_q   <= 8'(burst_beats - BEATS_W'(1));
       awcache_q <= cfg_awcache;
@@ -299,20 +307,27 @@ module bbp_host_dma
     end
   end
 
+  // Reset the output beat, because every output port must be known after reset
   always_ff @(posedge clk) begin
-    if (w_skid_valid_q) begin
+    if (!rst_n) begin
+      w_out_data_q <= '0;
+      w_out_last_q <= 1'b0;
+    end else if (w_skid_valid_q) begin
       if (m_axi_wready) begin
         w_out_data_q <= w_skid_data_q;
         w_out_last_q <= w_skid_last_q;
       end
-    end else if (w_send) begin
-      if (w_out_free) begin
-        w_out_data_q <= head_data;
-        w_out_last_q <= w_send_last;
-      end else begin
-        w_skid_data_q <= head_data;
-        w_skid_last_q <= w_send_last;
-      end
+    end else if (w_send && w_out_free) begin
+      w_out_data_q <= head_data;
+      w_out_last_q <= w_send_last;
+    end
+  end
+
+  // Hold a beat the output cannot take
+  always_ff @(posedge clk) begin
+    if (!w_skid_valid_q && w_send && !w_out_free) begin
+      w_skid_data_q <= head_data;
+      w_skid_last_q <= w_send_last;
     end
   end
 
