@@ -74,17 +74,12 @@ CI runs `.ci/run`, which installs the Debian packages it uses and then runs `mak
 SymbiYosys and Yosys with `read_slang` are expected on the path. The register header for
 software is `include/bbp_regs.h`.
 
-Every build, testbench run, top-level case, proof run and mutant of one make run takes a slot
-from one pool of `JOBS` slots (`nproc` by default), and the Verilator C++ compiles draw from the
-same pool, so the cores are not oversubscribed. Each top-level harness is built once per run
-with its user cover points, and the one-band harness also with line coverage. Each case writes
-its coverage data to `build/top/top_<build>/cov/<case>.dat`, and each unit testbench to
-`build/units/<testbench>/coverage.dat`. `make coverage` merges exactly these files and fails
-when one is missing. It runs the testbenches and cases it needs itself, so you can call it
-alone, and when you name it in the same make run as `make test` it reuses that run's data.
-A mutant is built with the flags of its unit testbench, and the C++ objects are cached by
-ccache in `build/ccache`, so a mutant recompiles only the files that its line changes. You can
-run one top-level case by hand with `dv/run_top.sh build/top rtl/bbp_large.f capacity`.
+Every build, testbench, top-level case, proof and mutant of one make run takes a slot from one
+pool of `JOBS` slots (`nproc` by default), Verilator's C++ compiles included. Each top-level
+harness is built once per run, with its cover points and, on the one-band build, line coverage,
+and `make coverage` merges the data that the run's testbenches and cases wrote. Mutants reuse
+their testbench's C++ objects through ccache. You can run one top-level case by hand with
+`dv/run_top.sh build/top rtl/bbp_small.f sig_l5`.
 
 The small build is too large to route in the 24 GB of the build machines, so `make layout` takes
 the large build through the flow one unit at a time. Each unit is cut from the elaborated large
@@ -103,7 +98,9 @@ it would leave less than 4 GB of memory free.
 | `dv/tb/`, `dv/tests/cases/` | the top-level testbench and its cases |
 | `dv/units/` | unit testbenches |
 | `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) |
-| `doc/` | the specification and the design review |
+| `dv/coverage/` | coverage exclusions and the cover points no CI run reaches yet, each with its reason |
+| `dv/gate/` | the gate-level runs of the small build's netlist |
+| `doc/` | the specification (`interface.rst`), the design review and the test plan |
 | `syn/` | synthesis and layout configuration |
 | `include/` | the register header |
 
@@ -148,11 +145,12 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path acquisition search of the small build takes 19.67 ms, against the 10 ms target,
   because one path needs twice the transform time.
-- `acq_handoff`, `bit_sync` and `sym_sync` (long suite) pass with every record equal to the
-  model, but were last run on the RTL before this round's register stages, lock query fix and
-  capture mixer fix. The hand-off case now tracks for 120 ms (phase lock came after 78 ms of
-  pull-in), and its check of the mean C/N0 after the profile switch was added after that run and
-  has not been run.
+- The long suite has not been run as a whole on the present RTL. `acq_handoff`, `bit_sync` and
+  `sym_sync` last passed on an earlier RTL. On the RTL before this round's changes, `bit_sync` ran
+  clean to 220 of its 440 ms and `sym_sync` to 140 of its 540 ms, with every record equal to the
+  model so far, and both were then stopped to free the machine; the large-build long cases were
+  not started. The hand-off case's check of the mean C/N0 after the profile switch has not been
+  run at the top level.
 - The scheduler overhead in `capacity` was measured before the slices registered their returned
   code words and replay stream. Each fetched code word now takes one more cycle, which adds about
   8 cycles to a round's restore, and `saved` comes one cycle later. The case has not been run
@@ -236,10 +234,15 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   whole top has not been timed after buffering.
 - The host to scheduler (-38.1 ps) and measurement to lock (-971.7 ps) boundaries fail as
   synthesized.
-- After a reset from unknown state the AXI master's address and write payload outputs
-  (`m_axi_awaddr` bits 4 and up, `m_axi_awlen`, `m_axi_awcache`, `m_axi_awprot`, `m_axi_wdata`,
-  `m_axi_wlast`) stay unknown while `m_axi_awvalid` and `m_axi_wvalid` are low, so `make gate`
-  fails.
+- After a reset from unknown state the AXI master's address and write payload outputs stayed
+  unknown in `make gate`. Those registers are now reset, but `make gate` has not been run again.
 - The top-level case on the netlist in `make gate` has not been run. Verilator took 1.2 GB for a
   63,000-cell netlist, so the 590,855-cell small build needs about 11 GB, which the machine did
   not have free beside the layout run.
+- A core reset alone and a sample-domain reset in the same instant (`reset_both`) leave the
+  first sample unflagged, as the core reset rule states, and the specification does not say which
+  of the two rules wins. The case checks the other status bits only.
+- The specification says that a core reset refuses samples until two edges after `rst_n` rises,
+  but not which sample is the first delivered. `reset_core` accepts the samples of edges 1 to 3.
+- The specification gives the scheduler's idle time after round 7 as at least one cycle with no
+  upper bound, and the argument that no loop update is late at the top level needs fewer than 44.
