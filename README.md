@@ -111,7 +111,7 @@ repository. A miss is stated as a miss.
 
 | Figure | Requirement | Measured | Make target (testbench) |
 | --- | --- | --- | --- |
-| Scheduler overhead, large build at full load (128 channels, three bands, 20 blocks) | at most 11% of slice cycles (506 cycles a round) | 4.12% (1,517 cycles a block), worst round 220 cycles; idle reported apart | `make test-top` (case `capacity`) |
+| Scheduler overhead, large build at full load (128 channels, three bands, 20 blocks) | at most 11% of slice cycles (506 cycles a round) | 4.17% (1,534 cycles a block), worst round 222 cycles; idle reported apart | `make test-top` (case `capacity`) |
 | Loop engine throughput | one update per 255 cycles at most | 145 cycles an update with a full queue, 160 when the PLL uses the CBOC-matched prompt | `make test-units` (`tb_loop`) |
 | Carrier phase jitter, coherent pilot PLL, B_PLL 10 Hz, 45 dB-Hz, 20,000 1-ms epochs | within 10% of formula (13) of the RTK tracking paper | 0.961 of formula (13) on the pilot prompt and 0.959 on the CBOC-matched prompt, CBOC with TM6(0.5), C/N0 taken at the prompt the PLL correlates | `make test-long` (`tb_loop_targets`) |
 | Cycle slips at 27 dB-Hz, 20,000 epochs | none | none on either prompt | as above |
@@ -120,7 +120,7 @@ repository. A miss is stated as a miss.
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest) | `make test-long` (`long_acq`) |
-| Records against the C model | bit for bit | every record matched in every case of the CI suite (among them `track_one`, `capacity`, `cmd_random`, `retune_mid`, `sec_index`, the `sig_*` cases and the `corner_*` cases), and in the long-suite cases `corner_overrun`, `corner_drift`, `cboc_prompt`, `sig_l2`, `acq_handoff`, `bit_sync` and `sym_sync`; `acq_search` checks acquisition records against the generator's truth | `make test-top`, `make test-top-long` |
+| Records against the C model | bit for bit | every record matched in every case of the CI suite, on the large build (`capacity`, `sig_mixed`), the small build (among them `cmd_random`, `retune_mid`, the `sig_*` cases but `sig_mixed`, the `corner_*` cases and the `reset_*` cases) and the one-band build (among them `track_one`, `sec_index`, `restart`); `cmd_random` fails one command timing check (see the known issues). The long-suite cases `corner_overrun`, `corner_drift`, `cboc_prompt`, `sig_l2`, `acq_handoff`, `bit_sync` and `sym_sync` matched on an earlier RTL | `make test-top`, `make test-top-long` |
 | Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-top-long` (case `acq_surface`) |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
 | Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
@@ -151,10 +151,6 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   model so far, and both were then stopped to free the machine; the large-build long cases were
   not started. The hand-off case's check of the mean C/N0 after the profile switch has not been
   run at the top level.
-- The scheduler overhead in `capacity` was measured before the slices registered their returned
-  code words and replay stream. Each fetched code word now takes one more cycle, which adds about
-  8 cycles to a round's restore, and `saved` comes one cycle later. The case has not been run
-  again.
 - The top-level testbench derives its loop profiles from loop bandwidths and the integration time
   (`firmware::loop_design`). From a 15 Hz start error, phase lock takes 150 to 170 ms
   (`bit_sync`, seed 7753), and from the search result in `acq_handoff` 78 ms.
