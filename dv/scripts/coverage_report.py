@@ -141,6 +141,8 @@ def main():
                 if not count and where in known:
                     verdict = "MISS (known issue)"
                     known_missed += 1
+                elif count and where in known:
+                    verdict = "hit  (listed as a known miss, so the list is out of date)"
                 print(f"  {verdict} {name}:{number} {where} {count}")
         seen = {label.partition(" ")[2] for v in covers.values() for label in v}
         for where in sorted(set(known) - seen):

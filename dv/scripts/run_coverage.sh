@@ -29,6 +29,11 @@ for item in "$@"; do
       ;;
   esac
   if [ ! -s "$file" ]; then
+    # A failing case stops before it writes its data, which is expected of a listed failure
+    if [[ "$item" == */* ]] && grep -qE "^${item#*/}( |$)" dv/known_failures.txt; then
+      echo "coverage: no data from $item, a listed known failure"
+      continue
+    fi
     echo "coverage: no data from $item (expected $file)"
     missing=$((missing + 1))
     continue

@@ -123,7 +123,7 @@ repository. A miss is stated as a miss.
 | Records against the C model | bit for bit | every record matched in every case of the CI suite, on the large build (`capacity`, `sig_mixed`), the small build (among them `cmd_random`, `retune_mid`, the `sig_*` cases but `sig_mixed`, the `corner_*` cases and the `reset_*` cases) and the one-band build (among them `track_one`, `sec_index`, `restart`); `cmd_random` fails one command timing check (see the known issues). The long-suite cases `corner_overrun`, `corner_drift`, `cboc_prompt`, `sig_l2`, `acq_handoff`, `bit_sync` and `sym_sync` matched on an earlier RTL | `make test-top`, `make test-top-long` |
 | Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-top-long` (case `acq_surface`) |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
-| Coverage of the RTL by the unit testbenches and the one-band CI cases | 90% of lines and of branches | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
+| Coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case on every build | 90% of lines and of branches, every cover point hit | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt`; 67 of 96 cover points hit, the other 29 listed with their reasons in `dv/coverage/known_misses.txt`; missed | `make coverage` |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission, the lock engine's drained-block hand-over and the band FIFO's order, no loss and reset behaviour (two entries); record FIFO order bounded to depth 10, drained-block order and bound to depth 30 | `make formal` |
 | Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
 | Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +1,191 ps after its input registers, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +1,012 ps after its snapshot grant register, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
@@ -219,9 +219,15 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 - The drained-block order and bound proof (`loop_done`) is bounded to depth 30. An unbounded
   attempt with 43 helper invariants closed neither with k-induction nor with PDR in 10 minutes,
   because both bounds are waiting times that need an exact measure of the work left.
-- CI took 63 minutes (3,799 s) on eight cores in its last full run, which shared the machine with
-  long simulations, against the aim of half an hour. The top-level large build and its 16 cases
-  are the longest part.
+- `.ci/run` took 52.5 minutes on eight cores (279.6 minutes of user CPU time), on a machine that
+  also ran a whole-design placement and, for its first 17 minutes, a second CI run, against the
+  aim of half an hour. It has not been measured on two cores, and its CPU time means that two
+  cores would need well over an hour.
+- 29 of the 96 cover points are not hit by any CI case. They are listed with their reasons in
+  `dv/coverage/known_misses.txt`: events of the long suite (surfaces, coasting, bit and symbol
+  sync), late code and late updates, which cannot happen at the top level, and 17 command
+  landings, most of which only `cmd_random` could reach, and it writes no coverage data while it
+  fails.
 - The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
   must be stored repeated to the pilot length.
 - The large build timed as one top misses the core clock by 8,995 ps with 5,445 failing
