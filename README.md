@@ -198,8 +198,9 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   host's ready, write data and `BREADY` outputs). Each slice now registers its round fields, the
   replay stream and the returned code word where they arrive, and its code NCO takes its
   remainder carry from a register. The acquisition engine also registers the returned code word
-  where it arrives, and the measurement latch's armed flag comes from a flop. Placement has not
-  been run again, so the new slack is not measured.
+  where it arrives, and the measurement latch's armed flag comes from a flop. A rerun of
+  `make pnr` on the RTL before these slice, acquisition and measurement registers reached the end
+  of global placement (4,778 s), but its timing report did not finish, so no new slack is measured.
 - `make pnr` stops at global placement. Macros are placed by script on shelves along two core
   edges and pins by name on the left and right edges. Detailed placement, clock tree synthesis,
   routing and the fast corner have not been run. The timed netlist predates the mapping of a
