@@ -88,8 +88,8 @@ def main():
         kind = fields.get("t")
         line = int(fields.get("l", "0"))
         if kind in ("user", "covergroup") and name.startswith(("rtl/", "dv/")):
-            covers[name][cover_label(fields, line)] = max(
-                covers[name].get(cover_label(fields, line), 0), count)
+            label = cover_label(fields, line)
+            covers[name][label] = max(covers[name].get(label, 0), count)
         if not name.startswith("rtl/"):
             continue
         if kind in ("line", "branch"):
