@@ -431,8 +431,15 @@ Core reset
    register returns to its reset value. The FIFOs are emptied and the write side refuses
    samples from the first ``clk_sample`` edge after ``rst_n`` falls until two edges after it
    rises. A sample written before that first edge is discarded. Every sample delivered after the reset was
-   captured after ``rst_n`` rose. The first one has time index 0 and carries no discontinuity
-   flag, because the time base starts there. ``SP_RESTART_SAMPLE`` gives its sample number.
+   captured after ``rst_n`` rose. The block's core reset ends at the second ``clk`` edge after
+   ``rst_n`` rises, and the first sample delivered is the one captured at the second
+   ``clk_sample`` edge after that. It has time index 0 and carries no discontinuity flag, because
+   the time base starts there. ``SP_RESTART_SAMPLE`` gives its sample number.
+
+   This holds when a sample-domain reset comes with the core reset or ends before that first
+   sample is delivered. The first sample delivered after a core reset is never flagged, does not
+   count in ``SP_DISCONTINUITIES`` and sets no status or interrupt bit. A sample-domain reset that
+   ends after it flags the next sample delivered, as above.
 
 Two breaks with no sample delivered between them produce one flag.
 
@@ -825,8 +832,9 @@ Each round runs through these steps:
    pulse is counted from the cycle after ``run``.
 
 The snapshot of the next round starts in the cycle after the round ends, so its restore rises
-``NUM_SLICES`` + 3 cycles after that end. After round 7 the scheduler spends at least one idle cycle before it
-checks for the next block. ``replay.block`` carries the round's block from the snapshot on.
+``NUM_SLICES`` + 3 cycles after that end. After round 7 the scheduler spends exactly one idle
+cycle and then starts the snapshot of the next block's round 0, if the scheduler is enabled and
+that block is complete. Otherwise it stays idle until both hold. ``replay.block`` carries the round's block from the snapshot on.
 
 .. list-table:: Round interface as the scheduler drives it
    :header-rows: 1
@@ -2210,11 +2218,11 @@ late counter count it, ``irq_loop_late`` pulses for one cycle, and a pending com
 pending. The lock update and the correlation record of a late update are still made.
 
 At the top level no update is late while the sample clock stays below its limit (see `Sample
-rate`_), every round stays within the overhead limit of 506 cycles (see `Counters`_) and the
-scheduler idles for fewer than 44 cycles after round 7 when the next block is complete. Pops are at
+rate`_), every round stays within the overhead limit of 506 cycles (see `Counters`_), and the
+scheduler idles for one cycle after round 7 when the next block is complete. Pops are at
 least 8 cycles apart, so the writer needs at least 8 x 4,092 = 32,736 cycles for a block, which is
 exactly the replay time of the eight rounds of a block. In one block the scheduler therefore falls
-behind the writer by no more than its overhead and idle cycles, at most 4,048 + 43 cycles, which is
+behind the writer by no more than its overhead and idle cycles, at most 4,048 + 1 cycles, which is
 less than the 4,092 cycles of one replay. The writer can then enter the slot of the block in replay
 no earlier than during round 6, so only round 7 of a block can coast, and a coasted round 7 gives
 back more time than the block lost. Of the seven rounds between a dump and the next restore of its

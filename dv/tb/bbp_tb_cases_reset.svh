@@ -14,6 +14,22 @@
   // Core edges checked with the reset pin low
   int unsigned reset_edges;
 
+  // Sample edges from the rise of rst_n to the end of the block's core reset
+  longint unsigned core_release_edges;
+  bit core_release_tie;
+
+  // Count the sample edges up to the second core edge after rst_n rises, where the block's core
+  // reset ends, and note a sample edge in that same instant, which either side may see first
+  task automatic watch_core_release(longint unsigned rise_edge);
+    realtime release_time;
+    @(posedge env.pins.clk);
+    @(posedge env.pins.clk);
+    release_time = $realtime;
+    #(0.001);
+    core_release_edges = env.pins.sample_edge - rise_edge;
+    core_release_tie = env.pins.sample_edge_time == release_time;
+  endtask
+
   // Reset the core, the sample domain or both while samples flow, DMA writes wait for their
   // responses, a loop command is pending and a capture runs. Then offer a register read and
   // write, a sample and, where a write is still owed one, a DMA response in the first cycle
@@ -261,6 +277,9 @@
       env.pins.rst_sample_n = 1'b1;
       env.release_edge = env.pins.sample_edge;
     end
+    fork
+      watch_core_release(rise_edge);
+    join_none
     env.mem.reset_hold = 1'b0;
     first_cycle_pair(value, name, 3);
     env.mem.keep_response_in_reset = 1'b0;
@@ -281,8 +300,14 @@
                  data,
                  capture_edge
                  ));
-    tb_log::check(capture_edge >= 1 && capture_edge <= 3, $sformatf(
-                  "first sample after %s captured at edge %0d after rst_n rose", name, capture_edge
+    tb_log::check(capture_edge == longint'(core_release_edges) + 2 ||
+                  (core_release_tie && capture_edge == longint'(core_release_edges) + 1),
+                  $sformatf(
+                  "first sample after %s captured at edge %0d after rst_n rose, %0d edges before the core reset ended%s",
+                  name,
+                  capture_edge,
+                  core_release_edges,
+                  core_release_tie ? ", one of them in the same instant" : ""
                   ));
     if (sample) tb_log::check(data == 1, $sformatf("SP_RESTART_SAMPLE %0d after both resets", data));
     expect_value(R_SP_RESTART_INDEX, 32'd0, "SP_RESTART_INDEX");
@@ -325,19 +350,11 @@
     expect_value(R_ACQ_CENTER, 32'd0, "acquisition CENTER");
     tb_log::check(env.pins.irq === 1'b0, "irq high after the reset");
 
-    // The first sample after a core reset carries no flag. After both resets it is also the
-    // first after a sample-domain reset, which the specification does not settle.
-    if (sample) begin
-      env.rd(R_SP_DISCONTINUITIES, data);
-      tb_log::note($sformatf("SP_DISCONTINUITIES %0d after both resets", data));
-      expect_bits(R_IRQ_STATUS, ~32'(1 << IRQ_SAMPLE_DISC), 32'd0, "IRQ_STATUS");
-      expect_bits(R_MEAS_STATUS, ~32'(1 << MEAS_DISC), 32'd0, "measurement STATUS");
-    end else begin
-      expect_value(R_SP_DISCONTINUITIES, 32'd0, "SP_DISCONTINUITIES");
-      expect_value(R_SP_STATUS, 32'd0, "SP_STATUS");
-      expect_value(R_IRQ_STATUS, 32'd0, "IRQ_STATUS");
-      expect_value(R_MEAS_STATUS, 32'd0, "measurement STATUS");
-    end
+    // Check the first sample after a core reset unflagged, with or without a sample-domain reset
+    expect_value(R_SP_DISCONTINUITIES, 32'd0, "SP_DISCONTINUITIES");
+    expect_value(R_SP_STATUS, 32'd0, "SP_STATUS");
+    expect_value(R_IRQ_STATUS, 32'd0, "IRQ_STATUS");
+    expect_value(R_MEAS_STATUS, 32'd0, "measurement STATUS");
 
     env.model_core_reset();
     finish_core_restart(count, band_mask, 3);

@@ -20,6 +20,7 @@ interface bbp_tb_pins_if;
   logic                                      time_mark_in;
   longint unsigned                           cycle;
   longint unsigned                           sample_edge;
+  realtime                                   sample_edge_time;
   real                                       sample_period_scale = 1.0;
 
   // Front-end samples of one band, kept by time index from fe_trace_from on

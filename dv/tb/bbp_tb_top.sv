@@ -44,7 +44,10 @@ module bbp_tb_top
     pins.sample_edge = 0;
   end
   always @(posedge pins.clk) pins.cycle <= pins.cycle + 1;
-  always @(posedge pins.clk_sample) pins.sample_edge <= pins.sample_edge + 1;
+  always @(posedge pins.clk_sample) begin
+    pins.sample_edge <= pins.sample_edge + 1;
+    pins.sample_edge_time = $realtime;
+  end
 
   // Device under test
   bbp_top #(

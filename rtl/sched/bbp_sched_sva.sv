@@ -23,6 +23,8 @@ module bbp_sched_sva
     input logic                   replay_busy,
     input logic                   in_round,
     input logic                   round_done,
+    input logic                   enable,
+    input logic                   block_ready,
     input logic                   shadow_valid,
     input logic                   shadow_ready
 );
@@ -125,6 +127,12 @@ module bbp_sched_sva
   a_round_ends :
   assert property (@(posedge clk) disable iff (!rst_n) round_age < 16'(ROUND_LIMIT));
 
+  // One idle cycle after round 7 when the next block is complete
+  a_idle_after_block :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      round_done && round_index == ROUND_W'(ROUNDS - 1)
+  ) && enable && block_ready |=> in_round);
+
   // Shadow writes held off only during the snapshot
   a_shadow_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !shadow_ready && $past(
@@ -160,6 +168,8 @@ bind bbp_sched bbp_sched_sva #(
     .replay_busy    (replay.busy),
     .in_round       (state != ST_IDLE),
     .round_done     (round_done),
+    .enable         (enable),
+    .block_ready    (block_ready),
     .shadow_valid   (shadow.valid),
     .shadow_ready   (shadow.ready)
 );
