@@ -25,8 +25,9 @@ is not yet covered, the row says so, and the README's known-issues list carries 
      - high
      - Every replica group has its own BOC(6,1) sign bit, used in the BOC(6,1), time-multiplexed
        and CBOC modes.
-     - ``tb_loop_targets`` (multipath bias on CBOC with TM6(0.5)); ``tb_slice`` (TM6 and CBOC
-       replicas against the reference); top-level case ``sig_e1_cboc`` (two-band build)
+     - ``tb_loop_targets_quick`` and ``long_loop_targets`` (multipath bias on CBOC with
+       TM6(0.5)); ``tb_slice`` (TM6 and CBOC replicas against the reference); top-level case
+       ``sig_e1_cboc`` (two-band build)
    * - R2
      - A stopped channel restarted on a new satellite inherited the old shadow entry, the old loop
        and lock state and a queued dump of the old satellite, and there was no way to load the
@@ -116,7 +117,7 @@ is not yet covered, the row says so, and the README's known-issues list carries 
      - The multipath target is measured in a loop-level run fed by correlator values computed from
        the band-limited correlation at the true code error. Sample-level tests use realistic
        Doppler.
-     - ``tb_loop_targets``; the top-level signal cases (``sig_l1ca``, ``sig_e1_cboc`` and the
+     - ``tb_loop_targets_quick`` and ``long_loop_targets``; the top-level signal cases (``sig_l1ca``, ``sig_e1_cboc`` and the
        others) track at random Doppler of up to 4 kHz
    * - R13
      - Fifty 20 ms acquisition snapshots at the real sample rate exceed the test budget at top
