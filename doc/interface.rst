@@ -428,13 +428,14 @@ Sample-domain reset
 
 Core reset
    While ``rst_n`` is low the unit does not answer the register bus, delivers nothing, and every
-   register returns to its reset value. The FIFOs are emptied and the write side refuses
-   samples from the first ``clk_sample`` edge after ``rst_n`` falls until two edges after it
-   rises. A sample written before that first edge is discarded. Every sample delivered after the reset was
-   captured after ``rst_n`` rose. The block's core reset ends at the second ``clk`` edge after
-   ``rst_n`` rises, and the first sample delivered is the one captured at the second
-   ``clk_sample`` edge after that. It has time index 0 and carries no discontinuity flag, because
-   the time base starts there. ``SP_RESTART_SAMPLE`` gives its sample number.
+   register returns to its reset value. The FIFOs are emptied and the write side refuses samples
+   from the first ``clk_sample`` edge after ``rst_n`` falls. A sample written before that first
+   edge is discarded. The block's core reset ends at the second ``clk`` edge after ``rst_n`` rises,
+   and the write side takes samples again from the third ``clk_sample`` edge after that. The first
+   sample delivered is therefore the one captured at the second ``clk_sample`` edge after the end
+   of the core reset, or sample 1 of a sample-domain reset that ends later. It has time index 0 and
+   carries no discontinuity flag, because the time base starts there. ``SP_RESTART_SAMPLE`` gives
+   its sample number.
 
    This holds when a sample-domain reset comes with the core reset or ends before that first
    sample is delivered. The first sample delivered after a core reset is never flagged, does not

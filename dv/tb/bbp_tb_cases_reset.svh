@@ -249,6 +249,8 @@
     longint unsigned rise_edge;
     longint unsigned rise_cycle;
     longint capture_edge;
+    longint first_edge;
+    longint sample_first_edge = 0;
 
     // Offer the owed responses after a core reset alone, which the DMA must take and ignore
     env.mem.keep_response_in_reset = 1'b1;
@@ -300,8 +302,14 @@
                  data,
                  capture_edge
                  ));
-    tb_log::check(capture_edge == longint'(core_release_edges) + 2 ||
-                  (core_release_tie && capture_edge == longint'(core_release_edges) + 1),
+    first_edge = longint'(core_release_edges) + 2;
+    if (sample) begin
+      sample_first_edge = longint'(env.release_edge + env.sample_sync_edges + 1) - longint'(rise_edge);
+      if (sample_first_edge > first_edge) first_edge = sample_first_edge;
+    end
+    tb_log::check(capture_edge == first_edge ||
+                  (core_release_tie && capture_edge == first_edge - 1 &&
+                   capture_edge >= sample_first_edge),
                   $sformatf(
                   "first sample after %s captured at edge %0d after rst_n rose, %0d edges before the core reset ended%s",
                   name,
