@@ -5,6 +5,7 @@ out=${1:-build/pnr}
 mkdir -p "$out"
 out=$(realpath "$out")
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+
 # Run the flow's make serially, because make pnr passes its job slots down and the flow's
 # synthesis rule names two outputs, which would then run twice side by side
 flow=(env -u MAKEFLAGS -u MFLAGS make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/config.mk" WORK_HOME="$out"
