@@ -1607,12 +1607,23 @@ Every epoch step also updates the channel counters, in this order:
      - 11
      - incremented, and from ``ovl_pilot_len - 1`` it goes to 0 (it stays 0 while
        ``ovl_pilot_len`` is 0)
+   * - ``ovl_data_index``
+     - 11
+     - incremented, and from ``ovl_data_len - 1`` it goes to 0 (it stays 0 while
+       ``ovl_data_len`` is 0)
    * - ``periods``
      - 8
      - incremented. When it reaches or passes ``int_periods`` (0 is taken as 1), the step is a
        boundary step and ``periods`` returns to 0.
 
 The values of the counters at step ``m`` include the effect of step ``m`` itself.
+
+The pilot index ``ovl_index`` and the data index ``ovl_data_index`` step at the same epochs, and
+each wraps at its own length, so the data length need not divide the pilot length. The data index
+is set from a pilot index ``x`` at a channel start and whenever an entry sets ``ovl_index``, and
+it then becomes ``x mod ovl_data_len``, or 0 when ``ovl_data_len`` is 0. It is kept with the code
+state in the slice's channel context, so a restore continues it where the channel's previous
+round left it. No register, dump, snapshot or record shows it.
 
 Replica
 -------
@@ -1632,8 +1643,8 @@ reads the set of the step it lies on.
    * - pilot overlay
      - overlay area bit ``ovl_index`` if ``ovl_pilot_len`` is not 0, else 0
    * - data overlay
-     - overlay area bit ``(ovl_data_base + ovl_index) mod 2048`` if ``ovl_data_len`` is not 0,
-       else 0
+     - overlay area bit ``(ovl_data_base + ovl_data_index) mod 2048`` if ``ovl_data_len`` is not
+       0, else 0
    * - ``b11``
      - ``frac[47]``
    * - ``b61``
@@ -1641,10 +1652,10 @@ reads the set of the step it lies on.
    * - ``tm``
      - ``tm_mask[s]`` with slot ``s = chip mod tm_period`` (a period of 0 is taken as 1)
 
-Note that the data overlay is indexed with the pilot's ``ovl_index``. A data secondary code that
-is shorter than the pilot's must be stored repeated to the pilot overlay length (for example the
-L5 data NH10 code twice in 20 bits), and ``ovl_data_len`` then only enables it. The TMBOC slot
-restarts at every epoch because it is derived from ``chip``.
+A data secondary code is stored once, at its own length, from overlay bit ``ovl_data_base``. On
+L5, for example, the NH10 data code takes 10 bits beside the 20 bits of the NH20 pilot code, and
+an E5a-like channel stores a 20-bit data code beside a 100-bit pilot code. The TMBOC slot restarts
+at every epoch because it is derived from ``chip``.
 
 A code bit ``x`` and its overlay bit ``o`` give the sign ``+1`` when ``x XOR o`` is 0 and ``-1``
 when it is 1. The subcarrier signs are ``s11 = +1`` when ``b11`` is 0, else ``-1``, and ``s61 = +1``
@@ -1740,8 +1751,9 @@ boundary:
   ``code_rate_rem``.
 * The entry's ``code_block_int`` and ``code_block_rem`` replace the block terms.
 * If the entry is an ``SH_UPDATE`` with ``ovl_set`` high, its ``ovl_index`` replaces the overlay
-  index at step ``m``, after the epoch count of that step. The dump of this boundary, and every
-  overlay bit from step ``m`` on, use the new index.
+  index at step ``m``, after the epoch count of that step, and ``ovl_data_index`` becomes
+  ``ovl_index mod ovl_data_len`` (0 when ``ovl_data_len`` is 0). The dump of this boundary, and
+  every overlay bit from step ``m`` on, use the new indices.
 * Its ``seq`` becomes the last applied one.
 
 No entry is applied at the steps from ``s - tap_prompt`` to ``s`` of a channel started at sample
@@ -1781,8 +1793,9 @@ state is set up as follows:
 
 * ``S(s - tap_prompt)`` has ``chip = code_chip``, ``frac = code_frac`` and ``rem = 0``, so the
   prompt code phase at sample ``s`` is the entry's code phase.
-* ``ovl_index`` is the entry's, and ``epoch`` and ``periods`` are 0. Step ``s - tap_prompt`` is
-  never an epoch step.
+* ``ovl_index`` is the entry's, ``ovl_data_index`` is ``ovl_index mod ovl_data_len`` (0 when
+  ``ovl_data_len`` is 0), and ``epoch`` and ``periods`` are 0. Step ``s - tap_prompt`` is never an
+  epoch step.
 * ``P(s) = 0``, and ``FCW``, ``q``, ``r`` and the block terms are the entry's.
 * The entry's ``seq`` is taken as the last applied one, and its ``gen`` is the channel's.
 * The noise LFSR is seeded and the sums are 0.
@@ -1920,9 +1933,11 @@ A start together with ``coast`` builds the context from the start entry and then
 time from ``restore`` to ``ready`` is about 25 cycles plus the waits for eight code words plus
 ``tap_very_late`` priming steps. When a boundary of the round can set the overlay index (an
 unapplied ``SH_UPDATE`` entry with ``ovl_set`` is presented, or the set is repeated in priming),
-the slice also fetches the overlay bits of the new index and the one after it for the pilot and
-the data overlay before it raises ``ready``, which adds up to four code words. No slice waits
-for a dump or snapshot to be taken before it pulses ``saved``.
+the slice also fetches the overlay bits of the new indices and the ones after them for the pilot
+and the data overlay before it raises ``ready``, which adds up to four code words. The slice finds
+the data index of a start or of such a set with an 11-cycle division that runs beside its 14-cycle
+slot division, so it adds no time. No slice waits for a dump or snapshot to be taken before it
+pulses ``saved``.
 
 Each slice registers its ``cfg``, ``profile`` and ``shadow`` fields and the replay stream where
 they arrive, because they cross the die from the scheduler and the ring. The fields are used from
@@ -2398,7 +2413,8 @@ update after the one that serves it.
 Secondary index
 ~~~~~~~~~~~~~~~
 
-The secondary-index command sets the pilot overlay index of a running channel. ``ARG_EPOCH``
+The secondary-index command sets the pilot overlay index of a running channel, and the slice
+sets the data index from it (see `Integration boundaries and shadow entries`_). ``ARG_EPOCH``
 names an epoch count ``E`` of the channel and ``ARG_CODE`` bits 26:16 the overlay index ``I``
 that the channel must have at that epoch. ``L`` and ``N`` come from ``ARG_OVERLAY``, and ``N = 0``
 is taken as 1. The engine checks the command at every full, on-time update while it is pending.
@@ -2418,9 +2434,13 @@ count is ``e + N``, and ``d = S32[E - e - N]``:
      - done (result 1), the entry has ``ovl_set = 1`` and ``ovl_index = (I - d) mod L``
 
 The index therefore changes at the last boundary at or before epoch ``E``, and the channel has
-index ``I`` at epoch ``E`` whenever the command is issued. Only the refusal depends on the time of
-the write. The command is refused if the update of the boundary before that one was made before the
-write, was late, or was skipped because its dump carried a flag. While the command waits, the
+index ``I`` at epoch ``E`` whenever the command is issued. When ``ovl_data_len`` divides ``L``,
+as on L5 (NH10 data, NH20 pilot) and E5a (20-bit data, 100-bit pilot), the data index at epoch
+``E`` is then ``I mod ovl_data_len``. A data length that does not divide ``L`` follows the same
+rule, but the data index it gives need not match the signal, because such a data code has no fixed
+phase against the pilot index. Only the refusal depends on the time of the write. The command is
+refused if the update of the boundary before that one was made before the write, was late, or was
+skipped because its dump carried a flag. While the command waits, the
 channel accepts no other command, so name an epoch no more than a few integrations ahead.
 
 When the landing boundary falls in a coasted block, the slice applies the entry at its next
@@ -2659,7 +2679,10 @@ example the L5 and E5a NH10 on the data component, NH20 on the pilot or the E1-C
 ``int_periods`` = 1. The channel must run with the overlay in its replica, with
 ``ovl_pilot_len`` = ``N``, and ``SYNC_PATTERN`` must hold the overlay bits that the replica applies
 to the selected prompt over one index period (bit ``i`` for ``ovl_index`` = ``i``). For the data
-overlay these are the bits from ``ovl_data_base``. The replica's own index may start anywhere.
+overlay, pattern bit ``i`` is bit ``i mod ovl_data_len`` of the stored data code, which needs
+``ovl_data_len`` to divide ``N``. A data code shorter than ``N`` gives equal scores to offsets that
+differ by its length, so you search it with ``ovl_data_len`` = ``N``. The replica's own index may
+start anywhere.
 ``SYM_SOURCE`` selects the sign as for bit synchronization. An ``ovl_index`` of ``N`` or more gives
 undefined symbol results. Overlays longer than 32 bits (the 100-bit E5a pilot code and the
 1,800-bit L1C overlay) are not searched. You align them with the secondary-index command from
@@ -2702,7 +2725,8 @@ set, choose an epoch count ``E`` that the channel has not reached yet, and issue
 secondary-index command with ``ARG_EPOCH`` = ``E`` and the overlay index
 ``(SYM_INDEX + E - SYM_EPOCH) mod N`` in ``ARG_CODE`` bits 26:16. Once the command has been served
 the engine reports ``sym_offset`` = 0 from the next window on, which confirms the alignment. The
-data overlay shares ``ovl_index`` with the pilot, so aligning one aligns both.
+command also sets the data index from the pilot's, so aligning the pilot aligns a data overlay
+whose length divides ``N``.
 
 Results and queries
 ~~~~~~~~~~~~~~~~~~~
