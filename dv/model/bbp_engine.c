@@ -284,7 +284,7 @@ static void record_step(bbp_engine *engine, bbp_channel *ch) {
     if (code_bit(slot, slot->pilot, ch->chip)) bits |= BIT_PILOT;
     if (code_bit(slot, slot->data, ch->chip)) bits |= BIT_DATA;
     if (ch->cfg.ovl_pilot_len != 0 && slot->ovl[ch->ovl_index % BBP_OVL_MAX]) bits |= BIT_PILOT_OVL;
-    int data_bit = (ch->cfg.ovl_data_base + ch->ovl_index) % BBP_OVL_MAX;
+    int data_bit = (ch->cfg.ovl_data_base + ch->ovl_data_index) % BBP_OVL_MAX;
     if (ch->cfg.ovl_data_len != 0 && slot->ovl[data_bit]) {
       bits |= BIT_DATA_OVL;
     }
@@ -309,10 +309,22 @@ static void record_step(bbp_engine *engine, bbp_channel *ch) {
   ch->tap_ovl[index] = ch->ovl_index;
 }
 
-static int next_overlay(const bbp_channel *ch) {
-  if (ch->cfg.ovl_pilot_len == 0) return 0;
-  if (ch->ovl_index == ch->cfg.ovl_pilot_len - 1) return 0;
-  return (ch->ovl_index + 1) & 0x7ff;
+static int next_index(int index, int len) {
+  if (len == 0) return 0;
+  if (index == len - 1) return 0;
+  return (index + 1) & 0x7ff;
+}
+
+/* Step both overlay indices at an epoch, each wrapping at its own length */
+static void next_overlay(bbp_channel *ch) {
+  ch->ovl_index = next_index(ch->ovl_index, ch->cfg.ovl_pilot_len);
+  ch->ovl_data_index = next_index(ch->ovl_data_index, ch->cfg.ovl_data_len);
+}
+
+/* Derive the data index from a pilot index that is set */
+static void set_overlay(bbp_channel *ch, int index) {
+  ch->ovl_index = index;
+  ch->ovl_data_index = ch->cfg.ovl_data_len ? index % ch->cfg.ovl_data_len : 0;
 }
 
 /* Advance the code NCO by one step and handle epoch, boundary and shadow apply. */
@@ -335,7 +347,7 @@ static void code_step(bbp_engine *engine, bbp_channel *ch, int channel) {
     if (ch->chip == ch->cfg.code_len - 1) {
       ch->chip = 0;
       ch->epoch++;
-      ch->ovl_index = next_overlay(ch);
+      next_overlay(ch);
       ch->periods = (ch->periods + 1) & 0xff;
       int target = ch->cfg.int_periods ? ch->cfg.int_periods : 1;
       if (ch->periods >= target) {
@@ -352,7 +364,7 @@ static void code_step(bbp_engine *engine, bbp_channel *ch, int channel) {
     return;
   }
 
-  /* Apply the presented entry at the boundary step. A new overlay index already holds for the
+  /* Apply the presented entry at the boundary step. New overlay indices already hold for the
    * replica bits of this step. */
   if (ch->shadow_valid && ch->shadow.seq != ch->last_seq && ch->shadow.gen == ch->slice_gen) {
     ch->fcw = ch->shadow.carr_fcw;
@@ -361,7 +373,9 @@ static void code_step(bbp_engine *engine, bbp_channel *ch, int channel) {
     ch->block_int = ch->shadow.block_int;
     ch->block_rem = ch->shadow.block_rem;
     ch->last_seq = ch->shadow.seq;
-    if (ch->shadow.kind == BBP_SH_UPDATE && ch->shadow.ovl_set) ch->ovl_index = ch->shadow.ovl_index;
+    if (ch->shadow.kind == BBP_SH_UPDATE && ch->shadow.ovl_set) {
+      set_overlay(ch, ch->shadow.ovl_index);
+    }
   }
   record_step(engine, ch);
 
@@ -534,7 +548,7 @@ static void slice_start(bbp_engine *engine, int channel, long long s) {
   ch->block_int = e->block_int;
   ch->block_rem = e->block_rem;
   ch->epoch = 0;
-  ch->ovl_index = e->ovl_index;
+  set_overlay(ch, e->ovl_index);
   ch->periods = 0;
   memset(ch->tap_bits, 0, sizeof(ch->tap_bits));
   record_step(engine, ch);
@@ -620,7 +634,7 @@ static void coast_block(bbp_engine *engine, int channel, long long s0) {
   if (pos >= period) {
     pos -= period;
     ch->epoch++;
-    ch->ovl_index = next_overlay(ch);
+    next_overlay(ch);
     ch->periods = (ch->periods + 1) & 0xff;
     int target = ch->cfg.int_periods ? ch->cfg.int_periods : 1;
     if (ch->periods >= target) {

@@ -264,6 +264,7 @@ typedef struct {
   int block_rem;
   uint32_t epoch;
   int ovl_index;
+  int ovl_data_index;
   int periods;
   uint16_t tap_bits[BBP_TAP_LINE];
   int8_t tap_value[BBP_TAP_LINE][4];

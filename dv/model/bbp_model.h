@@ -60,13 +60,14 @@ void bbp_model_destroy(void *model);
 int bbp_model_band_set(void *model, int band, const char *field, double value);
 
 /* Fill a code slot with random codes of the given lengths, drawn from the seed and the slot. The
- * data overlay starts at bit ovl_data_base of the overlay area. */
+ * data overlay starts at bit ovl_data_base of the overlay area, and the generator reads each
+ * overlay at its own length. */
 int bbp_model_slot_codes(void *model, int slot, int pilot_len, int data_len, int ovl_pilot_len,
                          int ovl_data_len, int ovl_data_base);
 
-/* Overwrite or read one bit of a slot's overlay area (0 to 2047), for example to store a data
- * secondary code repeated to the pilot overlay length. Call it after bbp_model_slot_codes and
- * before the slot is loaded or its first sample is generated. */
+/* Overwrite or read one bit of a slot's overlay area (0 to 2047), for example to store a known
+ * secondary code. Call it after bbp_model_slot_codes and before the slot is loaded or its first
+ * sample is generated. */
 int bbp_model_slot_ovl_set(void *model, int slot, int bit, int value);
 int bbp_model_slot_ovl_get(void *model, int slot, int bit);
 
@@ -77,7 +78,8 @@ unsigned int bbp_model_code_word(void *model, int slot, int word);
 int bbp_model_sat_add(void *model, int band, int slot, int kind, double cn0_dbhz);
 
 /* Set a satellite parameter: cn0_dbhz, doppler_hz, doppler_rate_hz_s, code_phase_chips (received
- * pilot chip at generator sample 0), ovl_index (pilot overlay bit at generator sample 0),
+ * pilot chip at generator sample 0), ovl_index (pilot overlay bit at generator sample 0, where
+ * the data overlay bit is ovl_index modulo the data overlay length),
  * carrier_phase_cycles, chip_div (D), cboc_v, cboc_w, pilot_share, tm_mask, tm_period,
  * data_phase_cycles, data_bits (0 or 1), symbol_epochs (primary periods per data symbol), mp_amp,
  * mp_delay_chips, mp_phase_cycles. */

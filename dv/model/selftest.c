@@ -405,6 +405,60 @@ static void test_generator_features(void) {
   bbp_model_destroy(model);
 }
 
+/* L5 overlays at their own lengths */
+
+/* Correlate each 1 ms epoch of an L5 signal with the pilot and the data primary code, and
+ * compare the signs with NH20 on the pilot and NH10 on the data */
+static void test_l5_overlays(void) {
+  enum { MS = 40920, EPOCHS = 40 };
+  static int si[EPOCHS * MS], sq[EPOCHS * MS];
+  const int slot = 2, start_index = 13;
+  printf("generator: L5 pilot with a 20-bit and data with a 10-bit overlay, from index %d\n",
+         start_index);
+  void *model = bbp_model_create((long long)SEED_PEAK + 3, 2);
+  check(bbp_model_slot_codes(model, slot, 10230, 10230, 20, 10, 1024) == 0, "slot codes");
+  int sat = bbp_model_sat_add(model, 1, slot, BBP_SIG_BPSK10, 60.0);
+  bbp_model_sat_set(model, sat, "ovl_index", start_index);
+  bbp_model_sat_set(model, sat, "data_bits", 0);
+  for (int k = 0; k < EPOCHS * MS; k++) {
+    int packed = bbp_model_rf_next(model) >> 8;
+    si[k] = sample_i(packed);
+    sq[k] = sample_q(packed);
+  }
+
+  /* Take the sign of the pilot in I and of the data in Q, four samples per chip */
+  int pilot_wrong = 0, data_wrong = 0, data_period_20 = 1;
+  for (int epoch = 0; epoch < EPOCHS; epoch++) {
+    double pilot = 0.0, data = 0.0;
+    for (int k = 0; k < MS; k++) {
+      int chip = k / 4;
+      int p = (bbp_model_code_word(model, slot, chip / 32) >> (chip % 32)) & 1;
+      int d = (bbp_model_code_word(model, slot, 320 + chip / 32) >> (chip % 32)) & 1;
+      pilot += (p ? -1.0 : 1.0) * si[epoch * MS + k];
+      data += (d ? -1.0 : 1.0) * sq[epoch * MS + k];
+    }
+    int pilot_bit = (start_index + epoch) % 20;
+    int data_bit = 1024 + (start_index + epoch) % 10;
+    int po = (bbp_model_code_word(model, slot, 640 + pilot_bit / 32) >> (pilot_bit % 32)) & 1;
+    int dov = (bbp_model_code_word(model, slot, 640 + data_bit / 32) >> (data_bit % 32)) & 1;
+    if ((pilot < 0.0) != po) pilot_wrong++;
+    if ((data < 0.0) != dov) data_wrong++;
+    int repeat = 1024 + (start_index + epoch) % 20;
+    if (((bbp_model_code_word(model, slot, 640 + repeat / 32) >> (repeat % 32)) & 1) != dov) {
+      data_period_20 = 0;
+    }
+    if (epoch < 3) {
+      printf("  epoch %d: pilot %.1f, data %.1f per sample\n", epoch, pilot / MS, data / MS);
+    }
+  }
+  printf("  %d epochs: %d pilot and %d data signs off their overlays\n", EPOCHS, pilot_wrong,
+         data_wrong);
+  check(pilot_wrong == 0, "pilot follows the 20-bit overlay");
+  check(data_wrong == 0, "data follows the 10-bit overlay");
+  check(!data_period_20, "the 10-bit data code differs from one read at 20 bits");
+  bbp_model_destroy(model);
+}
+
 /* Correlator sums recomputed in floating point */
 
 static void configure_channel(void *model, int channel, int slot, int code_len, int div) {
@@ -442,6 +496,9 @@ static const int e1_tap_early = 3, e1_tap_prompt = 5, e1_tap_late = 7, e1_tap_ve
 static const int e1_code_chip = 4000;
 static const long long e1_code_frac = 0x9abcdef01234ll;
 static const int e1_ovl0 = 23;
+static int e1_slot_data_len = 25;
+static int e1_data_len = 25;
+static const unsigned e1_data_code = 0x9a5;
 static const long long e1_fcw = 17000000000ll;
 static const long long e1_tm_mask = 0x20000051ll;
 
@@ -450,7 +507,14 @@ static int modes[6] = {3, 1, 1, 0, 4, 0};
 
 static void *e1_model(void) {
   void *model = bbp_model_create((long long)SEED_SUMS, 1);
-  bbp_model_slot_codes(model, e1_slot, e1_code_len, e1_code_len, 25, 25, 1000);
+  bbp_model_slot_codes(model, e1_slot, e1_code_len, e1_code_len, 25, e1_slot_data_len, 1000);
+
+  /* Store a short data code whose bits differ from those that the pilot index would pick */
+  if (e1_slot_data_len != 25) {
+    for (int k = 0; k < e1_slot_data_len; k++) {
+      bbp_model_slot_ovl_set(model, e1_slot, 1000 + k, (int)((e1_data_code >> k) & 1));
+    }
+  }
   int sat = bbp_model_sat_add(model, 0, e1_slot, BBP_SIG_CBOC, 55.0);
   bbp_model_sat_set(model, sat, "doppler_hz", e1_fcw * BBP_SAMPLE_RATE / 281474976710656.0);
   bbp_model_sat_set(model, sat, "code_phase_chips", e1_code_chip + 0.5 - 0.025 * e1_start);
@@ -471,6 +535,7 @@ static void *e1_model(void) {
   bbp_model_profile_set(model, 1, "tap_late", e1_tap_late);
   bbp_model_profile_set(model, 1, "tap_very_late", e1_tap_very_late);
   configure_channel(model, e1_channel, e1_slot, e1_code_len, e1_div);
+  bbp_model_channel_set(model, e1_channel, "ovl_data_len", e1_data_len);
   check(bbp_model_channel_start(model, e1_channel, 100, e1_start_block, e1_code_chip, e1_code_frac,
                                 e1_ovl0, e1_fcw) == 0,
         "start accepted");
@@ -478,8 +543,10 @@ static void *e1_model(void) {
 }
 
 static void test_sums(int el_mode, int el_neg, int p_mode, int p_neg, int d_mode, int d_neg) {
-  printf("correlator sums: floating-point recomputation of the first dumps, modes %d%s %d%s %d%s\n",
-         el_mode, el_neg ? "-" : "", p_mode, p_neg ? "-" : "", d_mode, d_neg ? "-" : "");
+  printf("correlator sums: floating-point recomputation of the first dumps, modes %d%s %d%s %d%s, "
+         "data overlay %d bits\n",
+         el_mode, el_neg ? "-" : "", p_mode, p_neg ? "-" : "", d_mode, d_neg ? "-" : "",
+         e1_data_len);
   modes[0] = el_mode;
   modes[1] = el_neg;
   modes[2] = p_mode;
@@ -562,8 +629,11 @@ static void test_sums(int el_mode, int el_neg, int p_mode, int p_neg, int d_mode
       int pilot = (bbp_model_code_word(model, e1_slot, chip / 32) >> (chip % 32)) & 1;
       int data = (bbp_model_code_word(model, e1_slot, 320 + chip / 32) >> (chip % 32)) & 1;
       int po = (bbp_model_code_word(model, e1_slot, 640 + ovl / 32) >> (ovl % 32)) & 1;
-      int data_bit = 1000 + ovl;
-      int dov = (bbp_model_code_word(model, e1_slot, 640 + data_bit / 32) >> (data_bit % 32)) & 1;
+      int dov = 0;
+      if (e1_data_len != 0) {
+        int data_bit = 1000 + (int)((e1_ovl0 % e1_data_len + epochs) % e1_data_len);
+        dov = (bbp_model_code_word(model, e1_slot, 640 + data_bit / 32) >> (data_bit % 32)) & 1;
+      }
       long long top16 = (long long)floorl(frac * 65536.0L);
       int b11 = frac >= 0.5L;
       int b61 = (int)(((12 * top16) >> 16) & 1);
@@ -591,6 +661,102 @@ static void test_sums(int el_mode, int el_neg, int p_mode, int p_neg, int d_mode
   check(dumps == 3, "three integrations recomputed");
   bbp_fe_free(fe);
   bbp_model_destroy(model);
+}
+
+/* Data overlay index */
+
+/* Recompute the sums with a data overlay that wraps before the pilot's, and with none */
+static void test_data_overlay_sums(void) {
+  e1_slot_data_len = 12;
+  e1_data_len = 12;
+  test_sums(3, 1, 1, 0, 4, 0);
+  e1_data_len = 0;
+  test_sums(3, 1, 1, 0, 4, 0);
+  e1_slot_data_len = 25;
+  e1_data_len = 25;
+}
+
+/* Follow both indices of a running channel block by block, across a secondary-index set */
+static void data_index_case(int data_len) {
+  const int ch = 5, slot = 4, pilot_len = 25, start_index = 23, set_index = 20;
+  printf("data overlay index: %d-bit data beside a %d-bit pilot, started at pilot index %d\n",
+         data_len, pilot_len, start_index);
+  void *model = bbp_model_create((long long)SEED_SUMS + 5, 1);
+  bbp_model_slot_codes(model, slot, 1023, 1023, pilot_len, 12, 1000);
+  bbp_model_time_map(model, 0, 0);
+  bbp_model_channel_set(model, ch, "band", 0);
+  bbp_model_channel_set(model, ch, "slot", slot);
+  bbp_model_channel_set(model, ch, "code_len", 1023);
+  bbp_model_channel_set(model, ch, "code_div", 1540);
+  bbp_model_channel_set(model, ch, "data_en", 1);
+  bbp_model_channel_set(model, ch, "ovl_pilot_len", pilot_len);
+  bbp_model_channel_set(model, ch, "ovl_data_len", data_len);
+  bbp_model_channel_set(model, ch, "ovl_data_base", 1000);
+  bbp_model_channel_set(model, ch, "int_periods", 1);
+  bbp_model_channel_set(model, ch, "corr_rec_en", 0);
+  check(bbp_model_channel_start(model, ch, 0, 2, 0, 0, start_index, 0) == 0, "start");
+
+  /* Expect each index from its own count, then from the set index after the named epoch */
+  bbp_model *internal = (bbp_model *)model;
+  const bbp_channel *state = &internal->engine->channels[ch];
+  long long named = -1;
+  int wrong = 0, data_wraps = 0, pilot_wraps = 0, data_wraps_after = 0, steps = 0;
+  int last_data = -1, last_pilot = -1;
+  for (long long block = 3; block < 500; block++) {
+    check(bbp_model_run_to(model, 4092 * block) == 0, "model runs");
+    long long epoch = state->epoch;
+    if (named < 0 && epoch == 12) {
+      named = epoch + 6;
+      check(bbp_model_command(model, ch, 4092 * block, "secondary", named, set_index) == 0,
+            "secondary index pending");
+
+      /* Report the update of epoch E - 1 as the serving one, as the design would */
+      long long gen = bbp_model_shadow_get(model, ch, "gen");
+      bbp_model_command_report(model, ch, (1LL << 22) | (gen << 16) | (4 << 4) | (1 << 8),
+                               named - 1);
+    }
+    int pilot, data;
+    if (named >= 0 && epoch >= named) {
+      pilot = (int)((set_index + epoch - named) % pilot_len);
+      data = data_len ? (int)((set_index % data_len + epoch - named) % data_len) : 0;
+    } else {
+      pilot = (int)((start_index + epoch) % pilot_len);
+      data = data_len ? (int)((start_index % data_len + epoch) % data_len) : 0;
+    }
+    if (state->ovl_index != pilot || state->ovl_data_index != data) {
+      if (wrong++ < 3) {
+        printf("  block %lld, epoch %lld: pilot %d data %d, expected %d %d\n", block, epoch,
+               state->ovl_index, state->ovl_data_index, pilot, data);
+      }
+    }
+    if (last_data > 0 && state->ovl_data_index == 0) {
+      data_wraps++;
+      if (named >= 0 && epoch > named) data_wraps_after++;
+    }
+    if (last_pilot > 0 && state->ovl_index == 0) pilot_wraps++;
+    last_data = state->ovl_data_index;
+    last_pilot = state->ovl_index;
+    steps++;
+  }
+  long long status = bbp_model_status(model, ch, "cmd_status");
+  printf("  %d blocks to epoch %u, %d data and %d pilot wraps, CMD_STATUS %08llx, %d wrong\n",
+         steps, state->epoch, data_wraps, pilot_wraps, status, wrong);
+  check(((status >> 4) & 7) == 4 && ((status >> 8) & 3) == 1, "secondary index done");
+  check(wrong == 0, "both indices follow their own counts and the set");
+  check(pilot_wraps >= 2, "pilot index wraps at its length");
+  if (data_len) {
+    check(data_wraps_after >= 2 && data_wraps > data_wraps_after,
+          "data index wraps at its own length before and after the set");
+  } else {
+    check(data_wraps == 0 && last_data == 0, "data index stays 0 without a data overlay");
+  }
+  bbp_model_destroy(model);
+}
+
+static void test_data_index(void) {
+  test_data_overlay_sums();
+  data_index_case(12);
+  data_index_case(0);
 }
 
 /* Coasting */
@@ -2127,7 +2293,7 @@ static void test_two_tones(void) {
   check(found[0] && found[1], "each tone has a notch zero within 100 kHz");
   bbp_fe_free(fe);
 
-  /* Store a 10-bit data overlay twice in 20 bits */
+  /* Copy ten overlay bits and read them back through the code store words */
   model = bbp_model_create((long long)SEED_PEAK + 22, 1);
   check(bbp_model_slot_codes(model, 3, 10230, 10230, 20, 20, 1024) == 0, "slot codes");
   for (int k = 10; k < 20; k++) {
@@ -2136,7 +2302,7 @@ static void test_two_tones(void) {
           "overlay bit set");
   }
   unsigned int word = bbp_model_code_word(model, 3, 640 + 1024 / 32);
-  check(((word >> 10) & 0x3ff) == (word & 0x3ff), "data overlay repeats after 10 bits");
+  check(((word >> 10) & 0x3ff) == (word & 0x3ff), "copied bits read back");
   check(bbp_model_slot_ovl_set(model, 3, 2048, 1) < 0, "overlay bit outside the area refused");
   check(bbp_model_slot_ovl_get(model, 4, 0) < 0, "overlay of an empty slot refused");
   bbp_model_destroy(model);
@@ -2146,9 +2312,11 @@ int main(void) {
   test_spectrum();
   test_peak();
   test_generator_features();
+  test_l5_overlays();
   test_sums(3, 1, 1, 0, 4, 0);
   test_sums(0, 0, 5, 0, 2, 1);
   test_sums(2, 0, 4, 1, 6, 0);
+  test_data_index();
   test_coast();
   test_front_end();
   test_notch();
