@@ -321,7 +321,7 @@ class tb_cases;
         ch.code_div = band_k(band);
         ch.rep_profile = 2;
         ch.loop_profile = 1;
-        tb_log::check(bbp_model_slot_codes(env.model, int'(slot), 10230, 10230, 20, 20, 1024) >= 0,
+        tb_log::check(bbp_model_slot_codes(env.model, int'(slot), 10230, 10230, 20, 10, 1024) >= 0,
                       "model refused the codes");
       end
     endcase
@@ -856,7 +856,7 @@ class tb_cases;
         tb_log::check(bbp_model_slot_codes(env.model, int'(slot), 1023, 1023, 0, 0, 0) >= 0,
                       "model refused the codes");
       end else begin
-        tb_log::check(bbp_model_slot_codes(env.model, int'(slot), 10230, 10230, 20, 20, 1024) >= 0,
+        tb_log::check(bbp_model_slot_codes(env.model, int'(slot), 10230, 10230, 20, 10, 1024) >= 0,
                       "model refused the codes");
       end
       fw.load_codes(slot);

@@ -544,13 +544,17 @@
 
   // Symbol synchronization on an E5a-like pilot (20 bits), its data (10 bits) and an E1-like
   // BOC(1,1) pilot of 1 ms periods with a 25-bit overlay, each started seven bits off its
-  // overlay phase, then aligned with the secondary-index command from the phase it found
+  // overlay phase, then aligned with the secondary-index command from the phase it found. The
+  // first channel carries its 10-bit data code at its own length beside the pilot, so the
+  // alignment of the pilot must align its data overlay as well.
   task sym_sync();
     int unsigned window[3] = '{40, 30, 50};
     int unsigned length[3] = '{20, 10, 25};
     int unsigned unlocked_ms[3];
     int unsigned lock_limit_ms = 400;
     longint start_block;
+    longint aligned_epoch[3];
+    int unsigned data_list[$];
     logic [31:0] status;
     logic [31:0] sym_epoch;
     logic [31:0] sym_index;
@@ -559,7 +563,9 @@
     bring_up(3);
 
     // Channel 1 tracks a signal whose overlays are 10 bits long and whose data lies in phase
-    // with the pilot, so that the I sum of the data prompt carries the data symbols
+    // with the pilot, so that the I sum of the data prompt carries the data symbols. Its pilot
+    // overlay is 10 bits long too, because a data code is searched with a pilot length equal to
+    // its own.
     add_channel(0, 1, SIG_BPSK10, 0, 50.0, random_doppler(), 2100.3);
     add_channel(1, 1, SIG_BPSK10, 1, 50.0, random_doppler(), 4321.9, 1'b0);
     tb_log::check(bbp_model_slot_codes(env.model, 1, 10230, 10230, 10, 10, 1024) >= 0,
@@ -683,6 +689,7 @@
                      longint'(length[channel]));
       fw.secondary(channel, target, aligned, resp, length[channel]);
       expect_result(channel, 1, "alignment from the symbol phase");
+      aligned_epoch[channel] = target;
     end
 
     // The windows after the hand-off report offset 0
@@ -699,6 +706,10 @@
     end
     finish_records(1'b0);
     check_invariants(0, 3, 3);
+
+    // Check the data overlay of the first channel from its alignment on
+    data_list.push_back(0);
+    check_data_symbols(data_list, 10, aligned_epoch[0]);
   endtask
 
   // CBOC-matched prompt on E1-like CBOC signals, for the PLL on one channel, for C/N0 on

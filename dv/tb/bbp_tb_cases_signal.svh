@@ -31,7 +31,6 @@
     int unsigned ovl_pilot_len;
     int unsigned ovl_data_len;
     int unsigned ovl_data_base;
-    int unsigned data_repeat;
     int unsigned rep_profile;
     int unsigned loop_profile;
     bit          data_en;
@@ -58,7 +57,6 @@
     sig.ovl_pilot_len = 0;
     sig.ovl_data_len = 0;
     sig.ovl_data_base = 0;
-    sig.data_repeat = 0;
     sig.data_en = 1'b0;
     sig.loop_profile = 0;
     case (name)
@@ -94,9 +92,8 @@
         sig.code_len = 10230;
         sig.code_div = band_k(sig.band);
         sig.ovl_pilot_len = 20;
-        sig.ovl_data_len = 20;
+        sig.ovl_data_len = 10;
         sig.ovl_data_base = 1024;
-        sig.data_repeat = 10;
         sig.rep_profile = 2;
         sig.data_en = 1'b1;
       end
@@ -244,19 +241,10 @@
     int sat;
     int unsigned k = band_k(sig.band);
 
-    // Codes, with a short data overlay stored repeated to the pilot overlay length
+    // Codes, each overlay stored once at its own length
     tb_log::check(bbp_model_slot_codes(env.model, int'(slot), int'(sig.code_len), int'(sig.code_len),
                                        int'(sig.ovl_pilot_len), int'(sig.ovl_data_len),
                                        int'(sig.ovl_data_base)) >= 0, "model refused the codes");
-    if (sig.data_repeat != 0) begin
-      for (int unsigned bit_index = sig.data_repeat; bit_index < sig.ovl_data_len; bit_index++) begin
-        int value = bbp_model_slot_ovl_get(env.model, int'(slot), int'(
-                                           sig.ovl_data_base + bit_index - sig.data_repeat));
-        tb_log::check(value >= 0 && bbp_model_slot_ovl_set(env.model, int'(slot), int'(
-                      sig.ovl_data_base + bit_index), value) >= 0,
-                      "model refused an overlay bit");
-      end
-    end
 
     // Satellite in the generator
     sat = bbp_model_sat_add(env.model, int'(sig.band), int'(slot), sig.kind, cn0);
@@ -349,6 +337,7 @@
     if (sig.ovl_pilot_len != 0) begin
       ovl = (int'(periods) + sat_ovl[channel]) % sig.ovl_pilot_len;
     end
+    start_periods[channel] = longint'(periods);
     fw.start(channel, start_block, chip, frac, ovl, firmware::fcw_of(
              fw.band_if_hz[ch.band] + ch.doppler_hz + doppler_error), resp);
     tb_log::check(resp == AXI_RESP_OKAY, $sformatf(
@@ -585,6 +574,62 @@
     string names[$];
     names = '{"l5", "l5", "l5", "l5", "l5", "l5"};
     run_signal_list(names, 2, list);
+    check_data_symbols(list, 10);
+  endtask
+
+  // Compare the sign of the data prompt against the pilot prompt in consecutive clean records of
+  // one data symbol after an epoch count. It stays put only while the replica's data overlay bit
+  // follows the generator's, whose symbols of symbol_epochs periods start at data overlay bit 0.
+  task check_data_symbols(int unsigned list[$], int unsigned symbol_epochs, longint after = 0);
+    int unsigned pairs = 0;
+    int unsigned flips = 0;
+    foreach (list[k]) begin
+      int unsigned channel = list[k];
+      record_board::record_t records[$];
+      longint previous_epoch = -1;
+      longint previous_symbol = -1;
+      bit previous_sign = 1'b0;
+      check.corr_records(channel, records);
+      foreach (records[j]) begin
+        real pilot_i;
+        real pilot_q;
+        real data_i;
+        real data_q;
+        longint epoch = longint'(records[j].word1);
+        longint symbol = (longint'(sat_ovl[channel]) + start_periods[channel] + epoch - 1) /
+            longint'(symbol_epochs);
+        bit sign;
+
+        // Skip the first integration, every flagged one and those up to the given epoch
+        if (records[j].flags[3:0] != 4'd0 || epoch <= after) begin
+          previous_epoch = -1;
+          continue;
+        end
+        record_sum(records[j], CORR_P, pilot_i, pilot_q);
+        record_sum(records[j], CORR_DP, data_i, data_q);
+        sign = data_q * pilot_i - data_i * pilot_q < 0.0;
+        if (previous_epoch == epoch - 1 && previous_symbol == symbol) begin
+          pairs++;
+          if (sign != previous_sign) begin
+            flips++;
+            tb_log::note($sformatf(
+                         "channel %0d: data prompt turned against the pilot at epoch %0d inside a symbol",
+                         channel,
+                         epoch
+                         ));
+          end
+        end
+        previous_epoch = epoch;
+        previous_symbol = symbol;
+        previous_sign = sign;
+      end
+    end
+    tb_log::note($sformatf("data symbols: %0d record pairs inside a symbol, %0d sign changes", pairs,
+                           flips));
+    tb_log::check(pairs >= 3 * list.size(), $sformatf(
+                  "only %0d record pairs inside a data symbol", pairs));
+    tb_log::check(flips == 0, $sformatf(
+                  "the data prompt changed sign against the pilot %0d times inside a symbol", flips));
   endtask
 
   // L2C CM with the CL chips in the signal, and the 1.023 Mcps and BPSK(10) dividers on L2

@@ -172,7 +172,7 @@ class tb_coverage;
     end
     if (profile.prompt.mode == SC_TMUX && profile.tm_period == 6'd33) return SIGNAL_L1C_TMBOC;
     if (profile.data.mode == SC_CBOC && profile.early_late.mode == SC_TMUX) return SIGNAL_E1_CBOC;
-    if (cfg.band == 2'd1 && cfg.ovl_pilot_len == 12'd20 && cfg.ovl_data_len == 12'd20 &&
+    if (cfg.band == 2'd1 && cfg.ovl_pilot_len == 12'd20 && cfg.ovl_data_len == 12'd10 &&
         cfg.data_en) begin
       return SIGNAL_L5;
     end

@@ -648,7 +648,7 @@ class firmware;
   endfunction
 
   static function int unsigned ovl_data_len(int unsigned code_len);
-    return code_len == 10230 ? 20 : 0;
+    return code_len == 10230 ? 10 : 0;
   endfunction
 
   static function int unsigned ovl_data_base(int unsigned code_len);
