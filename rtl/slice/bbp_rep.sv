@@ -16,7 +16,9 @@ module bbp_rep
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 [       GEN_W-1:0]                gen,
     input  logic                                                   load,
+    input  logic                                                   load_start,
     input  code_state_t                                            load_state,
+    input  logic                 [       OVL_W-1:0]                load_data_ovl,
     input  logic                                                   load_set,
     input  logic                 [       OVL_W-1:0]                load_set_ovl,
     input  logic                                                   fetch_en,
@@ -28,6 +30,7 @@ module bbp_rep
     input  logic                                                   replay_ovl_set,
     input  logic                 [       OVL_W-1:0]                replay_ovl_index,
     output code_state_t                                            state,
+    output logic                 [       OVL_W-1:0]                data_ovl_index,
     output logic                                                   window_ready,
     input  logic                                                   step,
     input  logic                                                   step_sample,
@@ -76,6 +79,9 @@ module bbp_rep
   logic        [INT_PERIODS_W:0]            periods_eff;
   logic        [      OVL_W-1:0]            ovl_last;
   logic                                     ovl_off;
+  logic        [  OVL_LEN_W-1:0]            data_len;
+  logic        [      OVL_W-1:0]            data_last;
+  logic                                     data_off;
   logic        [  TM_SLOT_W-1:0]            tm_period_eff;
 
   // NCO state and step arithmetic
@@ -96,7 +102,19 @@ module bbp_rep
   logic                                     epoch_step;
   logic                                     index_set;
   code_state_t                              state_next;
+  logic        [      OVL_W-1:0]            data_next;
   logic                                     word_shift;
+
+  // Data index division
+  logic                                     mod_active;
+  logic                                     mod_start;
+  logic        [            3:0]            mod_count;
+  logic        [      OVL_W-1:0]            mod_dividend;
+  logic        [      OVL_W-1:0]            mod_rem;
+  logic        [        OVL_W:0]            mod_trial;
+  logic        [      OVL_W-1:0]            mod_next;
+  logic        [      OVL_W-1:0]            data_set_index;
+  logic                                     data_load;
 
   // Slot division
   logic                                     div_active;
@@ -209,6 +227,9 @@ module bbp_rep
     periods_eff <= (cfg.int_periods == '0) ? 9'd1 : {1'b0, cfg.int_periods};
     ovl_last <= OVL_W'(cfg.ovl_pilot_len - 1'b1);
     ovl_off <= cfg.ovl_pilot_len == '0;
+    data_len <= cfg.ovl_data_len;
+    data_last <= OVL_W'(cfg.ovl_data_len - 1'b1);
+    data_off <= cfg.ovl_data_len == '0;
     tm_period_eff <= (profile.tm_period == '0) ? 7'd1 : {1'b0, profile.tm_period};
   end
 
@@ -273,6 +294,15 @@ module bbp_rep
       end
     end
 
+    // Step the data index beside the pilot's
+    data_next = data_ovl_index;
+    if (epoch_step) begin
+      data_next = (data_off || data_ovl_index == data_last) ? '0 : data_ovl_index + 1'b1;
+    end
+    if (index_set) begin
+      data_next = data_set_index;
+    end
+
     word_shift = step & chip_step & (chip_at_last | (state.chip[4:0] == 5'd31));
   end
 
@@ -280,21 +310,47 @@ module bbp_rep
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       div_active <= 1'b0;
+      mod_active <= 1'b0;
+      data_load <= 1'b0;
       jump_phase <= '0;
       jump_done <= 1'b0;
       jump_boundary <= 1'b0;
     end else begin
       jump_done <= 1'b0;
+      data_load <= 1'b0;
       if (load) begin
         state <= load_state;
+        data_ovl_index <= load_start ? '0 : load_data_ovl;
         div_active <= 1'b1;
         div_count <= 4'(CHIP_W);
         div_dividend <= load_state.chip;
         div_rem <= '0;
         jump_boundary <= 1'b0;
+
+        // Divide the index that a start or a set of this round gives the data overlay
+        mod_active <= 1'b1;
+        mod_start <= load_start;
+        mod_count <= 4'(OVL_W);
+        mod_dividend <= load_start ? load_state.ovl_index : load_set_ovl;
+        mod_rem <= '0;
       end else begin
         if (step) begin
           state <= state_next;
+          data_ovl_index <= data_next;
+        end
+
+        if (mod_active) begin
+          mod_dividend <= mod_dividend << 1;
+          mod_count <= mod_count - 1'b1;
+          mod_rem <= mod_next;
+          if (mod_count == 4'd1) begin
+            mod_active <= 1'b0;
+            data_load <= 1'b1;
+            data_set_index <= data_off ? '0 : mod_next;
+            if (mod_start) begin
+              data_ovl_index <= data_off ? '0 : mod_next;
+            end
+          end
         end
 
         if (div_active) begin
@@ -339,6 +395,8 @@ module bbp_rep
               jumped.chip = CHIP_W'(jump_chip - {1'b0, last_chip} - 1'b1);
               jumped = count_epoch(jumped, periods_eff, ovl_last, ovl_off);
               jump_boundary <= jumped.boundary;
+              data_ovl_index <= (data_off || data_ovl_index == data_last) ? '0 :
+                  data_ovl_index + 1'b1;
             end else begin
               jumped.chip = jump_chip[CHIP_W-1:0];
             end
@@ -379,7 +437,11 @@ module bbp_rep
     end
   end
 
-  assign window_ready = all_ok && !div_active && !load;
+  // Divide the data index by the data overlay length
+  assign mod_trial = {mod_rem, mod_dividend[OVL_W-1]};
+  assign mod_next = (mod_trial >= data_len) ? OVL_W'(mod_trial - data_len) : mod_trial[OVL_W-1:0];
+
+  assign window_ready = all_ok && !div_active && !mod_active && !data_load && !load;
 
   // Keep the code word window
   bbp_rep_fetch #(
@@ -393,6 +455,9 @@ module bbp_rep
       .load_ovl    (load_state.ovl_index),
       .load_set    (load_set),
       .load_set_ovl(load_set_ovl),
+      .data_load   (data_load),
+      .data_load_ovl(data_ovl_index),
+      .data_set_ovl(data_set_index),
       .fetch_en    (fetch_en),
       .word_shift  (word_shift),
       .ovl_shift   (step & epoch_step),

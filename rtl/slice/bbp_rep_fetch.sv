@@ -17,6 +17,9 @@ module bbp_rep_fetch
     input  logic                 [      OVL_W-1:0] load_ovl,
     input  logic                                   load_set,
     input  logic                 [      OVL_W-1:0] load_set_ovl,
+    input  logic                                   data_load,
+    input  logic                 [      OVL_W-1:0] data_load_ovl,
+    input  logic                 [      OVL_W-1:0] data_set_ovl,
     input  logic                                   fetch_en,
     input  logic                                   word_shift,
     input  logic                                   ovl_shift,
@@ -62,6 +65,11 @@ module bbp_rep_fetch
 
   logic         [ WORD_IDX_W-1:0]                       last_word;
   logic         [      OVL_W-1:0]                       ovl_last;
+  logic                                                 ovl_off;
+  logic         [      OVL_W-1:0]                       data_first;
+  logic         [      OVL_W-1:0]                       data_end;
+  logic                                                 data_off;
+  logic                                                 data_wait;
   logic         [      CODES-1:0]                       need_word;
   logic         [      CODES-1:0]                       need_ovl;
 
@@ -83,15 +91,21 @@ module bbp_rep_fetch
     return (word == last) ? '0 : word + 1'b1;
   endfunction
 
-  function automatic logic [OVL_W-1:0] ovl_after(input logic [OVL_W-1:0] index,
+  // Step an overlay bit address, which wraps from the code's last bit to its first
+  function automatic logic [OVL_W-1:0] ovl_after(input logic [OVL_W-1:0] address,
+                                                 input logic [OVL_W-1:0] first,
                                                  input logic [OVL_W-1:0] last, input logic off);
-    return (off || index == last) ? '0 : index + 1'b1;
+    return (off || address == last) ? first : address + 1'b1;
   endfunction
 
   // Register derived limits
   always_ff @(posedge clk) begin
     last_word <= WORD_IDX_W'((cfg.code_len - 1'b1) >> 5);
     ovl_last <= OVL_W'(cfg.ovl_pilot_len - 1'b1);
+    ovl_off <= cfg.ovl_pilot_len == '0;
+    data_first <= cfg.ovl_data_base;
+    data_end <= cfg.ovl_data_base + OVL_W'(cfg.ovl_data_len - 1'b1);
+    data_off <= cfg.ovl_data_len == '0;
     need_word[PILOT] <= 1'b1;
     need_word[DATA] <= cfg.data_en;
     need_ovl[PILOT] <= cfg.ovl_pilot_len != '0;
@@ -131,7 +145,7 @@ module bbp_rep_fetch
     // The pair for a new index is needed only at a boundary, so it goes last
     for (int e = 1; e >= 0; e--) begin
       for (int c = CODES - 1; c >= 0; c--) begin
-        if (set_pending && need_ovl[c] && !set_valid[c][e]) begin
+        if (set_pending && need_ovl[c] && !set_valid[c][e] && !(c == DATA && data_wait)) begin
           pick_valid = 1'b1;
           pick_kind  = (c == PILOT) ? KIND_OVL_P : KIND_OVL_D;
           pick_idx   = set_idx[c][e];
@@ -141,7 +155,7 @@ module bbp_rep_fetch
 
     for (int e = 1; e >= 0; e--) begin
       for (int c = CODES - 1; c >= 0; c--) begin
-        if (need_ovl[c] && !ovl_valid[c][e]) begin
+        if (need_ovl[c] && !ovl_valid[c][e] && !(c == DATA && data_wait)) begin
           pick_valid = 1'b1;
           pick_kind  = (c == PILOT) ? KIND_OVL_P : KIND_OVL_D;
           pick_idx   = ovl_idx[c][e];
@@ -225,27 +239,25 @@ module bbp_rep_fetch
       ovl_valid   <= '0;
       set_pending <= 1'b0;
       set_valid   <= '0;
+      data_wait   <= 1'b0;
     end else if (load) begin
       for (int c = 0; c < CODES; c++) begin
         word_idx[c][CUR]  <= load_word;
         word_idx[c][NEXT] <= word_after(load_word, last_word);
       end
       ovl_idx[PILOT][CUR] <= load_ovl;
-      ovl_idx[PILOT][NEXT] <= ovl_after(load_ovl, ovl_last, !need_ovl[PILOT]);
-      ovl_idx[DATA][CUR] <= load_ovl + cfg.ovl_data_base;
-      ovl_idx[DATA][NEXT] <= ovl_after(load_ovl, ovl_last, !need_ovl[PILOT]) + cfg.ovl_data_base;
+      ovl_idx[PILOT][NEXT] <= ovl_after(load_ovl, '0, ovl_last, ovl_off);
       word_valid <= '0;
       ovl_valid <= '0;
 
       // Prepare the pair of an index that an entry may set in this round
       set_pending <= load_set;
       set_idx[PILOT][CUR] <= load_set_ovl;
-      set_idx[PILOT][NEXT] <= ovl_after(load_set_ovl, ovl_last, !need_ovl[PILOT]);
-      set_idx[DATA][CUR] <= load_set_ovl + cfg.ovl_data_base;
-      set_idx[DATA][NEXT] <= ovl_after(
-          load_set_ovl, ovl_last, !need_ovl[PILOT]
-      ) + cfg.ovl_data_base;
+      set_idx[PILOT][NEXT] <= ovl_after(load_set_ovl, '0, ovl_last, ovl_off);
       set_valid <= '0;
+
+      // Hold the data entries until the replica has divided out their indices
+      data_wait <= 1'b1;
     end else begin
       logic [CODES-1:0][1:0][ WORD_IDX_W-1:0] next_word_idx;
       logic [CODES-1:0][1:0]                  next_word_valid;
@@ -255,7 +267,8 @@ module bbp_rep_fetch
       logic [CODES-1:0][1:0]                  next_ovl_bit;
       logic [CODES-1:0][1:0]                  next_set_valid;
       logic [CODES-1:0][1:0]                  next_set_bit;
-      logic [OVL_W-1:0]                       pilot_after;
+      logic [OVL_W-1:0]                       data_cur;
+      logic [OVL_W-1:0]                       data_set;
 
       next_word_idx = word_idx;
       next_word_valid = word_valid;
@@ -277,15 +290,14 @@ module bbp_rep_fetch
       end
 
       if (ovl_shift) begin
-        pilot_after = ovl_after(ovl_idx[PILOT][NEXT], ovl_last, !need_ovl[PILOT]);
         for (int c = 0; c < CODES; c++) begin
           next_ovl_idx[c][CUR] = ovl_idx[c][NEXT];
           next_ovl_valid[c][CUR] = ovl_valid[c][NEXT];
           next_ovl_bit[c][CUR] = ovl_bit[c][NEXT];
           next_ovl_valid[c][NEXT] = 1'b0;
         end
-        next_ovl_idx[PILOT][NEXT] = pilot_after;
-        next_ovl_idx[DATA][NEXT]  = pilot_after + cfg.ovl_data_base;
+        next_ovl_idx[PILOT][NEXT] = ovl_after(ovl_idx[PILOT][NEXT], '0, ovl_last, ovl_off);
+        next_ovl_idx[DATA][NEXT] = ovl_after(ovl_idx[DATA][NEXT], data_first, data_end, data_off);
       end
 
       // Switch to the prepared pair at the step that sets the index
@@ -322,6 +334,19 @@ module bbp_rep_fetch
             end
           endcase
         end
+      end
+
+      // Place the data entries once their indices are known. No data fetch is in flight then.
+      if (data_load) begin
+        data_cur = data_first + data_load_ovl;
+        data_set = data_first + data_set_ovl;
+        next_ovl_idx[DATA][CUR] = data_cur;
+        next_ovl_idx[DATA][NEXT] = ovl_after(data_cur, data_first, data_end, data_off);
+        next_ovl_valid[DATA] = '0;
+        set_idx[DATA][CUR] <= data_set;
+        set_idx[DATA][NEXT] <= ovl_after(data_set, data_first, data_end, data_off);
+        next_set_valid[DATA] = '0;
+        data_wait <= 1'b0;
       end
 
       word_idx <= next_word_idx;

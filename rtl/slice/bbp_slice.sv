@@ -90,11 +90,13 @@ module bbp_slice
   logic                                              replay_ovl_set;
   logic         [          OVL_W-1:0]                replay_ovl_index;
   logic                                              replay_mode;
+  logic         [          OVL_W-1:0]                load_data_ovl;
 
   // Replica generator
   logic                                              rep_load;
   code_state_t                                       rep_load_state;
   code_state_t                                       rep_state;
+  logic         [          OVL_W-1:0]                rep_data_ovl;
   logic                                              window_ready;
   logic                                              rep_step;
   logic                                              rep_step_sample;
@@ -393,7 +395,9 @@ module bbp_slice
       .shadow          (shadow),
       .gen             (gen),
       .load            (rep_load),
+      .load_start      (start_q),
       .load_state      (rep_load_state),
+      .load_data_ovl   (load_data_ovl),
       .load_set        (load_set),
       .load_set_ovl    (load_set_ovl),
       .fetch_en        (fetch_en),
@@ -405,6 +409,7 @@ module bbp_slice
       .replay_ovl_set  (replay_ovl_set),
       .replay_ovl_index(replay_ovl_index),
       .state           (rep_state),
+      .data_ovl_index  (rep_data_ovl),
       .window_ready    (window_ready),
       .step            (rep_step),
       .step_sample     (rep_step_sample),
@@ -480,6 +485,7 @@ module bbp_slice
       .checkpoint_step (checkpoint_step),
       .close           (closing),
       .rep_state       (rep_state),
+      .rep_data_ovl    (rep_data_ovl),
       .corr_state      (corr_state),
       .read            (context_read),
       .save            (context_save),
@@ -488,6 +494,7 @@ module bbp_slice
       .gen             (gen),
       .prime_len       (prime_len),
       .load_code       (rep_load_state),
+      .load_data_ovl   (load_data_ovl),
       .load_corr       (corr_load_state),
       .load_set        (load_set),
       .load_set_ovl    (load_set_ovl),

@@ -20,6 +20,7 @@ module bbp_slice_context
     input  logic                                checkpoint_step,
     input  logic                                close,
     input  code_state_t                         rep_state,
+    input  logic        [            OVL_W-1:0] rep_data_ovl,
     input  corr_state_t                         corr_state,
     input  logic                                read,
     input  logic                                save,
@@ -28,6 +29,7 @@ module bbp_slice_context
     output logic        [            GEN_W-1:0] gen,
     output logic        [            TAP_W-1:0] prime_len,
     output code_state_t                         load_code,
+    output logic        [            OVL_W-1:0] load_data_ovl,
     output corr_state_t                         load_corr,
     output logic                                load_set,
     output logic        [            OVL_W-1:0] load_set_ovl,
@@ -71,12 +73,14 @@ module bbp_slice_context
   logic        [  CTX_WORD_W-1:0] read_data;
   logic                           saved_ovl_set    [CH_PER_SLICE];
   logic        [       OVL_W-1:0] saved_ovl_index  [CH_PER_SLICE];
+  logic        [       OVL_W-1:0] saved_data_ovl   [CH_PER_SLICE];
 
   // Context to save
   context_t                       ctx_out;
   logic        [       GEN_W-1:0] gen_q;
   logic        [       TAP_W-1:0] prime_len_q;
   code_state_t                    checkpoint;
+  logic        [       OVL_W-1:0] checkpoint_data_ovl;
   logic                           checkpoint_taken;
   logic                           window_apply;
   logic        [       SEQ_W-1:0] window_seq;
@@ -110,10 +114,12 @@ module bbp_slice_context
       if (runs && !checkpoint_taken && stream && checkpoint_step) begin
         checkpoint_taken <= 1'b1;
         checkpoint <= rep_state;
+        checkpoint_data_ovl <= rep_data_ovl;
         prime_len_q <= tap_very_late;
       end
       if (close && runs) begin
         checkpoint <= rep_state;
+        checkpoint_data_ovl <= rep_data_ovl;
         prime_len_q <= '0;
         window_apply <= 1'b0;
         window_ovl_set <= 1'b0;
@@ -162,6 +168,7 @@ module bbp_slice_context
 
   assign gen = gen_q;
   assign prime_len = ctx_in.prime_len;
+  assign load_data_ovl = saved_data_ovl[round];
 
   // Name the overlay index that a boundary of this round may set
   always_comb begin
@@ -256,11 +263,13 @@ module bbp_slice_context
 
   assign read_pending = read_issued || read_data_valid;
 
-  // Keep the overlay index of a window apply beside the RAM, whose words are full
+  // Keep the overlay index of a window apply and the data index beside the RAM, whose words are
+  // full
   always_ff @(posedge clk) begin
     if (save && word == '0) begin
       saved_ovl_set[round]   <= window_apply && window_ovl_set;
       saved_ovl_index[round] <= window_ovl_index;
+      saved_data_ovl[round]  <= checkpoint_data_ovl;
     end
   end
 

@@ -26,6 +26,8 @@ module bbp_slice_sva
     input logic                   index_step,
     input logic                   index_set,
     input logic [      OVL_W-1:0] index_now,
+    input logic [      OVL_W-1:0] data_index_now,
+    input logic                   data_wait,
     input logic [      OVL_W-1:0] data_base,
     input logic [            1:0] overlay_used,
     input logic [      OVL_W-1:0] window_pilot_ovl,
@@ -127,11 +129,11 @@ module bbp_slice_sva
   a_saved_after_run :
   assert property (@(posedge clk) disable iff (!rst_n) saved |-> in_round);
 
-  // The overlay window follows the index counter, and a set finds its pair fetched
+  // The overlay window follows the index counters, and a set finds its pair fetched
   a_overlay_window_tracks :
   assert property (@(posedge clk) disable iff (!rst_n)
     window_live |-> window_pilot_ovl == index_now &&
-      window_data_ovl == OVL_W'(index_now + data_base));
+      (data_wait || window_data_ovl == OVL_W'(data_index_now + data_base)));
 
   a_index_set_prepared :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,6 +183,8 @@ bind bbp_slice bbp_slice_sva u_slice_sva (
     .index_step      (u_rep.step && u_rep.epoch_step),
     .index_set       (u_rep.index_set),
     .index_now       (u_rep.state.ovl_index),
+    .data_index_now  (u_rep.data_ovl_index),
+    .data_wait       (u_rep.u_fetch.data_wait),
     .data_base       (u_rep.cfg.ovl_data_base),
     .overlay_used    (u_rep.u_fetch.need_ovl),
     .window_pilot_ovl(u_rep.u_fetch.ovl_idx[0][0]),

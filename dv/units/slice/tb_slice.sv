@@ -43,6 +43,7 @@ module tb_slice;
     bit [7:0] seq;
     bit [31:0] epoch;
     bit [10:0] ovl;
+    bit [10:0] data_ovl;
     bit [13:0] chip;
     bit [47:0] frac;
   } step_rec_t;
@@ -150,6 +151,7 @@ module tb_slice;
     int dumps_made;
     int sets_applied;
     dump_t dumps[$];
+    bit [10:0] dump_data_ovl[$];
     snapshot_t snaps[$];
     step_rec_t hist[longint];
     longint m;
@@ -165,6 +167,7 @@ module tb_slice;
     bit [3:0] gen;
     bit [31:0] epoch;
     bit [10:0] ovl;
+    bit [10:0] data_ovl;
     bit [7:0] periods;
     bit [79:0] phase;
     bit signed [47:0] fcw;
@@ -215,7 +218,7 @@ module tb_slice;
       rec.valid = 1;
       rec.pilot = code_bit(0, chip) ^ ((p.cfg.ovl_pilot_len != 0) ? overlay_bit(ovl) : 1'b0);
       rec.data = code_bit(1, chip) ^
-          ((p.cfg.ovl_data_len != 0) ? overlay_bit(11'(ovl + p.cfg.ovl_data_base)) : 1'b0);
+          ((p.cfg.ovl_data_len != 0) ? overlay_bit(11'(data_ovl + p.cfg.ovl_data_base)) : 1'b0);
       rec.b11 = frac[47];
       twelve = 20'(12 * int'(frac[47:32]));
       rec.b61 = twelve[16];
@@ -226,9 +229,15 @@ module tb_slice;
       rec.seq = seq;
       rec.epoch = epoch;
       rec.ovl = ovl;
+      rec.data_ovl = data_ovl;
       rec.chip = chip;
       rec.frac = frac;
       return rec;
+    endfunction
+
+    // Data index that a start or a set gives for a pilot index
+    function bit [10:0] data_index_of(bit [10:0] index);
+      return (p.cfg.ovl_data_len == 0) ? 11'd0 : 11'(32'(index) % 32'(p.cfg.ovl_data_len));
     endfunction
 
     function bit count_epoch();
@@ -236,6 +245,8 @@ module tb_slice;
       epoch = epoch + 1;
       if (p.cfg.ovl_pilot_len == 0) ovl = 0;
       else ovl = (32'(ovl) + 1 == 32'(p.cfg.ovl_pilot_len)) ? 0 : ovl + 1;
+      if (p.cfg.ovl_data_len == 0) data_ovl = 0;
+      else data_ovl = (32'(data_ovl) + 1 == 32'(p.cfg.ovl_data_len)) ? 0 : data_ovl + 1;
       limit   = (p.cfg.int_periods == 0) ? 1 : int'(p.cfg.int_periods);
       periods = periods + 1;
       if (int'(periods) >= limit) begin
@@ -282,6 +293,7 @@ module tb_slice;
           block_rem = e.code_block_rem;
           if (e.kind == SH_UPDATE && e.ovl_set) begin
             ovl = e.ovl_index;
+            data_ovl = data_index_of(ovl);
             sets_applied++;
           end
         end
@@ -317,6 +329,7 @@ module tb_slice;
       gen = e.gen;
       epoch = 0;
       ovl = e.ovl_index;
+      data_ovl = data_index_of(ovl);
       periods = 0;
       m = s - longint'(p.profile.tap_prompt);
       first_step = m;
@@ -386,6 +399,7 @@ module tb_slice;
         d.sums[k].q = zero_sums ? 0 : sums_q[k];
       end
       dumps.push_back(d);
+      dump_data_ovl.push_back(at.data_ovl);
       dumps_made++;
       post_entry(int'(boundary_time / 4092));
     endfunction
@@ -838,7 +852,9 @@ module tb_slice;
       plan[c].cfg.code_len = 14'(code_len);
       plan[c].cfg.data_en = draw(2) == 1;
       plan[c].cfg.ovl_pilot_len = (draw(3) == 0) ? 12'd0 : 12'(1 + draw(60));
-      plan[c].cfg.ovl_data_len = (draw(2) == 0) ? 12'd0 : plan[c].cfg.ovl_pilot_len;
+      // Draw the data length apart from the plan stream, so that it need not divide the pilot's
+      plan[c].cfg.ovl_data_len = (draw(2) == 0) ? 12'd0 :
+          12'(1 + mix32(INDEX_SEED ^ 32'hDA7A_0000 ^ 32'(c)) % 60);
       plan[c].cfg.ovl_data_base = 11'(draw(2048));
       plan[c].cfg.code_div = 12'(divisors[draw(5)]);
       plan[c].cfg.int_periods = 8'(draw(4));
@@ -1001,13 +1017,15 @@ module tb_slice;
     // Channel 2 never runs and only answers latches
     plan[2].cfg.band = 2'd0;
 
-    // Channel 3: BPSK(10) with overlays, boundary on the first sample of a round, Doppler through zero
+    // Channel 3: L5-like BPSK(10) with a 20-bit pilot and a 10-bit data overlay, boundary on the
+    // first sample of a round, Doppler through zero
     plan_channel(3, 3, 1, 11, 2100, 115, 48'h3FF0_0000_0000, 2 * 4092);
     plan[3].fcw_step = -400_000;
     plan[3].start_entry.carr_fcw = 48'sd900_000;
+    plan[3].start_entry.ovl_index = 11'd17;
     plan[3].cfg.data_en = 1'b1;
     plan[3].cfg.ovl_pilot_len = 12'd20;
-    plan[3].cfg.ovl_data_len = 12'd20;
+    plan[3].cfg.ovl_data_len = 12'd10;
     plan[3].cfg.ovl_data_base = 11'd40;
     plan[3].profile.early_late = '{mode: SC_NONE, boc61_neg: 1'b0};
     plan[3].profile.prompt = '{mode: SC_NONE, boc61_neg: 1'b0};
@@ -1025,6 +1043,11 @@ module tb_slice;
     plan[4].profile.cboc_w = 4'd3;
     plan[4].cfg.data_en = 1'b1;
     set_taps(4, 1, 2, 3, 4);
+
+    // It has a 13-bit data overlay and no pilot overlay, and its area wraps past bit 2047
+    plan[4].cfg.ovl_data_len = 12'd13;
+    plan[4].cfg.ovl_data_base = 11'd2040;
+    plan[4].start_entry.ovl_index = 11'd30;
 
     // Channel 5: coasted block whose first step applies an entry
     plan_channel(5, 2, 1, 13, 2100, 115, 48'h1999_9999_9999, 4 * 4092 + 5);
@@ -1094,7 +1117,7 @@ module tb_slice;
     plan_channel(0, SET_FIRST, 0, 20, 2996, 1540, 48'h1999_9999_9999, 2 * 4092 + 4);
     plan[0].cfg.data_en = 1'b1;
     plan[0].cfg.ovl_pilot_len = 12'd25;
-    plan[0].cfg.ovl_data_len = 12'd25;
+    plan[0].cfg.ovl_data_len = 12'd10;
     plan[0].cfg.ovl_data_base = 11'd100;
     plan[0].profile.early_late = '{mode: SC_BOC11, boc61_neg: 1'b0};
     plan[0].profile.data = '{mode: SC_BOC11, boc61_neg: 1'b0};
@@ -1102,15 +1125,16 @@ module tb_slice;
     plan[0].set_entry = 1;
     plan[0].set_ovl   = 11'd24;
 
-    // Channel 1: the dump of the set boundary is the first sample of a block
+    // Channel 1: the dump of the set boundary is the first sample of a block, with E5a-like
+    // overlays of 100 pilot and 20 data bits
     plan_channel(1, SET_FIRST, 1, 21, 2100, 115, 48'h1999_9999_9999, 2 * 4092);
     plan[1].cfg.data_en = 1'b1;
-    plan[1].cfg.ovl_pilot_len = 12'd20;
+    plan[1].cfg.ovl_pilot_len = 12'd100;
     plan[1].cfg.ovl_data_len = 12'd20;
-    plan[1].cfg.ovl_data_base = 11'd30;
+    plan[1].cfg.ovl_data_base = 11'd130;
     set_taps(1, 2, 4, 6, 9);
     plan[1].set_entry = 1;
-    plan[1].set_ovl   = 11'd19;
+    plan[1].set_ovl   = 11'd87;
 
     // Channel 2: the set step lies inside the priming span, pilot overlay only
     plan_channel(2, SET_FIRST, 0, 22, 4092, 1200, 48'h2000_0000_0000, 2 * 4092 - 2);
@@ -1148,7 +1172,7 @@ module tb_slice;
     plan[5].coast_last = SET_FIRST + 2;
     plan[5].cfg.data_en = 1'b1;
     plan[5].cfg.ovl_pilot_len = 12'd20;
-    plan[5].cfg.ovl_data_len = 12'd20;
+    plan[5].cfg.ovl_data_len = 12'd7;
     set_taps(5, 2, 5, 8, 11);
     plan[5].set_every = 1;
 
@@ -1158,7 +1182,7 @@ module tb_slice;
     plan[6].coast_last = SET_FIRST + 2;
     plan[6].cfg.data_en = 1'b1;
     plan[6].cfg.ovl_pilot_len = 12'd25;
-    plan[6].cfg.ovl_data_len = 12'd25;
+    plan[6].cfg.ovl_data_len = 12'd5;
     plan[6].cfg.ovl_data_base = 11'd60;
     set_taps(6, 2, 4, 6, 8);
     plan[6].set_entry = 1;
@@ -1225,15 +1249,16 @@ module tb_slice;
     end
   endtask
 
-  // The first dump carries the new index at the placed boundary
-  task automatic check_first_set(int c, longint boundary, int index, bit overrun);
+  // The first dump carries the new indices at the placed boundary
+  task automatic check_first_set(int c, longint boundary, int index, int data_index, bit overrun);
     check(
         models[c].dumps.size() > 1 && models[c].dumps[0].boundary_time == 64'(boundary) &&
           models[c].dumps[0].ovl_index == 11'(index) &&
+          models[c].dump_data_ovl[0] == 11'(data_index) &&
           models[c].dumps[0].seq == plan[c].start_entry.seq + 8'd1 &&
           models[c].dumps[0].flags.overrun == overrun,
-        $sformatf("set channel %0d sets index %0d at the boundary of sample %0d", c, index, boundary
-        ));
+        $sformatf("set channel %0d sets indices %0d and %0d at the boundary of sample %0d", c,
+                  index, data_index, boundary));
   endtask
 
   initial begin
@@ -1318,6 +1343,13 @@ module tb_slice;
         "channel 1 boundary falls inside the coasted blocks");
     check(models[3].dumps.size() > 2 && models[3].dumps[0].boundary_time == 64'(5 * 4092),
           "channel 3 first boundary is the first sample of a round");
+    check(models[3].dumps.size() > 2 && models[3].dumps[0].ovl_index == 11'd18 &&
+          models[3].dump_data_ovl[0] == 11'd8 && models[3].dumps[2].ovl_index == 11'd0 &&
+          models[3].dump_data_ovl[2] == 11'd0,
+          "channel 3 starts its data index at 17 mod 10 and wraps it at 10");
+    check(models[4].dumps.size() > 1 && models[4].dumps[0].ovl_index == 11'd0 &&
+          models[4].dump_data_ovl[0] == 11'd5,
+          "channel 4 starts its data index at 30 mod 13 without a pilot overlay");
     check(models[4].dumps.size() > 1 && models[4].dumps[0].boundary_time == 64'(5 * 4092 - 1),
           "channel 4 first boundary is the last sample of a round");
     check(
@@ -1499,12 +1531,12 @@ module tb_slice;
     compare_channels("set");
 
     // Check from the reference that each set landed where it was placed
-    check_first_set(0, (SET_FIRST + 2) * 4092 + 4, 24, 0);
-    check_first_set(1, (SET_FIRST + 2) * 4092, 19, 0);
-    check_first_set(2, (SET_FIRST + 2) * 4092 - 2, 3, 0);
-    check_first_set(3, (SET_FIRST + 1) * 4092 + 2000, 19, 0);
-    check_first_set(4, (SET_FIRST + 2) * 4092, 0, 0);
-    check_first_set(6, (SET_FIRST + 2) * 4092, 11, 1);
+    check_first_set(0, (SET_FIRST + 2) * 4092 + 4, 24, 4, 0);
+    check_first_set(1, (SET_FIRST + 2) * 4092, 87, 7, 0);
+    check_first_set(2, (SET_FIRST + 2) * 4092 - 2, 3, 0, 0);
+    check_first_set(3, (SET_FIRST + 1) * 4092 + 2000, 19, 9, 0);
+    check_first_set(4, (SET_FIRST + 2) * 4092, 0, 0, 0);
+    check_first_set(6, (SET_FIRST + 2) * 4092, 11, 1, 1);
     check(
         models[5].dumps.size() > 1 && models[5].dumps[0].flags.overrun &&
           models[5].dumps[0].seq == plan[5].start_entry.seq && models[5].dumps[0].ovl_index == 11'd1

@@ -229,8 +229,9 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   sync), late code and late updates, which cannot happen at the top level, and 17 command
   landings, most of which only `cmd_random` could reach, and it writes no coverage data while it
   fails.
-- The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
-  must be stored repeated to the pilot length.
+- The secondary-index command sets the data overlay index from the pilot index. A data secondary
+  code whose length does not divide the pilot's has no fixed phase against the pilot index, so the
+  command can leave it misaligned.
 - The large build timed as one top misses the core clock by 8,995 ps with 5,445 failing
   endpoints. The timing is taken as synthesized, before any buffering. The worst path starts at
   the loop queue's grant index, whose register drives 7,793 loads and takes 7,753 ps alone. The
