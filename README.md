@@ -126,7 +126,7 @@ repository. A miss is stated as a miss.
 | Coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case on every build | 90% of lines and of branches, every cover point hit | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt`; 67 of 96 cover points hit, the other 29 listed with their reasons in `dv/coverage/known_misses.txt`; missed | `make coverage` |
 | Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission, the lock engine's drained-block hand-over and the band FIFO's order, no loss and reset behaviour (two entries); record FIFO order bounded to depth 10, drained-block order and bound to depth 30 | `make formal` |
 | Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
-| Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +1,191 ps after its input registers, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +1,012 ps after its snapshot grant register, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
+| Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +1,114 ps after its input registers, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +1,012 ps after its snapshot grant register, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
 | Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
 | Measurement unit of the large build after clock tree synthesis, estimated wires, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 16,352 cells synthesized (21,299 placed), four macros, 4,007 um^2; setup -773 ps, all of it on the port-to-port path from `latch.valid` to `latch.ready`; hold +12.4 ps; routing not finished; missed | `make layout UNIT=meas` |
 | Large build synthesized unit by unit with the hierarchy kept and timed as one top, ASAP7 slow corner, no wires and no buffering, resets left out | no negative setup slack | 1,518,522 cells, 179,457 flops, 168 macros, the 16 slices from one slice netlist; core clock -8,995.2 ps with 5,445 failing endpoints, the worst from the loop queue's grant index to its dump write register (depth 11); sample clock +14,646.4 ps; ports +1,072.3 ps at worst (`m_axi` inputs); every unit boundary met but host to scheduler (-38.1 ps, depth 10) and measurement to lock (-971.7 ps, depth 5); missed | `make synth` |
