@@ -61,20 +61,25 @@ build_harness() {
     [ "$(basename "$file")" = selftest.c ] || model+=("$file")
   done
 
-  # Line coverage goes only into the builds named in LINE_COVERAGE, because it slows every case
+  # Line coverage goes only into the builds named in LINE_COVERAGE, and there only into the top
+  # level, because it slows every case and the unit testbenches measure every other file
   local coverage=(--coverage-user)
-  if [[ " ${LINE_COVERAGE:-} " == *" $build "* ]]; then coverage+=(--coverage-line); fi
+  if [[ " ${LINE_COVERAGE:-} " == *" $build "* ]]; then
+    coverage+=(--coverage-line dv/tb/bbp_tb_coverage.vlt)
+  fi
   mkdir -p "$dir"
   echo "top: building $build in $dir (${coverage[*]})"
   local start=$SECONDS
 
-  # Compile the C++ at -O1, because at -O2 one 3 MB file of the large build takes longer than
-  # the whole build at -O1, and the cases measured no slower for it
+  # Compile the per-cycle C++ at -O1, because at -O2 one 3 MB file of the large build takes
+  # longer than the whole build at -O1 and the cases measured no slower for it. The run-once code
+  # is compiled at -O0, and the run-time library at -O3 to unroll the assertion-control query.
   if ! (cd "$root" && timeout 5400 verilator --cc --exe --main --timing --assert -Wall -Wno-fatal \
-      --x-assign unique --x-initial unique --timescale 1ps/1fs "${coverage[@]}" -O2 -CFLAGS -O1 \
+      --x-assign unique --x-initial unique --timescale 1ps/1fs "${coverage[@]}" -O2 \
       -CFLAGS "-I$root/dv/model" --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb \
       -f "$list" "${sva[@]}" -f dv/tb/files.f "${model[@]}" &&
-      timeout 5400 make -C "$dir/obj" -f Vbbp_tb_top.mk "${make_jobs[@]}") \
+      timeout 5400 make -C "$dir/obj" -f Vbbp_tb_top.mk "${make_jobs[@]}" \
+        OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O3) \
       >"$dir/build.log" 2>&1; then
     echo "top: build $build failed after $((SECONDS - start)) s, see $dir/build.log"
     tail -n 20 "$dir/build.log"

@@ -62,7 +62,7 @@ and cover points.
 | `make cn0-track` | the C/N0 readings of the hand-off channel on the model alone, at the hand-off seed and ten others |
 | `make mutants` | the mutant table run against each unit's own testbench, after that testbench's own run |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
-| `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each, and every cover point of the test plan over every CI case on every build |
+| `make coverage` | line and branch coverage of the unit testbenches and of the top level in the one-band CI cases, against 90% each, and every cover point of the test plan over every CI case on every build |
 | `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenSTA timing of the whole top at the slow corner (outside CI) |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
 | `make gate` | the netlist from `make pnr` started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
@@ -76,10 +76,11 @@ software is `include/bbp_regs.h`.
 
 Every build, testbench, top-level case, proof and mutant of one make run takes a slot from one
 pool of `JOBS` slots (`nproc` by default), Verilator's C++ compiles included. Each top-level
-harness is built once per run, with its cover points and, on the one-band build, line coverage,
-and `make coverage` merges the data that the run's testbenches and cases wrote. Mutants reuse
-their testbench's C++ objects through ccache. You can run one top-level case by hand with
-`dv/run_top.sh build/top rtl/bbp_small.f sig_l5`.
+harness is built once per run, with its cover points and, on the one-band build, line coverage
+of the top level alone (`dv/tb/bbp_tb_coverage.vlt`), because the unit testbenches measure the
+lines of every other RTL file. `make coverage` merges the data that the run's testbenches and
+cases wrote. Mutants reuse their testbench's C++ objects through ccache. You can run one
+top-level case by hand with `dv/run_top.sh build/top rtl/bbp_small.f sig_l5`.
 
 The small build is too large to route in the 24 GB of the build machines, so `make layout` takes
 the large build through the flow one unit at a time. Each unit is cut from the elaborated large
