@@ -16,17 +16,22 @@ failed=0
 failures=()
 
 # Add line and user coverage when a data folder is given
-flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 -CFLAGS -O2)
+flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2)
 if [ -n "${UNIT_COVERAGE:-}" ]; then
   flags+=(--coverage-line --coverage-user)
 fi
 
+# Compile the per-cycle C++ at -O1 and the run-once code at -O0, because the build takes longer
+# than the run in all but a few testbenches. The run-time library is compiled at -O3, where GCC
+# unrolls the mask loop of the assertion-control query that every assertion makes each cycle.
+optimize=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O3)
+
 # Compile the model in the calling make's job pool, or with BUILD_JOBS jobs alone
 compile() {
   if [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]]; then
-    make -C "$1" -f "$2"
+    make -C "$1" -f "$2" "${optimize[@]}"
   else
-    make -C "$1" -f "$2" -j "${BUILD_JOBS:-2}"
+    make -C "$1" -f "$2" -j "${BUILD_JOBS:-2}" "${optimize[@]}"
   fi
 }
 
