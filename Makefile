@@ -54,17 +54,19 @@ lint:
 	@cc -std=c99 -Wall -Wextra -Werror -pedantic -c include/check_regs.c -o $(BUILD)/lint/check_regs.o
 	@echo "lint: clean"
 
-# Elaborate every build in Yosys and check for latches, loops and bad drivers
-elab:
+# Elaborate every build in Yosys, each in its own job slot, and check for latches, loops and bad
+# drivers
+elab: $(BUILDS:%=$(BUILD)/elab/%.log)
+	@echo "elab: clean"
+
+$(BUILD)/elab/%.log: FORCE
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  echo "elab: yosys $$b"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -f rtl/bbp_$$b.f --top bbp_top; \
-	    hierarchy -check -top bbp_top; proc; memory -nomap; opt_clean; \
-	    check -assert; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
-	    || { echo "elab: $$b FAILED (see $(BUILD)/elab/$$b.log)"; exit 1; }; \
-	done; echo "elab: clean"
+	@echo "elab: yosys $*"
+	@TMPDIR=/tmp $(YOSYS) -q -l $@ -p "read_slang -f rtl/bbp_$*.f --top bbp_top; \
+	  hierarchy -check -top bbp_top; proc; memory -nomap; opt_clean; \
+	  check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	  || { echo "elab: $* FAILED (see $@)"; exit 1; }
 
 # List the top level first, so that the large build starts before the unit testbenches
 test: test-top test-units test-model
