@@ -28,6 +28,10 @@ extern "C" {
  * depends on the time of its write only through the design's choice and the window check. */
 #define BBP_COMMAND_LEAD (2 * 4092)
 #define BBP_DECISIONS 64
+
+/* Updates at which the model last completed a command, kept so that a correlation record of one
+ * of them, checked after the next command was written, is not taken for that command's choice */
+#define BBP_SERVED_KEEP 8
 #define BBP_SYNC_MAX 32
 
 /* Shadow entry kinds */
@@ -198,6 +202,8 @@ typedef struct {
   int cmd_periods;
   bbp_decision decisions[BBP_DECISIONS];
   int decision_next;
+  bbp_decision served[BBP_SERVED_KEEP];
+  int served_next;
   int taken_valid;
   int taken_gen;
   uint32_t taken_epoch;

@@ -453,6 +453,15 @@ int bbp_loop_command(bbp_engine *engine, int channel, long long time_index, int 
 
 /* Design decisions */
 
+/* Tell whether the model completed a command of this opcode at the update of a dump */
+static int served_at(const bbp_channel *ch, const bbp_decision *d) {
+  for (int k = 0; k < BBP_SERVED_KEEP; k++) {
+    const bbp_decision *s = &ch->served[k];
+    if (s->valid && s->gen == d->gen && s->epoch == d->epoch && s->opcode == d->opcode) return 1;
+  }
+  return 0;
+}
+
 void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch, int opcode) {
   bbp_channel *ch = &engine->channels[channel];
   bbp_decision *d = &ch->decisions[ch->decision_next];
@@ -463,9 +472,11 @@ void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch,
   d->opcode = opcode & 7;
 
   /* The model takes a dump before a command write only when the design has reported its update
-   * by then. A command served by such a dump shows here rather than as a wrong record. */
+   * by then. A command served by such a dump shows here rather than as a wrong record. Skip an
+   * update at which the model itself completed the earlier command, because its record can be
+   * checked after the next command was written. */
   if (d->opcode && ch->cmd_pending && ch->taken_valid && d->gen == ch->taken_gen &&
-      (int32_t)(ch->taken_epoch - epoch) >= 0) {
+      (int32_t)(ch->taken_epoch - epoch) >= 0 && !served_at(ch, d)) {
     char text[192];
     snprintf(text, sizeof(text),
              "channel %d: command %d served at epoch %u, which the model took before the write",
@@ -734,6 +745,12 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
     ch->prev_valid = (kind != BBP_CMD_RETUNE);
     if (kind == BBP_CMD_PROFILE) ch->next_profile_pending = 1;
     if (kind) {
+      bbp_decision *done = &ch->served[ch->served_next];
+      ch->served_next = (ch->served_next + 1) % BBP_SERVED_KEEP;
+      done->valid = 1;
+      done->gen = dump->gen & 15;
+      done->epoch = (uint32_t)dump->epoch;
+      done->opcode = kind;
       complete(ch, kind, result, 1, entry.seq, (uint32_t)dump->epoch);
       extra.opcode = kind;
       extra.result = result;

@@ -1693,6 +1693,73 @@ static void test_design_reports(void) {
   bbp_model_destroy(model);
 }
 
+/* Correlation records of served updates checked after the next command write */
+
+static void *recorded_model(long long seed, int ch, long long t1) {
+  void *model = command_model(seed, ch);
+  long long frac = (long long)(0.1 * 281474976710656.0);
+  bbp_model_design_reports(model, 1);
+  bbp_model_channel_set(model, ch, "corr_rec_en", 1);
+  check(bbp_model_channel_start(model, ch, 100, 6, 3735, frac, 0, 0) == 0, "start");
+  bbp_model_run_to(model, t1 + 3 * 4092);
+  long long boundary = last_dump(model, ch, "boundary_time");
+  check(bbp_model_command(model, ch, t1 + 3 * 4092, "updated", boundary, 0) == 0, "first report");
+  return model;
+}
+
+/* Check the next expected correlation record of a channel, with the opcode of beat 5 replaced
+ * when opcode is not negative, and return the check's verdict */
+static int check_corr_record(void *model, int ch, int opcode) {
+  uint32_t beat[4];
+  for (int k = 0; k < 6; k++) {
+    if (bbp_model_expect_beat(model, BBP_REC_CORR, ch, k, beat) != 6) return -1;
+    if (k == 5 && opcode >= 0) beat[0] = (beat[0] & ~(7u << 24)) | ((uint32_t)opcode << 24);
+    bbp_model_record_beat(model, beat);
+  }
+  return bbp_model_record_check(model);
+}
+
+static void test_late_records(void) {
+  printf("records checked late: a served update's record after the next command write\n");
+  const int ch = 12;
+  const long long t1 = 4092 * 9 + 2000;
+  const long long t2 = t1 + 4092 * 40;
+  const long long write = t2 + 4092 + 100;
+
+  /* Claim a command at an update taken before the write */
+  void *model = recorded_model((long long)SEED_NOISE + 23, ch, t1);
+  check(bbp_model_command(model, ch, t1 + 3 * 4092 + 10, "retune", 7000000, 0) == 0,
+        "retune pending");
+  check_corr_record(model, ch, 3);
+  const char *error = bbp_model_error(model);
+  printf("  record of the earlier update claims the retune: %s", error);
+  check(strstr(error, "took before the write") != NULL, "claim of an earlier update refused");
+  bbp_model_destroy(model);
+
+  /* Serve a retune, write the next one, then check the serving update's record */
+  model = recorded_model((long long)SEED_NOISE + 23, ch, t1);
+  check(check_corr_record(model, ch, -1) == 1, "first record matches");
+  check(bbp_model_command(model, ch, write, "retune", 7000000, 0) == 0, "first retune pending");
+  bbp_model_run_to(model, t2 + 4092);
+  bbp_model_dump_next(model, ch);
+  long long epoch2 = bbp_model_dump_get(model, "epoch", 0);
+  long long t2_seen = bbp_model_dump_get(model, "boundary_time", 0);
+  int gen = (int)bbp_model_shadow_get(model, ch, "gen");
+  check(bbp_model_command(model, ch, write + 500, "updated", t2_seen, 0) == 0,
+        "report after the write");
+  bbp_model_command_report(model, ch, (1 << 22) | (gen << 16) | (3 << 4) | (1 << 8), epoch2);
+  bbp_model_run_to(model, t2 + 3 * 4092);
+  check(bbp_model_command(model, ch, write + 1000, "retune", 7100000, 0) == 0,
+        "second retune pending");
+  int verdict = check_corr_record(model, ch, -1);
+  error = bbp_model_error(model);
+  printf("  record of the first retune's update after the second write: check %d, errors \"%s\"\n",
+         verdict, error);
+  check(verdict == 1 && error[0] == '\0', "record of the served update accepted");
+  check(((bbp_model_status(model, ch, "cmd_status") >> 1) & 7) == 3, "second retune still pending");
+  bbp_model_destroy(model);
+}
+
 /* Two stops served by updates before the round monitor shows either */
 
 static void stop_by_report(void *model, int ch, long long write, long long report_time) {
@@ -2165,6 +2232,7 @@ int main(void) {
   test_stop_by_update();
   test_stop_seen_first();
   test_design_reports();
+  test_late_records();
   test_update_order();
   test_two_stops();
   test_start_restore();
