@@ -13,7 +13,10 @@ extern "C" {
 #define BBP_TAP_LINE 128
 #define BBP_WORD_SAMPLES 6
 #define BBP_DUMP_KEEP 64
-#define BBP_RESULTS_KEEP 2
+/* Lock results kept per channel for the measurement sets. A set waits while any channel's update
+ * waits for the design's command choice, and the other channels' reported updates go on meanwhile,
+ * so the answer at its latch can be many updates old. */
+#define BBP_RESULTS_KEEP 64
 #define BBP_COAST_KEEP 64
 #define BBP_RUN_LIMIT (1ll << 25)
 #define BBP_SNAP_KEEP 64

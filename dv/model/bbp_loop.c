@@ -188,7 +188,7 @@ static void lock_update(bbp_channel *ch, const bbp_loop_profile *prof, long long
 
   bbp_sync_update(&ch->sync_cfg, &ch->sync, in, &result);
 
-  ch->results[1] = ch->results[0];
+  memmove(&ch->results[1], &ch->results[0], (BBP_RESULTS_KEEP - 1) * sizeof(ch->results[0]));
   ch->results[0] = result;
 }
 
