@@ -5,6 +5,7 @@
     handled = 1'b1;
     case (env.scenario)
       "cmd_random": cmd_random();
+      "cmd_coast": cmd_coast();
       "retune_mid": retune_mid();
       "sec_index": sec_index();
       "bit_sync": bit_sync();
@@ -101,6 +102,46 @@
     end
   endtask
 
+  // Aim each command of a kind in turn at its channel's own restore, at the restore of round 0
+  // or nowhere
+  int unsigned aimed[8];
+
+  function void aim_command(int unsigned channel, int unsigned opcode);
+    case (aimed[opcode]++ % 3)
+      0: begin
+        fw.aim = firmware::AIM_RESTORE;
+        fw.aim_round = channel % CH_PER_SLICE;
+      end
+      1: begin
+        fw.aim = firmware::AIM_RESTORE;
+        fw.aim_round = 0;
+      end
+      default: fw.aim = firmware::AIM_ANY;
+    endcase
+  endfunction
+
+  // Write a profile switch or a secondary-index command to a channel whose stop entry has not
+  // reached its restore yet. The channel is stopped, so the command is rejected at once.
+  int unsigned follow_ups;
+
+  task automatic follow_stop(int unsigned channel);
+    logic [1:0] resp;
+    longint boundary;
+    longint epoch = last_epoch(channel, boundary);
+    if (follow_ups++ % 2 == 0) begin
+      fw.profile_switch(channel, fw.channels[channel].loop_profile ^ 2, resp);
+      in_flight_op[channel] = OP_PROFILE;
+    end else begin
+      if (epoch < 0) epoch = 0;
+      fw.secondary(channel, epoch + 2, true_overlay(channel, epoch + 2), resp);
+      in_flight_op[channel] = OP_SECONDARY;
+    end
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf(
+                  "command %0d to channel %0d after its stop answered %0d", in_flight_op[channel],
+                  channel, resp));
+    if (resp != AXI_RESP_OKAY) in_flight_op[channel] = 0;
+  endtask
+
   // Issue one random command on a channel that has none pending
   task automatic random_command(int unsigned channel);
     logic [1:0] resp;
@@ -113,6 +154,7 @@
     if (!running[channel]) begin
       longint start_block = env.time_now() / 4092 + 3 + $urandom_range(2);
       check.allow_absence(channel, stopped_from[channel], 4092 * start_block - 1);
+      aim_command(channel, OP_START);
       start_near(channel, start_block, 0.04, 10.0);
       running[channel] = 1'b1;
       commands_done[OP_START]++;
@@ -122,19 +164,23 @@
     if (choice < 40) begin
       longint fcw = firmware::fcw_of(
           fw.band_if_hz[ch.band] + ch.doppler_hz + real'(int'($urandom_range(40)) - 20));
+      aim_command(channel, OP_RETUNE);
       fw.retune(channel, fcw, resp);
       in_flight_op[channel] = OP_RETUNE;
     end else if (choice < 65) begin
       int unsigned profile = ch.loop_profile ^ 2;
+      aim_command(channel, OP_PROFILE);
       fw.profile_switch(channel, profile, resp);
       in_flight_op[channel] = OP_PROFILE;
     end else if (choice < 90) begin
       longint target;
       if (epoch < 0) return;
       target = epoch + longint'($urandom_range(9)) - 2;
+      aim_command(channel, OP_SECONDARY);
       fw.secondary(channel, target, true_overlay(channel, target), resp);
       in_flight_op[channel] = OP_SECONDARY;
     end else begin
+      aim_command(channel, OP_STOP);
       stop_written_at[channel] = env.time_now();
       fw.stop(channel, resp);
       in_flight_op[channel] = OP_STOP;
@@ -169,8 +215,32 @@
     while (env.time_now() < finish) begin
       int unsigned waiting = 0;
       int unsigned channel = $urandom_range(env.num_channels - 1);
-      env.cycles($urandom_range(12000, 400));
+      int unsigned gap = $urandom_range(12000, 400);
+      int unsigned entries = env.pins.stop_entries;
+
+      // Wait, or follow a stop entry at once, while it is on its way to the channel's restore
+      for (int unsigned waited = 0; waited < gap; waited += 50) begin
+        if (env.pins.stop_entries != entries) break;
+        env.cycles(50);
+      end
+      if (env.pins.stop_entries != entries) begin
+        int unsigned stopped = env.pins.stop_entry_channel;
+        env.cycles(20);
+        collect_commands();
+        if (stopped < env.num_channels && in_flight_op[stopped] == 0 && !running[stopped]) begin
+          follow_stop(stopped);
+          issued++;
+        end
+        continue;
+      end
       collect_commands();
+
+      // Restart a stopped channel on every other pass
+      if ($urandom_range(1) == 0) begin
+        for (int unsigned k = 0; k < env.num_channels; k++) begin
+          if (!running[k] && in_flight_op[k] == 0) channel = k;
+        end
+      end
       foreach (in_flight_op[k]) if (in_flight_op[k] != 0) waiting++;
       if (waiting >= 8 || in_flight_op[channel] != 0) continue;
       random_command(channel);
@@ -186,17 +256,7 @@
     end
 
     // Let the last commands complete. A secondary-index command can wait for seven E1 periods.
-    for (int poll = 0; poll < 4000; poll++) begin
-      int unsigned waiting = 0;
-      collect_commands();
-      foreach (in_flight_op[k]) if (in_flight_op[k] != 0) waiting++;
-      if (waiting == 0) break;
-      env.cycles(4000);
-    end
-    foreach (in_flight_op[k]) begin
-      tb_log::check(in_flight_op[k] == 0, $sformatf(
-                    "channel %0d: command %0d never completed", k, in_flight_op[k]));
-    end
+    collect_all_commands();
     tb_log::note($sformatf(
                  "%0d commands: %0d starts, %0d stops, %0d retunes, %0d secondary, %0d switches",
                  issued,
@@ -217,6 +277,164 @@
       if (running[channel]) continue;
       check.corr_records(channel, history);
       if (history.size() > 0) check.allow_absence(channel, stopped_from[channel], 64'h7FFF_FFFF_FFFF);
+    end
+  endtask
+
+  // Let the commands in flight complete, then compare each with the model
+  task collect_all_commands();
+    for (int poll = 0; poll < 4000; poll++) begin
+      int unsigned waiting = 0;
+      collect_commands();
+      foreach (in_flight_op[k]) if (in_flight_op[k] != 0) waiting++;
+      if (waiting == 0) break;
+      env.cycles(4000);
+    end
+    foreach (in_flight_op[k]) begin
+      tb_log::check(in_flight_op[k] == 0, $sformatf(
+                    "channel %0d: command %0d never completed", k, in_flight_op[k]));
+    end
+  endtask
+
+  // With the sample clock 12.4% fast, a secondary-index command aimed at a burst of dumps, then
+  // one command of every kind aimed at a coasted round
+  task cmd_coast();
+    int unsigned list[$];
+    int unsigned started[$];
+    longint start_block;
+    longint boundary;
+    longint epoch;
+    longint target;
+    logic [1:0] resp;
+    firmware::loop_profile_t lp;
+    int unsigned opcodes[$] = '{OP_RETUNE, OP_PROFILE, OP_SECONDARY, OP_STOP, OP_START};
+    int unsigned targets[$] = '{1, 2, 3, 4, 5, 7};
+
+    bring_up((1 << env.num_bands) - 1, 256 * 1024);
+    lp = firmware::tracking_profile();
+    lp.c_pll_p = 9000;
+    lp.c_fll = 2000;
+    fw.set_loop_profile(2, lp);
+
+    // Put one L5 satellite on round 0 of every slice, so that their dumps arrive together, and
+    // one satellite on each of channels 1 to 5 and 7. Channel 3 carries L5 for the secondary
+    // index. Channel 7 takes no command, because it is in round 7, the round that coasts, and the
+    // monitor reports a coast only at the round's run cycle, after the command write.
+    add_channel(0, 1, SIG_BPSK10, 16, 45.0, random_doppler(), real'($urandom_range(10000)) + 0.29);
+    list.push_back(0);
+    for (int unsigned slice = 1; slice < env.num_slices; slice++) begin
+      copy_channel(CH_PER_SLICE * slice, 0);
+      list.push_back(CH_PER_SLICE * slice);
+    end
+    foreach (targets[k]) begin
+      if (targets[k] == 3) begin
+        add_channel(targets[k], 1, SIG_BPSK10, 17, 45.0, random_doppler(),
+                    real'($urandom_range(10000)) + 0.61);
+      end else begin
+        add_channel(targets[k], 0, SIG_BPSK1, targets[k], 45.0, random_doppler(),
+                    real'($urandom_range(1000)) + 0.47);
+      end
+      list.push_back(targets[k]);
+    end
+    foreach (in_flight_op[k]) in_flight_op[k] = 0;
+
+    // Start all but channel 5, which starts in a coasted round
+    fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
+    start_block = env.time_now() / 4092 + 4;
+    foreach (list[k]) begin
+      if (list[k] == 5) continue;
+      start_near(list[k], start_block, 0.03);
+      running[list[k]] = 1'b1;
+      started.push_back(list[k]);
+    end
+    env.wait_time(4092 * (start_block + 14));
+
+    // Hold the record checks and the update reports from here on, because the model must know
+    // every coast of a block before it computes that block
+    env.dma_service();
+    env.dma_polling = 1'b0;
+    env.hold_updates = 1'b1;
+    coasts_fed = env.pins.coasts;
+    tb_log::note("sample clock 12.4% fast");
+    env.pins.sample_period_scale = 1.0 / 1.124;
+
+    // Land a secondary-index command in a burst of round 0 dumps. The burst can be one
+    // integration away, so the command names an epoch three integrations ahead.
+    epoch = last_epoch(CH_PER_SLICE, boundary);
+    tb_log::check(epoch >= 0, "no correlation record of channel 8 before the burst command");
+    target = epoch + (env.time_now() - boundary) / longint'(integration_samples(CH_PER_SLICE)) + 3;
+    fw.aim = firmware::AIM_BURST;
+    fw.secondary(CH_PER_SLICE, target, true_overlay(CH_PER_SLICE, target), resp);
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf("secondary-index command answered %0d", resp));
+    tb_log::note($sformatf("secondary index of channel %0d written in a dump burst", CH_PER_SLICE));
+    in_flight_op[CH_PER_SLICE] = OP_SECONDARY;
+
+    // Land one command of every kind in a coasted round of its own. The coasts seen so far are
+    // fed before each command, whose write then waits for the next coasted round.
+    foreach (opcodes[k]) begin
+      int unsigned channel = targets[k];
+      feed_coasts(started);
+      fw.aim = firmware::AIM_COAST;
+      case (opcodes[k])
+        OP_RETUNE: begin
+          firmware::channel_t ch = fw.channels[channel];
+          fw.retune(channel, firmware::fcw_of(fw.band_if_hz[ch.band] + ch.doppler_hz + 12.0), resp);
+        end
+        OP_PROFILE: fw.profile_switch(channel, fw.channels[channel].loop_profile ^ 2, resp);
+        OP_SECONDARY: begin
+          epoch = last_epoch(channel, boundary);
+          target = epoch + (env.time_now() - boundary) / longint'(integration_samples(channel)) + 4;
+          fw.secondary(channel, target, true_overlay(channel, target), resp);
+        end
+        OP_STOP: begin
+          stop_written_at[channel] = env.time_now();
+          fw.stop(channel, resp);
+        end
+        default: begin
+          // Name a block past the next coasted round, because the write waits for it
+          longint now_block = env.time_now() / 4092;
+          if (longint'(env.pins.restore_block) > now_block) now_block = longint'(env.pins.restore_block);
+          start_near(channel, now_block + 12, 0.03);
+          running[channel] = 1'b1;
+          started.push_back(channel);
+          resp = AXI_RESP_OKAY;
+        end
+      endcase
+      tb_log::check(resp == AXI_RESP_OKAY, $sformatf(
+                    "command %0d to channel %0d in a coasted round answered %0d", opcodes[k],
+                    channel, resp));
+      tb_log::note($sformatf("command %0d to channel %0d written in a coasted round of block %0d",
+                             opcodes[k], channel, env.pins.restore_block));
+      if (opcodes[k] != OP_START) in_flight_op[channel] = int'(opcodes[k]);
+
+      // Let the coasted round end, so that the monitor has taken its coast
+      while (env.pins.coasting) env.cycles(1);
+      env.cycles(4);
+    end
+    run_coasting_ms(env.duration_ms, started);
+    env.pins.sample_period_scale = 1.0;
+    tb_log::note("sample clock back at 40.92 MHz");
+    run_coasting_ms(2, started);
+    feed_coasts(started);
+    tb_log::note($sformatf("%0d coasted rounds, %0d coasts of the channels under test",
+                           env.pins.coasts, coasted_channel_blocks));
+    tb_log::check(coasted_channel_blocks > 0, "no channel under test coasted");
+    env.hold_updates = 1'b0;
+    env.dma_polling = 1'b1;
+
+    // Let the commands complete, then drain and check the records
+    collect_all_commands();
+    run_for_ms(1);
+    env.cycles(40_000);
+    env.dma_polling = 1'b0;
+    env.cycles(8000);
+    env.dma_service();
+    env.board.finish_deferred();
+    env.check_updates_reported();
+    tb_log::note(env.board.summary());
+    tb_log::check(env.board.seen[REC_CORR] > 0, "no correlation record arrived");
+    expect_value(R_LOOP_LATE_COUNT, 32'd0, "LATE_COUNT");
+    foreach (list[k]) begin
+      if (!running[list[k]]) check.allow_absence(list[k], stopped_from[list[k]], 64'h7FFF_FFFF_FFFF);
     end
   endtask
 

@@ -133,6 +133,41 @@ class tb_env;
     return time_of_gen0 + rf.gen_next() - longint'(path_latency);
   endfunction
 
+  // Wait for the rise of a restore of a round, for at most two blocks
+  task wait_restore(int unsigned round);
+    int unsigned seen = pins.restores;
+    for (int unsigned cycle = 0; cycle < 2 * 36_828; cycle++) begin
+      @(negedge pins.clk);
+      if (pins.restores == seen) continue;
+      if (pins.restore_round == round) return;
+      seen = pins.restores;
+    end
+    tb_log::note($sformatf("no restore of round %0d in two blocks", round));
+  endtask
+
+  // Wait until three dumps have entered the loop engine's queue within 100 cycles, the last one
+  // just now, for at most 12 blocks, which is longer than one 1 ms integration. The engine takes
+  // at most one of them in that time, because an update takes at least 140 cycles.
+  task wait_dump_burst();
+    for (int unsigned cycle = 0; cycle < 12 * 36_828; cycle++) begin
+      @(negedge pins.clk);
+      if (pins.dumps >= 3 && pins.cycle - pins.dump_cycle[(pins.dumps-1)%4] <= 2 &&
+          pins.cycle - pins.dump_cycle[(pins.dumps-3)%4] < 100) begin
+        return;
+      end
+    end
+    tb_log::note("no dump burst in 12 blocks");
+  endtask
+
+  // Wait until the round in progress coasts, for at most 100 blocks
+  task wait_coasting();
+    for (int unsigned cycle = 0; cycle < 100 * 36_828; cycle++) begin
+      @(negedge pins.clk);
+      if (pins.coasting) return;
+    end
+    tb_log::note("no coasted round in 100 blocks");
+  endtask
+
   // Wait until the time base has passed a time index
   task wait_time(longint time_index);
     while (time_now() < time_index) cycles(90);
@@ -289,7 +324,10 @@ class tb_env;
     wr(R_DMA_CTRL, {24'd0, awcache, 4'd1});
   endtask
 
-  // Stops taken from the round monitor, and updates of the lock interface passed to the model
+  // Stops taken from the round monitor, and updates of the lock interface passed to the model.
+  // A case holds the updates back while rounds coast, because the model runs a channel up to its
+  // next boundary when it takes an update, and could pass a coast that it has not been told of.
+  bit hold_updates;
   int unsigned stop_events_read;
   longint stop_queue[MAX_CHANNELS][$];
   int unsigned updates_fed[MAX_CHANNELS];
@@ -375,7 +413,7 @@ class tb_env;
   // Bring the model up to what the monitors have seen: the updates first, because an update can
   // serve the stop that a restore then delivers, then the latest restore and the stops
   function void feed_monitors();
-    feed_updates();
+    if (!hold_updates) feed_updates();
     if (pins.restores > 0) void'(bbp_model_restore(model, longint'(pins.restore_block)));
     feed_stops();
   endfunction

@@ -327,10 +327,26 @@ class firmware;
     env.wr(page(channel) + R_CHAN_CTRL, {31'd0, enable});
   endtask
 
+  // Place where the next command write is aimed: anywhere, at a restore of aim_round, at a dump
+  // burst or in a coasted round. The argument writes go first, so that only the command write
+  // waits.
+  typedef enum int {
+    AIM_ANY,
+    AIM_RESTORE,
+    AIM_BURST,
+    AIM_COAST
+  } aim_e;
+  aim_e aim = AIM_ANY;
+  int unsigned aim_round;
+
   // Write a command word and return the response
   task automatic command(input int unsigned channel, input int unsigned opcode,
                          output logic [1:0] resp);
     bit ok;
+    if (aim == AIM_RESTORE) env.wait_restore(aim_round);
+    if (aim == AIM_BURST) env.wait_dump_burst();
+    if (aim == AIM_COAST) env.wait_coasting();
+    aim = AIM_ANY;
     env.axil.write(page(channel) + R_CMD, 32'(opcode), resp, ok);
   endtask
 

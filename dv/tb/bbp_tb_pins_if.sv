@@ -45,6 +45,14 @@ interface bbp_tb_pins_if;
   int unsigned                               stop_channel  [256];
   longint unsigned                           stop_block    [256];
 
+  // Dumps taken by the loop engine's queue with the cycles of the latest ones, stop entries
+  // accepted by the scheduler, and whether the round in progress coasts
+  int unsigned                               dumps;
+  longint unsigned                           dump_cycle    [4];
+  int unsigned                               stop_entries;
+  int unsigned                               stop_entry_channel;
+  bit                                        coasting;
+
   // Updates passed to the lock engine by channel, with the boundary times of the latest ones in
   // order, at updates % UPDATE_KEEP
   int unsigned                               updates       [MAX_CHANNELS];

@@ -152,6 +152,29 @@ module bbp_tb_top
     end
   end
 
+  // Count the dumps that enter the loop engine's queue and the stop entries that the scheduler
+  // accepts, and follow the coast of the round in progress, so that a case can aim a command
+  // write at a dump burst, a stop in flight or a coasted round
+  initial begin
+    pins.dumps = 0;
+    pins.stop_entries = 0;
+    pins.coasting = 1'b0;
+  end
+  always @(posedge pins.clk) begin
+    pins.coasting <= pins.rst_n === 1'b1 && |dut.round_link.coast === 1'b1;
+    if (pins.rst_n === 1'b1) begin
+      if ((dut.dump_link.valid & dut.dump_link.ready) != '0) begin
+        pins.dump_cycle[pins.dumps%4] <= pins.cycle;
+        pins.dumps <= pins.dumps + 1;
+      end
+      if (dut.shadow_link.valid === 1'b1 && dut.shadow_link.ready === 1'b1 &&
+          dut.shadow_link.entry.kind == SH_STOP) begin
+        pins.stop_entry_channel <= int'(dut.shadow_link.channel);
+        pins.stop_entries <= pins.stop_entries + 1;
+      end
+    end
+  end
+
   // Record every update that the loop engine passes to the lock engine. The model takes a full
   // update only once the design has passed it on, so that a command written in between is open to
   // exactly the updates the design made after the write.
