@@ -436,6 +436,36 @@
     foreach (list[k]) begin
       if (!running[list[k]]) check.allow_absence(list[k], stopped_from[list[k]], 64'h7FFF_FFFF_FFFF);
     end
+    coast_invariants(list);
+  endtask
+
+  // Run the invariants over the channels of a list that left records. The tiling of a channel of
+  // round 7, the round that coasts, is checked for order only, because a coasted block is not
+  // integrated.
+  task coast_invariants(int unsigned list[$]);
+    int unsigned checked[$];
+    int unsigned ranges = 0;
+    int unsigned skipped_total = 0;
+    int unsigned sets;
+    invariants_run = 1'b1;
+    foreach (list[k]) begin
+      record_board::record_t history[$];
+      int unsigned skipped;
+      check.corr_records(list[k], history);
+      if (history.size() == 0) continue;
+      check.allow_absence(list[k], 0, longint'(history[0].time_stamp));
+      void'(check.check_tiling(list[k], integration_samples(list[k]),
+                               list[k] % CH_PER_SLICE != CH_PER_SLICE - 1));
+      ranges += check.check_delta_range(list[k], skipped);
+      skipped_total += skipped;
+      checked.push_back(list[k]);
+    end
+    sets = check.check_common_latch(meas_period_ms, meas_offset_blocks, meas_offset_sample,
+                                    checked.size());
+    tb_log::note($sformatf("invariants over %0d channels: %0d sets, %0d delta-range steps checked, %0d skipped",
+                           checked.size(), sets, ranges, skipped_total));
+    tb_log::check(sets > 0, "no measurement set to check");
+    tb_log::check(ranges > 0, "no delta-range step to check");
   endtask
 
   // Retunes at random cycles inside integrations, with the carrier phase followed across them
