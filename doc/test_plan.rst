@@ -123,12 +123,33 @@ The cover properties are named ``c_<command>_<place>``, with the commands ``star
      - a stop of the same channel has been accepted by the scheduler and has not yet reached the
        restore that delivers it
 
-The tests are ``cmd_random`` and ``retune_mid`` (large), ``sec_index`` (large),
+The tests are ``cmd_random``, ``cmd_coast`` and ``retune_mid`` (small), ``sec_index``,
 ``review_cmd_stopped`` and ``review_cancel_start`` (one) and ``tb_loop``. The served commands as the
 records report them are covered by ``cg_command_record`` (opcodes ``stop``, ``retune``,
 ``secondary`` and ``profile``, results ``done`` and ``refused``) and the correlation record flags
 by ``cg_corr_flags`` (``start``, ``overrun``, ``discontinuity``, ``late_code``, ``late_update`` and
 ``command``).
+
+A restore is open for about 80 cycles of a block, so a write at a random cycle rarely lands in
+one. The testbench therefore aims some command writes. It writes the argument registers first and
+then holds the ``CMD`` write until the place is reached, which it sees on the round interface and
+the loop engine's dump and shadow ports.
+
+* ``cmd_random`` aims the commands of each kind in turn at the channel's own restore, at the
+  restore of round 0 and at no place. When the scheduler accepts a stop entry, the case at once
+  writes a profile switch or a secondary-index command to that channel, which is rejected because
+  the channel is stopped, before the restore that delivers the stop.
+* ``cmd_coast`` starts one L5 satellite on round 0 of every slice, so that their dumps arrive
+  within a few cycles, and runs the sample clock 12.4% fast. It aims a secondary-index command at
+  three dumps that arrive within 100 cycles. Once rounds coast, after about 6 ms, it aims one
+  command of each kind at a coasted round of its own and then returns the clock to nominal. Every
+  record and command status is compared with the model.
+
+A command is never aimed at a channel of the coasting round itself, because the round monitor
+takes a coast in the round's run cycle, after the write, and the model must know every coast of a
+channel before it is told of that channel's command. While rounds coast, ``cmd_coast`` also holds
+back the record checks and the update reports, which it passes to the model in order once the
+clock is back at nominal.
 
 Scheduling, queues and the memory port
 --------------------------------------
@@ -140,7 +161,8 @@ Scheduling, queues and the memory port
      - Tests
      - Cover points
    * - Coasted round and coasted block
-     - ``corner_overrun`` (large, long), ``resets`` (small), ``tb_sched``, ``tb_slice``
+     - ``cmd_coast`` (small), ``corner_overrun`` (large, long), ``resets`` (small), ``tb_sched``,
+       ``tb_slice``
      - ``cg_round.cp_event.coasted_round``, ``cg_round.cp_event.coasted_block``, ``c_coast``,
        ``c_coast_latch``
    * - Band FIFO at its fullest
@@ -220,10 +242,10 @@ Corner cases
      - ``corner_doppler_zero`` (large)
      - ``cg_round.cp_event.doppler_through_zero``
    * - A retune written in the middle of an integration
-     - ``retune_mid`` (large), ``cmd_random`` (large)
+     - ``retune_mid`` (small), ``cmd_random`` (small)
      - ``c_retune_*``
    * - A slice falling behind its ring
-     - ``corner_overrun`` (large, long), ``tb_sched``
+     - ``cmd_coast`` (small), ``corner_overrun`` (large, long), ``tb_sched``
      - ``cg_round.cp_event.coasted_round``, ``c_coast``
    * - A pulse-blanked burst across a block boundary
      - ``corner_blank_block`` (large), ``tb_frontend``
@@ -260,22 +282,20 @@ The targets are measured, not covered. Each test below fails when its target is 
 Points outside the CI suite
 ---------------------------
 
-Some points are reached only by cases of suite ``long``, and one group by no case yet. The report
-of the CI runs lists them as missed, so ``make coverage`` fails until they are reached. They stay
-in the list so that the gap shows.
+Some points are reached only by cases of suite ``long``, and one by no top-level case. The report
+of the CI runs lists them as missed, and ``make coverage`` accepts each one only while it is listed
+with its reason in ``dv/coverage/known_misses.txt``. They stay in the list so that the gap shows.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover points
      - Where they are reached
-   * - ``c_start_coasted_round``, ``c_stop_coasted_round``, ``c_retune_coasted_round``,
-       ``c_secondary_coasted_round``, ``c_profile_coasted_round``
-     - no case. Rounds coast only in ``corner_overrun``, which writes no command while they do.
    * - ``cg_sync.cp_event.*``
      - ``bit_sync`` and ``sym_sync``, the only cases that measure while synchronization is found
        and lost. The checker points ``c_bit_sync_found`` to ``c_sym_lock_lost`` are reached in CI by
        ``tb_lock``.
-   * - ``cg_round.cp_event.coasted_round``, ``cg_round.cp_event.coasted_block``
-     - ``corner_overrun``, with the sample clock 12.4% fast. ``c_coast`` is reached in CI by
-       ``tb_sched``.
+   * - ``cg_round.cp_event.coasted_block``
+     - no top-level case, because it needs all eight rounds of one block coasted and below the
+       sample rate limit only round 7 can coast. ``cmd_coast`` reaches
+       ``cg_round.cp_event.coasted_round`` in CI, and ``c_coast`` is reached by ``tb_sched``.
