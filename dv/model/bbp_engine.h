@@ -13,7 +13,10 @@ extern "C" {
 #define BBP_TAP_LINE 128
 #define BBP_WORD_SAMPLES 6
 #define BBP_DUMP_KEEP 64
-#define BBP_RESULTS_KEEP 2
+/* Lock results kept per channel for the measurement sets. A set waits while any channel's update
+ * waits for the design's command choice, and the other channels' reported updates go on meanwhile,
+ * so the answer at its latch can be many updates old. */
+#define BBP_RESULTS_KEEP 64
 #define BBP_COAST_KEEP 64
 #define BBP_RUN_LIMIT (1ll << 25)
 #define BBP_SNAP_KEEP 64
@@ -28,6 +31,10 @@ extern "C" {
  * depends on the time of its write only through the design's choice and the window check. */
 #define BBP_COMMAND_LEAD (2 * 4092)
 #define BBP_DECISIONS 64
+
+/* Updates at which the model last completed a command, kept so that a correlation record of one
+ * of them, checked after the next command was written, is not taken for that command's choice */
+#define BBP_SERVED_KEEP 8
 #define BBP_SYNC_MAX 32
 
 /* Shadow entry kinds */
@@ -198,6 +205,8 @@ typedef struct {
   int cmd_periods;
   bbp_decision decisions[BBP_DECISIONS];
   int decision_next;
+  bbp_decision served[BBP_SERVED_KEEP];
+  int served_next;
   int taken_valid;
   int taken_gen;
   uint32_t taken_epoch;
