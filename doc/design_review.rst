@@ -27,7 +27,7 @@ is not yet covered, the row says so, and the README's known-issues list carries 
        and CBOC modes.
      - ``tb_loop_targets_quick`` and ``long_loop_targets`` (multipath bias on CBOC with
        TM6(0.5)); ``tb_slice`` (TM6 and CBOC replicas against the reference); top-level case
-       ``sig_e1_cboc`` (two-band build)
+       ``sig_e1_cboc`` (small)
    * - R2
      - A stopped channel restarted on a new satellite inherited the old shadow entry, the old loop
        and lock state and a queued dump of the old satellite, and there was no way to load the
@@ -86,7 +86,7 @@ is not yet covered, the row says so, and the README's known-issues list carries 
        refused.
      - ``tb_loop`` (secondary index waiting for its boundary, served and refused); ``tb_slice``
        (index set at a block boundary, in priming and on a short data overlay); top-level case
-       ``sec_index`` (one-band build)
+       ``sec_index`` (one)
    * - R9
      - Acquisition surfaces are far larger than the record FIFO, so the drop rule made the
        diagnostic mode impossible.

@@ -69,17 +69,21 @@ Signals and replicas
      - Tests
      - Cover points
    * - GPS L1 C/A, BPSK(1)
-     - ``sig_l1ca`` (large), ``track_one`` and ``smoke`` (one), ``tb_slice``
+     - ``sig_l1ca`` (small), ``track_one`` and ``smoke`` (one), ``tb_slice``
      - ``cg_signal_start.cp_signal.l1ca``, ``cg_signal_record.cp_signal.l1ca``
    * - Galileo E1 CBOC with TM6(0.5) early and late replicas
-     - ``sig_e1_cboc`` (large), ``cboc_prompt`` (large, long), ``tb_loop_targets``
+     - ``sig_e1_cboc`` (small), ``cboc_prompt`` (large, long), ``tb_loop_targets_quick``
      - ``cg_signal_start.cp_signal.e1_cboc_tm6``, ``cg_signal_record.cp_signal.e1_cboc_tm6``
    * - GPS L1C TMBOC with the 4/33 pilot placement
-     - ``sig_l1c_tmboc`` (large), ``tb_slice``
+     - ``sig_l1c_tmboc`` (small), ``tb_slice``
      - ``cg_signal_start.cp_signal.l1c_tmboc``, ``cg_signal_record.cp_signal.l1c_tmboc``
    * - L5 BPSK(10) with the NH20 pilot and NH10 data overlays
-     - ``sig_l5`` (large), ``sig_mixed`` (large)
+     - ``sig_l5`` (small), ``sig_mixed`` (large)
      - ``cg_signal_start.cp_signal.l5_nh10_nh20``, ``cg_signal_record.cp_signal.l5_nh10_nh20``
+   * - A data secondary code stored once at its own length, with its own index (NH10 beside
+       NH20, and lengths that do not divide the pilot's)
+     - ``sig_l5`` (small), ``sym_sync`` (small, long), ``tb_slice``, the model self-test
+     - ``cg_signal_start.cp_signal.l5_nh10_nh20``
    * - L2C CM with the CL half-chips gated out
      - ``sig_mixed`` (large), ``sig_l2`` (large, long)
      - ``cg_signal_start.cp_signal.l2cm``, ``cg_signal_record.cp_signal.l2cm``
@@ -87,7 +91,7 @@ Signals and replicas
      - ``sig_mixed`` (large), ``sig_l2`` (large, long)
      - ``cg_signal_start.cp_signal.l2_other``, ``cg_signal_record.cp_signal.l2_other``
    * - BOC(6,1)-only prompt correlator
-     - ``sig_l1c_tmboc``, ``sig_e1_cboc`` (large), ``tb_slice``
+     - ``sig_l1c_tmboc``, ``sig_e1_cboc`` (small), ``tb_slice``
      - ``cg_signal_record.cp_b61_prompt.boc61_above_noise``
    * - Noise correlator
      - every tracking case, ``tb_slice``, ``tb_lock``
@@ -180,7 +184,7 @@ Scheduling, queues and the memory port
      - ``cg_dma.cp_event.aw_backpressure``, ``cg_dma.cp_event.w_backpressure``,
        ``cg_dma.cp_event.b_delayed``, ``cg_dma.cp_event.error_response``
    * - Every record type
-     - ``acq_search`` (large), ``track_one`` (one), ``acq_surface`` (large, long)
+     - ``acq_search`` (large, long), ``track_one`` (one), ``acq_surface`` (large, long)
      - ``cg_record.cp_type.*``
    * - Shadow entries held in a snapshot, fetch waits, configuration accesses
      - ``tb_sched``, ``tb_code``, every top-level case
@@ -197,8 +201,10 @@ blocks. Its bins are ``core_mid_traffic``, ``sample_mid_traffic`` and ``core_bur
 for a core reset with a DMA burst open. ``cg_first_access`` counts a register access offered within
 two cycles of the release of each domain.
 
-The tests are ``resets`` (small), ``restart`` (one), ``review_disc_flag`` (one) and the unit
-testbenches ``tb_afifo``, ``tb_frontend`` and ``tb_host``.
+The tests are ``resets``, ``reset_core``, ``reset_sample`` and ``reset_both`` (small),
+``restart`` (one), ``review_disc_flag`` (one) and the unit testbenches ``tb_afifo``,
+``tb_frontend`` and ``tb_host``. ``reset_core`` and ``reset_both`` check the first sample delivered
+after the core reset at its exact edge, and ``reset_both`` checks that it carries no flag.
 
 Tracking, lock and measurements
 -------------------------------
@@ -217,7 +223,7 @@ Tracking, lock and measurements
      - ``pps_mark`` (one), ``tb_meas``
      - ``c_pps_block_boundary``, ``c_mark_block_boundary``
    * - Secondary index set while streaming and while priming
-     - ``sec_index`` (large), ``tb_slice``
+     - ``sec_index`` (one), ``tb_slice``
      - ``c_index_set_stream``, ``c_index_set_priming``
 
 ``cg_sync`` reads the lock flags of successive measurement channel records of a channel, so it is
@@ -233,13 +239,13 @@ Corner cases
      - Tests
      - Cover points
    * - A code rollover on a secondary-code rollover and a dump
-     - ``corner_rollover`` (large), ``sig_l5``, ``tb_slice``
+     - ``corner_rollover`` (small), ``sig_l5``, ``tb_slice``
      - ``c_rollover_secondary_dump``
    * - The same on the first sample of a block
-     - ``corner_rollover`` (large)
+     - ``corner_rollover`` (small)
      - ``c_rollover_secondary_dump_block``
    * - Doppler crossing zero
-     - ``corner_doppler_zero`` (large)
+     - ``corner_doppler_zero`` (small)
      - ``cg_round.cp_event.doppler_through_zero``
    * - A retune written in the middle of an integration
      - ``retune_mid`` (small), ``cmd_random`` (small)
@@ -248,7 +254,7 @@ Corner cases
      - ``cmd_coast`` (small), ``corner_overrun`` (large, long), ``tb_sched``
      - ``cg_round.cp_event.coasted_round``, ``c_coast``
    * - A pulse-blanked burst across a block boundary
-     - ``corner_blank_block`` (large), ``tb_frontend``
+     - ``corner_blank_block`` (small), ``tb_frontend``
      - ``cg_corr_flags.cp_flag.start`` with the case's own check of every blanked sample
 
 The Doppler bin is sampled when the carrier word that a restore presents for a running channel
@@ -271,13 +277,13 @@ The targets are measured, not covered. Each test below fails when its target is 
    * - DLL bias on CBOC with TM6(0.5) within 2 cm of the envelope
      - ``long_loop_targets`` (long)
    * - E1 pilot search in at most 10 ms, 48 of 50 seeds at 40 dB-Hz
-     - ``tb_acq``, ``acq_search`` (large), ``long_acq`` (long)
+     - ``tb_acq``, ``acq_search`` (large, long), ``long_acq`` (long)
    * - Every active channel integrates every sample of its band exactly once
      - every tracking case through ``tb_invariants``, ``tb_slice``
    * - The accumulated delta range changes only by loop updates or with a slip flag
      - every tracking case through ``tb_invariants``
    * - All channels latch on the same sample index
-     - ``review_latch_round`` (one), ``corner_rollover`` (large), ``tb_meas``
+     - ``review_latch_round`` (one), ``corner_rollover`` (small), ``tb_meas``
 
 Points outside the CI suite
 ---------------------------
