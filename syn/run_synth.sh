@@ -50,13 +50,52 @@ for name in sorted(top, key=lambda n: [int(t) if t.isdigit() else t for t in re.
 for definition in sorted(first, key=lambda d: d != "bbp_acq"):
     print(definition, first[definition])
 PY
+
+# Fingerprint each unit's elaborated RTL and the synthesis script
+# Source lines and the design-wide counters in generated names are left out, so a unit keeps its
+# fingerprint when only other units change.
+python3 - "$out/design.il" "$out/units.txt" syn/synth.tcl "$SYNTH_PERIOD" >"$out/fingerprints.txt" <<'PY'
+import hashlib, re, sys
+design, units, script, period = sys.argv[1:]
+modules = {}
+name = None
+for line in open(design):
+    if line.startswith("module "):
+        name, body = line.split()[1][1:], []
+    if name is not None:
+        body.append(re.sub(r"\.sv:[0-9.\-]+", ".sv", line))
+        if line.rstrip() == "end":
+            modules[name] = "".join(body)
+            name = None
+common = open(script, "rb").read() + period.encode()
+for line in open(units):
+    definition, module = line.split()
+    scope = module.split("$", 1)[1]
+    numbers = {}
+    digest = hashlib.sha256(common)
+    for key in sorted(modules):
+        own = key.split("$", 1)[1] if "$" in key else key
+        if key == module or own.startswith(scope + "."):
+            text = re.sub(r"\$([0-9]+)",
+                          lambda found: "$%d" % numbers.setdefault(found.group(1), len(numbers)),
+                          modules[key])
+            digest.update(text.encode())
+    print(definition, digest.hexdigest())
+PY
 synthesize() {
-  local definition=$1 module=$2 start
+  local definition=$1 module=$2 start fingerprint
   mkdir -p "$out/$definition"
-  if [ -n "${SYNTH_REUSE:-}" ] && [ -s "$out/$definition/netlist.v" ]; then
-    echo "synth: $definition reusing its netlist"
+  fingerprint=$(awk -v unit="$definition" '$1 == unit {print $2}' "$out/fingerprints.txt")
+  if [ -n "${SYNTH_REUSE:-}" ] && [ -s "$out/$definition/netlist.v" ] &&
+    [ "$(cat "$out/$definition/fingerprint" 2>/dev/null)" = "$fingerprint" ]; then
+    echo "synth: $definition reusing its netlist, its RTL is unchanged"
     return 0
   fi
+  if [[ " ${SYNTH_KEEP:-} " == *" $definition "* ]] && [ -s "$out/$definition/netlist.v" ]; then
+    echo "synth: $definition KEEPS A NETLIST OF OTHER RTL, its fingerprint differs"
+    return 0
+  fi
+  rm -f "$out/$definition/fingerprint"
   echo "synth: $definition started"
   start=$(date +%s)
   SYNTH_OUT=$out/$definition SYNTH_MODULE=$module SYNTH_NAME=$definition TMPDIR=/tmp \
@@ -65,6 +104,7 @@ synthesize() {
     echo "synth: $definition FAILED after $(($(date +%s) - start)) s"
     return 1
   }
+  echo "$fingerprint" >"$out/$definition/fingerprint"
   echo "synth: $definition synthesized in $(($(date +%s) - start)) s"
 }
 export -f synthesize
