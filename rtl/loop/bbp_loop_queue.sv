@@ -24,12 +24,15 @@ module bbp_loop_queue
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned SLICE_IDX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam int unsigned ENTRY_W = $bits(dump_t) + TAG_W;
+  localparam int unsigned DUMP_W = $bits(dump_t);
+  localparam int unsigned COPY_W = 64;
+  localparam int unsigned COPIES = (DUMP_W + COPY_W - 1) / COPY_W;
 
   logic  [ NUM_SLICES-1:0] grant_next;
   logic  [SLICE_IDX_W-1:0] pick_index;
   logic                    pick_any;
   logic  [ NUM_SLICES-1:0] grant;
-  logic  [SLICE_IDX_W-1:0] grant_index;
+  logic  [    COPIES-1:0][NUM_SLICES-1:0] grant_copy;
   logic  [SLICE_IDX_W-1:0] last_grant;
   logic  [ NUM_SLICES-1:0] candidates;
   logic                    room;
@@ -82,21 +85,44 @@ module bbp_loop_queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       grant <= '0;
-      grant_index <= '0;
       last_grant <= SLICE_IDX_W'(NUM_SLICES - 1);
     end else begin
       grant <= grant_next;
       if (|grant_next) begin
-        grant_index <= pick_index;
-        last_grant  <= pick_index;
+        last_grant <= pick_index;
       end
+    end
+  end
+
+  // Keep one copy of the grant for every 64 bits of the dump. A single grant register loaded the
+  // whole 16-way dump multiplexer, about 7,800 inputs, which no buffer tree fits in one cycle.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_copy <= '0;
+    end else begin
+      grant_copy <= {COPIES{grant_next}};
     end
   end
 
   // Gate the grant with reset so no transfer is taken in the first cycle of a reset
   assign accept = rst_n && |(grant & dump.valid);
   assign dump.ready = rst_n ? grant : '0;
-  assign granted_dump = dump.dump[grant_index];
+
+  // Select the granted dump with the copy of its bit group
+  always_comb begin
+    logic [COPIES*COPY_W-1:0] selected;
+    logic [COPIES*COPY_W-1:0] offered;
+    selected = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      offered = (COPIES * COPY_W)'(dump.dump[s]);
+      for (int c = 0; c < COPIES; c++) begin
+        selected[c*COPY_W+:COPY_W] = selected[c*COPY_W+:COPY_W] |
+            (offered[c*COPY_W+:COPY_W] & {COPY_W{grant_copy[c][s]}});
+      end
+    end
+    granted_dump = dump_t'(selected[DUMP_W-1:0]);
+  end
 
   // Register the granted dump
   always_ff @(posedge clk) begin
