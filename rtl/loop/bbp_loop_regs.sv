@@ -59,7 +59,6 @@ module bbp_loop_regs
   } bus_state_e;
 
   bus_state_e                                                         bus_state;
-  logic       [    REG_ADDR_W-1:0]                                    bus_addr;
   logic       [    REG_DATA_W-1:0]                                    bus_wdata;
   logic       [               3:0]                                    bus_wstrb;
   logic                                                               bus_we;
@@ -85,13 +84,9 @@ module bbp_loop_regs
   logic       [              15:0]                                    cycles_max;
 
   // Address decode
-  logic                                                               region_hit;
-  logic                                                               page_hit;
-  logic       [        CHAN_W-1:0]                                    page_channel;
-  logic       [               8:0]                                    page_offset;
+  logic       [               3:0]                                    word_index;
   logic       [      CH_IDX_W-1:0]                                    page_index;
   logic       [      CH_IDX_W-1:0]                                    event_index;
-  logic       [              11:2]                                    region_offset;
   logic                                                               arg_hit;
   logic                                                               cmd_hit;
   logic                                                               status_hit;
@@ -101,10 +96,32 @@ module bbp_loop_regs
   logic                                                               profile_hit;
   logic                                                               fcw_if_hit;
   logic                                                               counter_hit;
-  logic       [LOOP_PROFILE_W-1:0]                                    profile_index;
   logic       [               2:0]                                    profile_field;
-  logic       [               1:0]                                    fcw_if_band;
   logic       [               2:0]                                    command;
+
+  // Address decode of the arriving request
+  logic                                                               next_region_hit;
+  logic                                                               next_page_hit;
+  logic       [              11:2]                                    next_offset;
+  logic       [               6:0]                                    next_page_offset;
+  logic       [        NUM_CH-1:0]                                    page_sel;
+  logic       [ LOOP_PROFILES-1:0][PROFILE_WORDS-1:0]                 profile_sel;
+  logic       [ LOOP_PROFILES-1:0]                                    cboc_sel;
+  logic       [     MAX_BANDS-1:0][              1:0]                 fcw_if_sel;
+
+  // Selected channel and table words
+  logic                                                               sel_pending;
+  logic       [               1:0]                                    sel_state;
+  logic       [         GEN_W-1:0]                                    sel_gen;
+  logic       [               2:0]                                    sel_op;
+  logic       [               2:0]                                    sel_last_op;
+  logic       [               1:0]                                    sel_last_result;
+  logic                                                               sel_rec_en;
+  logic                                                               sel_served;
+  logic       [    REG_DATA_W-1:0]                                    table_word;
+  logic       [    REG_DATA_W-1:0]                                    table_mask;
+  logic       [    REG_DATA_W-1:0]                                    table_new;
+  logic                                                               table_write;
 
   // Argument RAM
   logic                                                               ram_en;
@@ -132,27 +149,98 @@ module bbp_loop_regs
     endcase
   endfunction
 
-  assign region_offset = bus_addr[11:2];
-  assign region_hit = (bus_addr[REG_ADDR_W-1:12] == REG_LOOP_BASE[REG_ADDR_W-1:12]);
-  assign page_channel = bus_addr[15:9];
-  assign page_offset = bus_addr[8:0];
-  assign page_index = CH_IDX_W'(page_channel);
   assign event_index = events.channel;
-  assign page_hit = (bus_addr[REG_ADDR_W-1:16] == REG_CHAN_BASE[REG_ADDR_W-1:16]) &&
-      (int'(page_channel) < NUM_CH) && (page_offset[8:7] == 2'b10);
-  assign arg_hit = page_hit && ((page_offset[6:5] == 2'b00) || (page_offset[6:0] == 7'h20));
-  assign cmd_hit = page_hit && (page_offset[6:0] == 7'h40);
-  assign status_hit = page_hit && (page_offset[6:0] == 7'h44);
-  assign ctrl_hit = page_hit && (page_offset[6:0] == 7'h48);
-  assign epoch_hit = page_hit && (page_offset[6:0] == 7'h4C);
-  assign profile_hit = region_hit && (region_offset[11:8] == 4'h1);
-  assign profile_index = region_offset[7:5];
-  assign profile_field = region_offset[4:2];
-  assign cboc_hit = region_hit && (region_offset[11:5] == 7'h10);
-  assign fcw_if_hit = region_hit && (region_offset[11:5] == 7'h00) && (region_offset[4:3] != 2'b11);
-  assign fcw_if_band = region_offset[4:3];
-  assign counter_hit = region_hit && (region_offset[11:5] == 7'h01) &&
-      (region_offset[4:2] < 3'd6) && (region_offset[4:2] != 3'd3);
+  assign profile_field = word_index[2:0];
+
+  // Decode the request as it arrives and keep one select per channel and table word. A decode
+  // from the latched address loaded every channel's logic from a few address bits.
+  assign next_offset = regs.addr[11:2];
+  assign next_page_offset = regs.addr[6:0];
+  assign next_region_hit = (regs.addr[REG_ADDR_W-1:12] == REG_LOOP_BASE[REG_ADDR_W-1:12]);
+  assign next_page_hit = (regs.addr[REG_ADDR_W-1:16] == REG_CHAN_BASE[REG_ADDR_W-1:16]) &&
+      (int'(regs.addr[15:9]) < NUM_CH) && (regs.addr[8:7] == 2'b10);
+
+  always_ff @(posedge clk) begin
+    if ((bus_state == BUS_IDLE) && regs.req) begin
+      arg_hit <= next_page_hit &&
+          ((next_page_offset[6:5] == 2'b00) || (next_page_offset == 7'h20));
+      cmd_hit <= next_page_hit && (next_page_offset == 7'h40);
+      status_hit <= next_page_hit && (next_page_offset == 7'h44);
+      ctrl_hit <= next_page_hit && (next_page_offset == 7'h48);
+      epoch_hit <= next_page_hit && (next_page_offset == 7'h4C);
+      profile_hit <= next_region_hit && (next_offset[11:8] == 4'h1);
+      cboc_hit <= next_region_hit && (next_offset[11:5] == 7'h10);
+      fcw_if_hit <= next_region_hit && (next_offset[11:5] == 7'h00) && (next_offset[4:3] != 2'b11);
+      counter_hit <= next_region_hit && (next_offset[11:5] == 7'h01) &&
+          (next_offset[4:2] < 3'd6) && (next_offset[4:2] != 3'd3);
+      for (int c = 0; c < NUM_CH; c++) begin
+        page_sel[c] <= next_page_hit && (regs.addr[15:9] == 7'(c));
+      end
+      for (int p = 0; p < LOOP_PROFILES; p++) begin
+        for (int f = 0; f < PROFILE_WORDS; f++) begin
+          profile_sel[p][f] <= next_region_hit && (next_offset[11:8] == 4'h1) &&
+              (next_offset[7:5] == 3'(p)) && (next_offset[4:2] == 3'(f));
+        end
+        cboc_sel[p] <= next_region_hit && (next_offset[11:5] == 7'h10) &&
+            (next_offset[4:2] == 3'(p));
+      end
+      for (int b = 0; b < MAX_BANDS; b++) begin
+        for (int w = 0; w < 2; w++) begin
+          fcw_if_sel[b][w] <= next_region_hit && (next_offset[11:5] == 7'h00) &&
+              (next_offset[4:3] == 2'(b)) && (next_offset[2] == 1'(w));
+        end
+      end
+    end
+  end
+
+  // Select the addressed channel's state
+  always_comb begin
+    sel_pending = 1'b0;
+    sel_state = '0;
+    sel_gen = '0;
+    sel_op = '0;
+    sel_last_op = '0;
+    sel_last_result = '0;
+    sel_rec_en = 1'b0;
+    sel_served = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      sel_pending = sel_pending | (page_sel[c] & chan_pending[c]);
+      sel_state = sel_state | ({2{page_sel[c]}} & chan_state[c]);
+      sel_gen = sel_gen | ({GEN_W{page_sel[c]}} & chan_gen[c]);
+      sel_op = sel_op | ({3{page_sel[c]}} & chan_op[c]);
+      sel_last_op = sel_last_op | ({3{page_sel[c]}} & last_op[c]);
+      sel_last_result = sel_last_result | ({2{page_sel[c]}} & last_result[c]);
+      sel_rec_en = sel_rec_en | (page_sel[c] & chan_rec_en[c]);
+      sel_served = sel_served | (page_sel[c] & served_valid[c]);
+    end
+  end
+
+  // Select the addressed table word and merge a write into it
+  always_comb begin
+    table_word = '0;
+    for (int p = 0; p < LOOP_PROFILES; p++) begin
+      for (int f = 0; f < PROFILE_WORDS; f++) begin
+        table_word = table_word | ({REG_DATA_W{profile_sel[p][f]}} & profile_word[p][f]);
+      end
+      table_word = table_word | ({REG_DATA_W{cboc_sel[p]}} & cboc_word[p]);
+    end
+    for (int b = 0; b < MAX_BANDS; b++) begin
+      for (int w = 0; w < 2; w++) begin
+        table_word = table_word | ({REG_DATA_W{fcw_if_sel[b][w]}} & fcw_if_word[b][w]);
+      end
+    end
+    if (profile_hit) begin
+      table_mask = profile_mask(profile_field);
+    end else if (fcw_if_hit && word_index[0]) begin
+      table_mask = 32'h0000_FFFF;
+    end else begin
+      table_mask = 32'hFFFF_FFFF;
+    end
+    table_new = ((table_word & ~strobe_mask) | (bus_wdata & strobe_mask)) & table_mask;
+  end
+
+  assign table_write = (bus_state == BUS_DECODE) && bus_we;
+
   assign strobe_mask = {{8{bus_wstrb[3]}}, {8{bus_wstrb[2]}}, {8{bus_wstrb[1]}}, {8{bus_wstrb[0]}}};
   assign command = bus_wdata[2:0];
 
@@ -162,11 +250,11 @@ module bbp_loop_regs
     issue_pending = 1'b0;
     issue_complete = 1'b0;
     issue_result = '0;
-    issue_channel_pending = chan_pending[page_index];
+    issue_channel_pending = sel_pending;
     if ((bus_state == BUS_DECODE) && bus_we && cmd_hit && bus_wstrb[0] &&
         !issue_channel_pending && (command >= OP_START) && (command <= 3'd5)) begin
       issue_valid = 1'b1;
-      if ((chan_state[page_index] == CH_STOPPED) && (command != OP_START)) begin
+      if ((sel_state == CH_STOPPED) && (command != OP_START)) begin
         issue_complete = 1'b1;
         issue_result   = RESULT_REJECTED;
       end else begin
@@ -201,7 +289,7 @@ module bbp_loop_regs
           bus_err   <= 1'b0;
           bus_rdata <= '0;
           if (arg_hit) begin
-            if (bus_we && chan_pending[page_index]) begin
+            if (bus_we && sel_pending) begin
               bus_err   <= 1'b1;
               bus_state <= BUS_ACK;
             end else if (bus_we && (bus_wstrb == 4'hF)) begin
@@ -217,28 +305,24 @@ module bbp_loop_regs
               bus_err <= bus_we;
               bus_rdata <= {
                 10'd0,
-                chan_state[page_index],
-                chan_gen[page_index],
+                sel_state,
+                sel_gen,
                 6'd0,
-                last_result[page_index],
+                sel_last_result,
                 1'b0,
-                last_op[page_index],
-                chan_pending[page_index] ? chan_op[page_index] : 3'd0,
-                chan_pending[page_index]
+                sel_last_op,
+                sel_pending ? sel_op : 3'd0,
+                sel_pending
               };
             end else if (ctrl_hit) begin
-              bus_rdata <= {31'd0, chan_rec_en[page_index]};
+              bus_rdata <= {31'd0, sel_rec_en};
             end else if (epoch_hit) begin
               bus_err <= bus_we;
-            end else if (cboc_hit) begin
-              bus_rdata <= cboc_word[profile_field];
-            end else if (profile_hit) begin
-              bus_rdata <= profile_word[profile_index][profile_field];
-            end else if (fcw_if_hit) begin
-              bus_rdata <= fcw_if_word[fcw_if_band][region_offset[2]];
+            end else if (cboc_hit || profile_hit || fcw_if_hit) begin
+              bus_rdata <= table_word;
             end else if (counter_hit) begin
               bus_err <= bus_we;
-              unique case (region_offset[4:2])
+              unique case (word_index[2:0])
                 3'd0: bus_rdata <= update_count;
                 3'd1: bus_rdata <= stale_count;
                 3'd2: bus_rdata <= late_count;
@@ -298,7 +382,8 @@ module bbp_loop_regs
   // Latch the request
   always_ff @(posedge clk) begin
     if ((bus_state == BUS_IDLE) && regs.req) begin
-      bus_addr <= regs.addr;
+      page_index <= regs.addr[9+:CH_IDX_W];
+      word_index <= regs.addr[5:2];
       bus_wdata <= regs.wdata;
       bus_wstrb <= regs.wstrb;
       bus_we <= regs.we;
@@ -312,7 +397,7 @@ module bbp_loop_regs
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
-    ram_addr = {page_index, page_offset[5:2]};
+    ram_addr = {page_index, word_index};
     ram_wdata = (bus_wstrb == 4'hF) ? bus_wdata : merge_data;
     if (arg_req) begin
       ram_en   = 1'b1;
@@ -345,20 +430,23 @@ module bbp_loop_regs
       profile_word <= '0;
       fcw_if_word  <= '0;
       cboc_word    <= '0;
-    end else if ((bus_state == BUS_DECODE) && bus_we) begin
-      if (cboc_hit) begin
-        cboc_word[profile_field] <= (cboc_word[profile_field] & ~strobe_mask) |
-            (bus_wdata & strobe_mask);
+    end else if (table_write) begin
+      for (int p = 0; p < LOOP_PROFILES; p++) begin
+        for (int f = 0; f < PROFILE_WORDS; f++) begin
+          if (profile_sel[p][f]) begin
+            profile_word[p][f] <= table_new;
+          end
+        end
+        if (cboc_sel[p]) begin
+          cboc_word[p] <= table_new;
+        end
       end
-      if (profile_hit) begin
-        profile_word[profile_index][profile_field] <=
-            ((profile_word[profile_index][profile_field] & ~strobe_mask) |
-             (bus_wdata & strobe_mask)) & profile_mask(profile_field);
-      end
-      if (fcw_if_hit) begin
-        fcw_if_word[fcw_if_band][region_offset[2]] <=
-            ((fcw_if_word[fcw_if_band][region_offset[2]] & ~strobe_mask) |
-             (bus_wdata & strobe_mask)) & (region_offset[2] ? 32'h0000_FFFF : 32'hFFFF_FFFF);
+      for (int b = 0; b < MAX_BANDS; b++) begin
+        for (int w = 0; w < 2; w++) begin
+          if (fcw_if_sel[b][w]) begin
+            fcw_if_word[b][w] <= table_new;
+          end
+        end
       end
     end
   end
@@ -400,18 +488,19 @@ module bbp_loop_regs
     end else begin
       irq_cmd_done <= (events.valid && events.complete) || issue_complete;
 
-      if (issue_valid) begin
-        if (issue_pending) begin
-          chan_pending[page_index] <= 1'b1;
-          chan_op[page_index] <= command;
-        end else begin
-          last_op[page_index] <= command;
-          last_result[page_index] <= issue_result;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (issue_valid && page_sel[c]) begin
+          if (issue_pending) begin
+            chan_pending[c] <= 1'b1;
+            chan_op[c] <= command;
+          end else begin
+            last_op[c] <= command;
+            last_result[c] <= issue_result;
+          end
         end
-      end
-
-      if ((bus_state == BUS_DECODE) && bus_we && ctrl_hit && bus_wstrb[0]) begin
-        chan_rec_en[page_index] <= bus_wdata[0];
+        if ((bus_state == BUS_DECODE) && bus_we && ctrl_hit && bus_wstrb[0] && page_sel[c]) begin
+          chan_rec_en[c] <= bus_wdata[0];
+        end
       end
 
       if (events.valid) begin
@@ -436,14 +525,16 @@ module bbp_loop_regs
       served_valid <= '0;
       served_read_valid <= 1'b0;
     end else begin
-      if (issue_valid && !issue_pending) begin
-        served_valid[page_index] <= 1'b0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (issue_valid && !issue_pending && page_sel[c]) begin
+          served_valid[c] <= 1'b0;
+        end
       end
       if (events.valid && events.complete) begin
         served_valid[event_index] <= events.entry;
       end
       if (bus_state == BUS_DECODE) begin
-        served_read_valid <= served_valid[page_index];
+        served_read_valid <= sel_served;
       end
     end
   end
