@@ -2742,14 +2742,16 @@ after its update.
 A query on ``bbp_lockq_if`` names a channel and a latch time. ``req``, ``channel`` and
 ``time_index`` are held from ``req`` until ``ack``. The answer is the newest result whose boundary
 time is at or before the latch time, and all zeros if neither kept result qualifies or the channel
-has not been started since reset. ``ack`` is high for one cycle with ``state``, three cycles after
+has not been started since reset. ``ack`` is high for one cycle with ``state``, four cycles after
 the cycle in which ``req`` rises (``LOCK_QUERY_LATENCY`` in ``bbp_pkg``). A new query is accepted
 from the cycle after ``ack``.
 
-The answer is taken from the channel's kept results, started flag and last answered slip count as
-they stood before the writes of the cycle in which ``req`` rises. A result written or a start of
-the channel from that cycle on affects only later answers. The answer of a query during which its
-channel was started is not kept as the last answered count, which stays at zero.
+The lock engine registers ``channel`` and ``time_index`` in the cycle in which ``req`` rises and
+reads the store in the next cycle, the read cycle. The answer is taken from the channel's kept
+results, started flag and last answered slip count as they stood before the writes of the read
+cycle. A result written or a start of the channel from that cycle on affects only later answers.
+The answer of a query whose channel was started from the read cycle on is not kept as the last
+answered count, which stays at zero.
 
 ``done_valid`` rises, and ``done_block`` moves, when every dump whose boundary lies in a block up
 to ``done_block`` has been processed and its result written. ``done_block`` never moves backward.
@@ -2981,8 +2983,8 @@ flag and last answered count, and every status read with a model of this section
 starts and status reads hit the queried channel in each cycle from the one in which ``req`` rises
 to the ``ack`` cycle (at least 2,600 writes, 1,100 starts and 2,900 reads in each), and 11 answers
 come from a channel that was first started during its own query. The bound checker of the store
-asserts that a channel not started in the ``req`` cycle answers zeros and that a start during a
-query leaves the last answered count at zero.
+asserts that a channel not started in the read cycle answers zeros and that a start from the read
+cycle on leaves the last answered count at zero.
 
 The testbench ``dv/units/lock/tb_lock_done.sv`` (seed ``0xD0E5B10C00000001``) runs the dump queue
 and the drained block tracker of the loop engine with 16 slices, an engine of 240 to 290 cycles

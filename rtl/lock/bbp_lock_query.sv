@@ -34,7 +34,8 @@ module bbp_lock_query
   logic         [  PAIR_W-1:0] pair_rdata;
   lock_pair_t                  pair;
 
-  // Query stages: read, load, select
+  // Query stages: take, read, load, select
+  logic                        query_take;
   logic                        query_accept;
   logic                        query_load;
   logic                        query_select;
@@ -94,30 +95,45 @@ module bbp_lock_query
     end
   end
 
-  // Answer queries, ignoring req until the answer has been taken
-  assign query_accept = query.req && !query_load && !query_select && !query.ack;
+  // Take the query into registers first, ignoring req until the answer has been taken. The
+  // channel then reaches the flag multiplexers from a local register rather than from the
+  // measurement unit.
+  assign query_take = query.req && !query_accept && !query_load && !query_select && !query.ack;
   assign query_read = query_accept;
   assign pair_re = query_read || status_read;
-  assign pair_raddr = query_read ? CH_IDX_W'(query.channel) : status_channel;
+  assign pair_raddr = query_read ? query_channel : status_channel;
 
-  // Take the flags in the req cycle beside the read-first RAM read. The answer then rests on the
-  // results and flags as they stood before any write of that cycle, whatever lands later.
   always_ff @(posedge clk) begin
-    if (query_accept) begin
-      query_channel <= CH_IDX_W'(query.channel);
-      query_time <= query.time_index;
-      started_q <= started[CH_IDX_W'(query.channel)];
-      answer_slips_q <= reported_slips[CH_IDX_W'(query.channel)];
+    if (!rst_n) begin
+      query_accept <= 1'b0;
+    end else begin
+      query_accept <= query_take;
     end
   end
 
-  // Note a restart of the queried channel in the req or load cycle. Its zero slip count must
+  always_ff @(posedge clk) begin
+    if (query_take) begin
+      query_channel <= CH_IDX_W'(query.channel);
+      query_time <= query.time_index;
+    end
+  end
+
+  // Take the flags in the read cycle beside the read-first RAM read. The answer then rests on the
+  // results and flags as they stood before any write of that cycle, whatever lands later.
+  always_ff @(posedge clk) begin
+    if (query_accept) begin
+      started_q <= started[query_channel];
+      answer_slips_q <= reported_slips[query_channel];
+    end
+  end
+
+  // Note a restart of the queried channel in the read or load cycle. Its zero slip count must
   // then survive the answer, while a restart in the select cycle wins by assignment order.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       restarted_q <= 1'b0;
     end else if (query_accept) begin
-      restarted_q <= clear && (pair_waddr == CH_IDX_W'(query.channel));
+      restarted_q <= clear && (pair_waddr == query_channel);
     end else if (query_load && clear && (pair_waddr == query_channel)) begin
       restarted_q <= 1'b1;
     end

@@ -21,18 +21,18 @@ module bbp_lock_query_sva
 
   logic                          started_now;
   logic                          restart_now;
-  logic [LOCK_QUERY_LATENCY-1:0] restart_history;
+  logic [LOCK_QUERY_LATENCY-2:0] restart_history;
 
   // Follow the queried channel, which is held from req until ack
   assign started_now = started[query_channel];
   assign restart_now = clear && (clear_channel == query_channel);
 
-  // Remember starts of the queried channel over the query window
+  // Remember starts of the queried channel from the read cycle on
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       restart_history <= '0;
     end else begin
-      restart_history <= {restart_history[LOCK_QUERY_LATENCY-2:0], restart_now};
+      restart_history <= {restart_history[LOCK_QUERY_LATENCY-3:0], restart_now};
     end
   end
 
@@ -49,10 +49,10 @@ module bbp_lock_query_sva
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) query_ack |=> !query_ack);
 
-  // Answer from the flags of the req cycle, even when a start lands during the query
+  // Answer from the flags of the read cycle, even when a start lands during the query
   a_unstarted_answer :
   assert property (@(posedge clk) disable iff (!rst_n) (query_ack && !$past(
-      started_now, LOCK_QUERY_LATENCY
+      started_now, LOCK_QUERY_LATENCY - 1
   )) |-> (query_state == '0));
 
   // Keep the zero count of a start during the query past its answer
@@ -69,7 +69,7 @@ bind bbp_lock_query bbp_lock_query_sva #(
     .rst_n         (rst_n),
     .query_req     (query.req),
     .query_ack     (query.ack),
-    .query_busy    (query_load || query_select || query.ack),
+    .query_busy    (query_accept || query_load || query_select || query.ack),
     .query_channel (CH_IDX_W'(query.channel)),
     .query_state   (query.state),
     .clear         (clear),

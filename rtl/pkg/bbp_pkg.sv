@@ -392,7 +392,7 @@ package bbp_pkg;
   } lock_state_t;
 
   // Cycles from a lock query's first req to its ack
-  localparam int unsigned LOCK_QUERY_LATENCY = 3;
+  localparam int unsigned LOCK_QUERY_LATENCY = 4;
 
   typedef struct packed {
     logic [SYM_MAX_LEN-1:0]         pattern;

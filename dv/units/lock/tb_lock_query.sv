@@ -130,7 +130,7 @@ module tb_lock_query;
 
   logic [7:0] picked_slips = '0;
 
-  // Answer of a query from the channel as it stood in the req cycle
+  // Answer of a query from the channel as it stood in the read cycle
   function automatic lock_state_t expected_answer(
       lock_pair_t pair, bit is_started, logic [7:0] reported, logic [TIME_W-1:0] time_index);
     lock_state_t answer;
@@ -178,7 +178,7 @@ module tb_lock_query;
   int unsigned race_pct = 0;
   bit queried_restarts_only = 1'b0;
 
-  // Snapshot of the queried channel before the writes of the req cycle
+  // Snapshot of the queried channel before the writes of the read cycle
   lock_pair_t snap_pair = '0;
   bit snap_started = 1'b0;
   logic [7:0] snap_reported = '0;
@@ -196,7 +196,8 @@ module tb_lock_query;
   int unsigned unstarted_restarts = 0;
 
   // Hold req through the ack cycle as the measurement unit does, then raise the next query or
-  // drop it. The cycle in which req rises is query cycle 0, and ack arrives in cycle 3.
+  // drop it. The cycle in which req rises is query cycle 0, the store is read in cycle 1, and ack
+  // arrives in cycle 4.
   always @(negedge clk) begin
     lock_state_t expected;
     int unsigned channel;
@@ -208,6 +209,11 @@ module tb_lock_query;
     if (running) begin
       if (in_flight) begin
         flight_age++;
+        if (flight_age == 1) begin
+          snap_pair = model_pair[flight_channel];
+          snap_started = model_started[flight_channel];
+          snap_reported = model_reported[flight_channel];
+        end
         if (query.ack) begin
           expected = expected_answer(snap_pair, snap_started, snap_reported, flight_time);
           if (picked_any && !restart_in_window) begin
@@ -254,9 +260,6 @@ module tb_lock_query;
         flight_time = random_time();
         flight_age = 0;
         in_flight = 1'b1;
-        snap_pair = model_pair[flight_channel];
-        snap_started = model_started[flight_channel];
-        snap_reported = model_reported[flight_channel];
         restart_in_window = 1'b0;
         query.req <= 1'b1;
         query.channel <= CHAN_W'(flight_channel);
@@ -283,7 +286,9 @@ module tb_lock_query;
         if ((in_flight || answered) && (channel == flight_channel) && (flight_age < RACE_CYCLES)) begin
           kind = restart ? RACE_RESTART : RACE_WRITE;
           race_hits[kind][flight_age]++;
-          if (restart && (flight_age < LOCK_QUERY_LATENCY)) restart_in_window = 1'b1;
+          if (restart && (flight_age >= 1) && (flight_age < LOCK_QUERY_LATENCY)) begin
+            restart_in_window = 1'b1;
+          end
         end
       end
       read = (rnd() % 100) < read_pct;
