@@ -77,6 +77,8 @@ module bbp_sched_regs
   logic [REP_PROFILE_W-1:0] profile_index;
   logic                     cfg_pending;
   logic                     cfg_read_q;
+  logic                     state_read_q;
+  logic [       CHAN_W-1:0] state_channel_q;
   logic                     ack_q;
   logic                     err_q;
   logic [   REG_DATA_W-1:0] rdata_q;
@@ -266,6 +268,8 @@ module bbp_sched_regs
       cfg.wdata <= '0;
       cfg_read_q <= 1'b0;
       cfg.read_word <= '0;
+      state_read_q <= 1'b0;
+      state_channel_q <= '0;
     end else begin
       ack_q   <= 1'b0;
       err_q   <= 1'b0;
@@ -288,14 +292,12 @@ module bbp_sched_regs
             cfg.wdata <= regs.wdata;
           end
         end else if (state_hit) begin
-          ack_q <= 1'b1;
-          rdata_q <= {
-            28'd0,
-            start_late_all[page_channel],
-            stop_wait_all[page_channel],
-            start_wait_all[page_channel],
-            running_all[page_channel]
-          };
+          if (regs.we) begin
+            ack_q <= 1'b1;
+          end else begin
+            state_read_q <= 1'b1;
+            state_channel_q <= page_channel;
+          end
         end else if (profile_hit) begin
           ack_q   <= 1'b1;
           rdata_q <= read_profile(profile_table[profile_index], region_offset[3:2]);
@@ -346,6 +348,20 @@ module bbp_sched_regs
         cfg_read_q <= 1'b0;
         ack_q <= 1'b1;
         rdata_q <= cfg.read_data;
+      end
+
+      // Read a channel's state one cycle after the request, from a registered channel number,
+      // so the request address does not load the four channel multiplexers
+      if (state_read_q) begin
+        state_read_q <= 1'b0;
+        ack_q <= 1'b1;
+        rdata_q <= {
+          28'd0,
+          start_late_all[state_channel_q],
+          stop_wait_all[state_channel_q],
+          start_wait_all[state_channel_q],
+          running_all[state_channel_q]
+        };
       end
     end
   end
