@@ -63,7 +63,7 @@ and cover points.
 | `make mutants` | the mutant table run against each unit's own testbench, after that testbench's own run |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
 | `make coverage` | line and branch coverage of the unit testbenches and the one-band top-level cases of the CI suite, against 90% each, and every cover point of the test plan over every CI case on every build |
-| `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenSTA timing of the whole top at the slow corner (outside CI) |
+| `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenSTA timing of the whole top at the slow corner (outside CI); with `SYNTH_REUSE=1` a unit whose elaborated RTL is unchanged keeps its netlist |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
 | `make gate` | the netlist from `make pnr` started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
 | `make layout UNIT=meas` | the OpenROAD flow on one unit of the large build to the final layout, timed at both corners (outside CI) |
@@ -129,7 +129,7 @@ repository. A miss is stated as a miss.
 | Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +1,191 ps after its input registers, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +1,012 ps after its snapshot grant register, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
 | Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
 | Measurement unit of the large build after clock tree synthesis, estimated wires, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 16,352 cells synthesized (21,299 placed), four macros, 4,007 um^2; setup -773 ps, all of it on the port-to-port path from `latch.valid` to `latch.ready`; hold +12.4 ps; routing not finished; missed | `make layout UNIT=meas` |
-| Large build synthesized unit by unit with the hierarchy kept and timed as one top, ASAP7 slow corner, no wires and no buffering, resets left out | no negative setup slack | 1,518,522 cells, 179,457 flops, 168 macros, the 16 slices from one slice netlist; core clock -8,995.2 ps with 5,445 failing endpoints, the worst from the loop queue's grant index to its dump write register (depth 11); sample clock +14,646.4 ps; ports +1,072.3 ps at worst (`m_axi` inputs); every unit boundary met but host to scheduler (-38.1 ps, depth 10) and measurement to lock (-971.7 ps, depth 5); missed | `make synth` |
+| Large build synthesized unit by unit with the hierarchy kept and timed as one top, ASAP7 slow corner, no wires and no buffering, resets left out | no negative setup slack | 1,514,460 cells, 187,907 flops, 168 macros: acquisition 242,581 cells, 32,223 flops, 74 macros (its netlist of the RTL before the latest replica change); each of the 16 slices 63,820, 7,536, 1; loop 71,947, 10,785, 20; scheduler 53,457, 9,233, 7; front end 44,200, 4,410, 0; lock 40,790, 5,410, 25; measurement 20,467, 2,181, 4; host 13,965, 2,119, 2; code store 3,363, 391, 17; ring 2,560, 575, 3. The whole-top timing was stopped twice for lack of free memory on the shared machine. The same netlists timed by `syn/sta_top.tcl` on the bound top without slices 1 to 14: core clock -3,738.2 ps with 771 failing endpoints, the worst inside the acquisition replica (depth 15); sample clock +14,646.4 ps; ports +1,184.0 ps at worst (`s_axil` inputs); every unit boundary met, the least +211.1 ps (acquisition to host), measurement to lock +2,102.9 ps, host to scheduler +1,898.0 ps; missed | `make synth` |
 | Small build netlist from `make pnr`, started from unknown values in Icarus, each reset held for one cycle of its clock, together and one at a time | every output known after reset | every ready, valid and response output known, and ready and valid low from the first edge in reset, `irq`, `pps_out` and `s_axil_rdata` known; `m_axi_awaddr` bits 4 and up, `m_axi_awlen`, `m_axi_awcache`, `m_axi_awprot`, `m_axi_wdata` and `m_axi_wlast` unknown after every reset; missed | `make gate` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
@@ -182,7 +182,7 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   it uses.
 - The refined acquisition Doppler has 33.2 Hz RMS error at 40 dB-Hz (106.5 Hz largest), because
   each neighbour bin value is one noisy cell.
-- `tb_meas` answers the measurement unit's lock queries at the fixed three-cycle latency that its
+- `tb_meas` answers the measurement unit's lock queries at the fixed four-cycle latency that its
   checker requires, so the unit is no longer tested with other latencies.
 - The whole small build misses 2,715 ps after global placement (-2,411.5 ps worst, 6,132 failing
   register endpoints) in its second attempt. The worst paths were the loop's dump queue RAM output
@@ -231,12 +231,25 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   fails.
 - The data overlay is indexed with the pilot overlay counter, so a shorter data secondary code
   must be stored repeated to the pilot length.
-- The large build timed as one top misses the core clock by 8,995 ps with 5,445 failing
-  endpoints. The timing is taken as synthesized, before any buffering. The worst path starts at
-  the loop queue's grant index, whose register drives 7,793 loads and takes 7,753 ps alone. The
-  whole top has not been timed after buffering.
-- The host to scheduler (-38.1 ps) and measurement to lock (-971.7 ps) boundaries fail as
-  synthesized.
+- The whole large top was not timed this round. Both attempts of `make synth`'s timing step were
+  stopped when the shared machine had under 350 MB of memory free, and the timing in the table
+  comes from the same unit netlists with slices 1 to 14 taken out of the bound top. That top misses the
+  core clock by 3,738.2 ps with 771 failing endpoints, and it understates the load of every net
+  that the slices share (for example `latch.time_index`, `round.cfg` and the code store's read
+  data), so the margin of those broadcasts after layout is not known.
+- The acquisition engine was timed from its netlist of the RTL before the latest replica change
+  (`SYNTH_KEEP=bbp_acq`), because its synthesis takes over an hour. Its replica path from
+  `chip` to `negative` fails by 3,738.2 ps (depth 15) and its spectra snapshot row by 796.0 ps.
+- The measurement unit's snapshot grant index failed by 1,838.8 ps (248 endpoints), because one
+  register selected the 16-way snapshot multiplexer. The grant is now kept in one register copy
+  per 64 snapshot bits, as in the loop's dump queue, but that RTL has not been synthesized or
+  timed.
+- The path from the acquisition surface's `beat` register through the record FIFO's admission to
+  the measurement unit's `index_q` fails by 32.5 ps (depth 24). Its register drives 741 loads, and
+  the synthesized netlist gives a 6.7 ns slew to each gate that the measurement unit's reset
+  feeds, because the unbuffered reset nets keep their slew in the timing although their paths
+  are false. Neither case analysis on the reset nor disabled timing on its driver removed that
+  slew.
 - After a reset from unknown state the AXI master's address and write payload outputs stayed
   unknown in `make gate`. Those registers are now reset, but `make gate` has not been run again.
 - The top-level case on the netlist in `make gate` has not been run. Verilator took 1.2 GB for a
