@@ -37,6 +37,8 @@ module bbp_meas_set
   localparam int unsigned REM_W = PERIOD_BLOCKS_W + 1;
   localparam int unsigned DIV_STEPS_W = $clog2(BLOCK_W + 1);
   localparam int unsigned SNAP_W = $bits(snapshot_t);
+  localparam int unsigned COPY_W = 64;
+  localparam int unsigned COPIES = (SNAP_W + COPY_W - 1) / COPY_W;
 
   typedef enum logic [3:0] {
     M_IDLE,
@@ -80,7 +82,8 @@ module bbp_meas_set
   logic       [   SLICE_PICK_W-1:0]            pick;
   logic       [     NUM_SLICES-1:0]            grant_next;
   logic       [     NUM_SLICES-1:0]            grant_q;
-  logic       [   SLICE_PICK_W-1:0]            grant_index_q;
+  logic       [         COPIES-1:0][NUM_SLICES-1:0] grant_copy_q;
+  snapshot_t                                   granted_snap;
   logic                                        snap_take;
   logic                                        snap_take_q;
   snapshot_t                                   snap_in_q;
@@ -160,16 +163,40 @@ module bbp_meas_set
   // Register the grant, so ready never depends on valid in the same cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_q       <= '0;
-      grant_index_q <= '0;
-      last_slice_q  <= SLICE_PICK_W'(NUM_SLICES - 1);
+      grant_q      <= '0;
+      last_slice_q <= SLICE_PICK_W'(NUM_SLICES - 1);
     end else begin
       grant_q <= grant_next;
       if (|grant_next) begin
-        grant_index_q <= pick;
-        last_slice_q  <= pick;
+        last_slice_q <= pick;
       end
     end
+  end
+
+  // Keep one copy of the grant for every 64 snapshot bits. A grant index register loaded the
+  // whole 16-way snapshot multiplexer and missed the clock on its own load.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_copy_q <= '0;
+    end else begin
+      grant_copy_q <= {COPIES{grant_next}};
+    end
+  end
+
+  // Select the granted snapshot with the copy of its bit group
+  always_comb begin
+    logic [COPIES*COPY_W-1:0] selected;
+    logic [COPIES*COPY_W-1:0] offered;
+    selected = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      offered = (COPIES * COPY_W)'(latch.snap[s]);
+      for (int c = 0; c < COPIES; c++) begin
+        selected[c*COPY_W+:COPY_W] = selected[c*COPY_W+:COPY_W] |
+            (offered[c*COPY_W+:COPY_W] & {COPY_W{grant_copy_q[c][s]}});
+      end
+    end
+    granted_snap = snapshot_t'(selected[SNAP_W-1:0]);
   end
 
   assign snap_take   = (state_q == M_ARMED) && |(grant_q & latch.valid);
@@ -186,7 +213,7 @@ module bbp_meas_set
 
   always_ff @(posedge clk) begin
     if (snap_take) begin
-      snap_in_q <= latch.snap[grant_index_q];
+      snap_in_q <= granted_snap;
     end
   end
 
