@@ -244,9 +244,8 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   stopped when the shared machine had under 350 MB of memory free, and the timing in the table
   comes from the same unit netlists with slices 1 to 14 taken out of the bound top. That top
   misses the core clock by 3,738.2 ps with 771 failing endpoints, and it understates the load of
-  every net
-  that the slices share (for example `latch.time_index`, `round.cfg` and the code store's read
-  data), so the margin of those broadcasts after layout is not known.
+  every net that the slices share (for example `latch.time_index`, `round.cfg` and the code
+  store's read data), so the margin of those broadcasts after layout is not known.
 - The acquisition engine was timed from its netlist of the RTL before the latest replica change
   (`SYNTH_KEEP=bbp_acq`), because its synthesis takes over an hour. Its replica path from
   `chip` to `negative` fails by 3,738.2 ps (depth 15) and its spectra snapshot row by 796.0 ps.
