@@ -978,7 +978,9 @@ Registers
 
 Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as
 does any offset not listed below. A write to a read-only register is ignored and answered
-without error. Registers without a reset value in the tables below are reset to 0.
+without error. Every register of the scheduler region and ``CHAN_STATE`` reset to 0. The
+``CFG_*`` registers are held in the configuration RAM, which a reset does not clear, so they
+have no reset value.
 
 .. list-table:: Scheduler region (``REG_SCHED_BASE`` = 0x03000)
    :header-rows: 1
@@ -990,7 +992,8 @@ without error. Registers without a reset value in the tables below are reset to 
    * - 0x000
      - ``CTRL``
      - RW
-     - [0] ``enable``; [1] ``clear``, write 1 to clear every counter (reads 0)
+     - [0] ``enable``; [1] ``clear``, write 1 to clear every counter and ``MAX_OVERHEAD``
+       (reads 0)
    * - 0x004
      - ``STATUS``
      - RW1C, RO
@@ -1015,19 +1018,19 @@ without error. Registers without a reset value in the tables below are reset to 
    * - 0x020
      - ``ROUNDS``
      - RO
-     - rounds ended
+     - rounds ended, 32 bits, wraps
    * - 0x024
      - ``OVERRUN_ROUNDS``
      - RO
-     - rounds that coasted because of an overrun
+     - rounds that coasted because of an overrun, 32 bits, wraps
    * - 0x028
      - ``COASTED_BLOCKS``
      - RO
-     - blocks in which at least one round coasted
+     - blocks in which at least one round coasted, 32 bits, wraps
    * - 0x02C
      - ``MAX_OVERHEAD``
      - RW
-     - largest overhead of one round in cycles; any write clears it
+     - [15:0] largest overhead of one round in cycles, saturating at 65,535; any write clears it
    * - 0x100 + 16 p
      - ``PROFILE_MODE`` of profile ``p``
      - RW
@@ -1049,6 +1052,11 @@ without error. Registers without a reset value in the tables below are reset to 
 
 Modes use the ``subcarrier_e`` encoding: 0 none, 1 BOC(1,1), 2 BOC(6,1), 3 time-multiplexed,
 4 CBOC, 5 half-chip gate. There are 8 profiles (``p`` = 0 to 7).
+
+A register write and a hardware update of the same register in one cycle resolve as follows.
+An overrun or a refused start in the cycle of a write that clears its ``STATUS`` bit wins, so the
+bit stays set. ``CTRL.clear`` wins over a count in the same cycle, and a write to
+``MAX_OVERHEAD`` wins over a round that ends in the same cycle, so that event is not counted.
 
 Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offsets 0x000 to
 0x0FF, and a channel beyond the build answers SLVERR. Undefined bits read as zero.
@@ -1081,7 +1089,8 @@ Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offs
      - RO, RW1C
      - [0] running; [1] start waiting; [2] stop waiting; [3] start late, write 1 to clear
 
-A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR.
+A refused start in the cycle of a write that clears the channel's start-late bit wins, so the bit
+stays set. A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR.
 
 Verification
 ------------
