@@ -4006,7 +4006,7 @@ the offset is
 Here isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit two's
 complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the reported bin.
 
-A signal at δ bins above a bin centre has coherent magnitudes proportional to 1/|k − δ| in the
+A signal at δ bins above a bin centre has coherent magnitudes proportional to 1/\|k − δ\| in the
 bins k = −1, 0 and 1 around it, so both forms return δ exactly without noise. The two-neighbour
 form gives the noise of both neighbours the same weight, so near the centre of a bin, where both
 neighbours hold mostly noise, it does not lean toward the stronger one. Its measured accuracy is
@@ -4182,7 +4182,7 @@ cell in 10^8. A worst-case sum of the same roundings would exceed the peak itsel
 given. In ratios to the peak, with d the design's cells, p the design's peak cell and m the
 ideal cells, every cell c meets
 
-  |d_c / d_p − m_c / m_p| ≤ (E(m_c) + (m_c / m_p) E(m_p)) / (m_p − E(m_p)).
+  \|d_c / d_p − m_c / m_p\| ≤ (E(m_c) + (m_c / m_p) E(m_p)) / (m_p − E(m_p)).
 
 The ideal cells are converted to cell units by the factor 2^(6 − x), where x is the surface
 exponent, because a cell holds 64 / 4^(e_top + e_R) times ``|ifft(fft(y) conj(fft(r)))|^2``
