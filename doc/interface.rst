@@ -1244,10 +1244,13 @@ Registers
    * - 0x008
      - ``MAX_WAIT``
      - RW
-     - largest wait of any port, in cycles from the first cycle of a request to its grant; any
-       write clears it
+     - [7:0] largest wait of any port, in cycles from the first cycle of a request to its grant,
+       saturating at 255; any write clears it
 
-Any other offset in the region answers SLVERR.
+Any other offset in the region answers SLVERR. Writes must carry all four byte strobes, and a
+partial write answers SLVERR. Every field that is not read-only resets to 0. An address error in
+the cycle of a write that clears ``address_error`` wins, so the bit stays set. A write to
+``GRANTS`` or ``MAX_WAIT`` wins over a grant in the same cycle, which is then not counted.
 
 Verification
 ------------
