@@ -2335,7 +2335,7 @@ secondary-index command. Offsets 0x124 to 0x13C answer SLVERR. The loop engine t
 the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values
 there as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time.
 It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are
-written.
+written. A write to ``CMD_STATUS`` or ``CMD_EPOCH`` answers SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -2870,7 +2870,6 @@ which leaves the loops open. Unused offsets answer SLVERR.
      - ``LATE_COUNT``
      - RO
      - late updates
-   
    * - 0x030
      - ``UPDATE_CYCLES``
      - RO
@@ -2917,7 +2916,14 @@ which leaves the loops open. Unused offsets answer SLVERR.
      - RW
      - 15:0 ``V``, 31:16 ``W`` (both signed)
 
-The counters are 32 bits and wrap. Profile p runs from 0 to 7.
+The counters are 32 bits and wrap. Profile p runs from 0 to 7. Writes to the profiles and to
+``FCW_IF`` are honoured byte by byte, and a write to a counter answers SLVERR and changes nothing.
+
+Each update takes a copy of its channel's loop profile when it starts and reads ``FCW_IF`` once,
+when it computes the code rate, so a profile write never takes effect in the middle of an update.
+The two halves of ``FCW_IF`` are separate writes, and an update between them uses one new half and
+one old half. Change ``FCW_IF`` while no channel of the band is running when every
+update must see one value.
 
 The status registers are served by the lock engine. They are read-only, writes answer SLVERR,
 and every register reads 0 after reset and for a channel not started since reset. Offsets of the
