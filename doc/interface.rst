@@ -2331,7 +2331,7 @@ The argument registers keep their values after a command. They are not reset, so
 the first write returns an undefined value. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
 (nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
 ``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a
-secondary-index command. Offsets 0x124 to 0x13C answer SLVERR. The loop engine takes
+secondary-index command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes
 the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values
 there as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time.
 It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are
@@ -2742,7 +2742,8 @@ the NH20 offset with a window of 200 updates, ``SYM_MIN`` = 120 and ``SYM_MARGIN
 with 10% errors.
 
 To align the replica, read ``SYNC_STATUS``, ``SYM_EPOCH`` and ``SYM_INDEX`` while ``sym_lock`` is
-set, choose an epoch count ``E`` that the channel has not reached yet, and issue the
+set. A window end changes both values, so read ``SYM_EPOCH`` again last and repeat if it changed.
+Then choose an epoch count ``E`` that the channel has not reached yet, and issue the
 secondary-index command with ``ARG_EPOCH`` = ``E`` and the overlay index
 ``(SYM_INDEX + E - SYM_EPOCH) mod N`` in ``ARG_CODE`` bits 26:16. Once the command has been served
 the engine reports ``sym_offset`` = 0 from the next window on, which confirms the alignment. The
@@ -2930,6 +2931,9 @@ and every register reads 0 after reset and for a channel not started since reset
 lock part that are not listed answer SLVERR. A read of
 ``BOUNDARY_LO`` latches the high half of the same boundary time, which the next read of
 ``BOUNDARY_HI`` returns, so read the low half first. One latch serves every channel.
+Every read shows the newest result at the time of that read, so a result written between two
+reads separates them. To read a consistent set, read ``BOUNDARY_LO`` before and after the others
+and repeat if it changed.
 
 .. list-table::
    :header-rows: 1
