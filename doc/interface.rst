@@ -3114,7 +3114,8 @@ The unit arms a latch when ``MEAS_CTRL.ENABLE`` is written to 1, and again after
 emitted while ``ENABLE`` is still 1. Arming takes the current block C and picks the first grid block
 B with B >= C + 2. After about 60 cycles of arithmetic the latch is broadcast on the latch
 interface: ``armed`` rises and ``time_index`` holds T. ``time_index`` does not change while
-``armed`` is high. ``LATCH_LO`` and ``LATCH_HI`` show T from then on.
+``armed`` is high. ``LATCH_LO`` and ``LATCH_HI`` show T from then on. T changes only when the
+next latch is armed, and unlike ``TIME_LO`` a read of ``LATCH_LO`` does not hold ``LATCH_HI``.
 
 In normal operation each latch is 10P blocks after the previous one. If a set took so long that this
 block is no longer at least two blocks ahead, the grid points in between are skipped, the sticky
@@ -3306,6 +3307,15 @@ that sees the input high. In cycle d the unit captures:
 The capture sets ``STATUS.MARK_VALID`` and ``irq_time_mark`` pulses for one cycle. The mark
 registers then hold their value until firmware clears ``MARK_VALID``. A mark that arrives while
 ``MARK_VALID`` is set is not captured and sets ``STATUS.MARK_MISSED``.
+
+Reset
+-----
+
+A core reset clears the time base, so the first sample after it has time index 0, and returns
+every register in the table below to its reset value. An armed latch and a set that has not been
+emitted in full are dropped without a record, and the set sequence number starts again at 0.
+``pps_out`` is low while the unit is in reset and stays low until PPS is enabled again. The unit
+does not answer the register bus while it is in reset.
 
 Registers
 ---------
