@@ -3626,6 +3626,11 @@ it is dropped, and the ``DROP_BUFFER`` counter of its type is incremented. The D
 firmware to free space. If ``DMA_SIZE`` is 0, or ``DMA_RD_INDEX`` or the write position is not below
 ``DMA_SIZE``, every record is dropped this way and nothing is written.
 
+The DMA reads ``DMA_RD_INDEX`` once per record, in the cycle after it takes up the record and
+two cycles before it decides whether the record fits. A write of ``DMA_RD_INDEX`` that lands
+later counts from the next record on. ``DMA_WR_INDEX`` moves in one step from the start to the
+end of a record, so every value you read is the end of a published record.
+
 Every burst has these fixed attributes: ``AWSIZE`` 4 (16 bytes), ``AWBURST`` INCR, ``WSTRB`` all
 ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL``. A record is written in one to three
 bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address boundary
