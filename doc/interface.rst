@@ -3861,7 +3861,9 @@ Each input sample x(k) = i + jq (the 3-bit front-end levels, -3 to 3) is mixed t
 * The mixed sample is (i c + q s) + j (q c − i s).
 
 Write ``CENTER`` before you arm the capture. A value written during a capture is added from the
-next sample on, and p(k) then no longer follows the formula above.
+next sample on, and p(k) then no longer follows the formula above. ``CONFIG`` is used in the same
+way, so a band or shift written during a capture applies from the next sample on and the snapshot
+mixes both settings.
 
 The resampler keeps a phase φ in 0 to 5,114. Each input sample is added to the running sum and
 φ advances by 512. When φ + 512 reaches 5,115, the sum including that sample is dumped as one
@@ -4315,9 +4317,12 @@ nothing.
      - R
      - bits 15:0 refined Doppler, two's complement, 1/256 bin
 
-``CONTROL`` and ``SEARCH`` act on any write, whatever its strobes. Bin numbers are 8-bit two's
-complement, so the first bin plus the count less one should stay within −128 to 127. Beyond that
-the bins still advance by 250 Hz but their numbers wrap.
+``CONFIG`` resets to 0x60, and every other register reads 0 after reset. The completed-search
+count in ``STATUS`` wraps at 16 bits. ``CONTROL`` and ``SEARCH`` act on any write, whatever its
+strobes. A write to a register marked R and a read of ``SEARCH`` answer SLVERR.
+
+Bin numbers are 8-bit two's complement, so the first bin plus the count less one should stay
+within −128 to 127. Beyond that the bins still advance by 250 Hz but their numbers wrap.
 
 The result registers change together, in the cycle in which the last record beat is taken.
 
