@@ -523,6 +523,10 @@ and the bound checker flags the start as an error.
 A replay raises ``replay.discontinuity`` on the samples that each word's break mark names, in
 the cycle in which it streams them.
 
+A core reset returns ``writer_block`` and ``blocks_complete`` to 0, drops a partly written word and
+ends a replay in progress without ``last``. The RAM is not cleared, and the writer starts again at
+slot 0 with the first sample delivered after the reset.
+
 Registers
 ---------
 
