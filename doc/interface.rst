@@ -2339,7 +2339,9 @@ secondary-index command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR
 the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values
 there as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time.
 It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are
-written. A write to ``CMD_STATUS`` or ``CMD_EPOCH`` answers SLVERR.
+written. The engine reads it when it offers a dump's record, at the end of the dump's processing,
+so a write can already apply to the dump in progress. A write to ``CMD_STATUS`` or ``CMD_EPOCH``
+answers SLVERR.
 
 .. list-table::
    :header-rows: 1
