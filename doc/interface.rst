@@ -821,6 +821,8 @@ ring and does nothing else. Once enabled, it waits for the block that was being 
 enable was set, and from then on it replays the blocks in order. Block ``k`` is replayed once
 ``replay.blocks_complete - k`` is positive (serial arithmetic on 32 bits) and the rounds of block
 ``k - 1`` have ended. Clearing ``CTRL.enable`` takes effect after the current block's round 7.
+The scheduler looks at ``enable`` only between blocks, so clearing it and setting it again before
+then changes nothing.
 
 Each round runs through these steps:
 
@@ -3320,8 +3322,9 @@ Reset
 A core reset clears the time base, so the first sample after it has time index 0, and returns
 every register in the table below to its reset value. An armed latch and a set that has not been
 emitted in full are dropped without a record, and the set sequence number starts again at 0.
-``pps_out`` is low while the unit is in reset and stays low until PPS is enabled again. The unit
-does not answer the register bus while it is in reset.
+``pps_out`` is low while the unit is in reset and stays low until PPS is enabled again. The
+time-mark synchronizer is cleared too, so a ``time_mark_in`` that is high when the reset ends is
+captured as a mark. The unit does not answer the register bus while it is in reset.
 
 Registers
 ---------
