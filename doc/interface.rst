@@ -3760,12 +3760,12 @@ Offsets are from 0x06000.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - one bit per interrupt cause
+     - bits 11:0, one bit per interrupt cause
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one bit per interrupt cause
+     - bits 11:0, one bit per interrupt cause
    * - 0x088
      - ``IRQ_COAL_COUNT``
      - RW
@@ -3805,31 +3805,31 @@ any status bit and its enable bit are both set.
      - any record dropped, at admission or for a full buffer
    * - 3
      - ``IRQ_SAMPLE_DISC``
-     - sample stream discontinuity (front end)
+     - sample stream discontinuity (front end, ``irq_disc``)
    * - 4
      - ``IRQ_RING_OVERRUN``
-     - ring overrun (scheduler)
+     - ring overrun (scheduler, ``irq_overrun``)
    * - 5
      - ``IRQ_CMD_DONE``
-     - channel command done (loop engine)
+     - channel command done (loop engine, ``irq_cmd_done``)
    * - 6
      - ``IRQ_START_LATE``
-     - channel start index already past (scheduler)
+     - channel start index already past (scheduler, ``irq_start_late``)
    * - 7
      - ``IRQ_MEAS_SET``
-     - measurement set emitted
+     - measurement set emitted (``irq_meas_set``)
    * - 8
      - ``IRQ_PPS``
-     - PPS rising edge
+     - PPS rising edge (``irq_pps``)
    * - 9
      - ``IRQ_TIME_MARK``
-     - time mark captured
+     - time mark captured (``irq_time_mark``)
    * - 10
      - ``IRQ_ACQ_DONE``
-     - acquisition search done
+     - acquisition search done (``irq_acq_done``)
    * - 11
      - ``IRQ_LOOP_LATE``
-     - loop update late
+     - loop update late (``irq_loop_late``)
 
 The events of causes 0 to 2 are generated inside the host. The others arrive as one-cycle pulses
 from their units.
