@@ -3730,12 +3730,12 @@ Offsets are from 0x06000.
      - ``DMA_RD_INDEX``
      - RW
      - 0
-     - firmware read offset, bits 31:4
+     - firmware read offset, bits 31:4, bits 3:0 read as 0
    * - 0x018
      - ``DMA_WR_INDEX``
      - RO, RW when idle
      - 0
-     - offset after the last published record, bits 31:4
+     - offset after the last published record, bits 31:4, bits 3:0 read as 0
    * - 0x01C
      - ``FIFO_LEVEL``
      - RO
