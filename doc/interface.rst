@@ -965,7 +965,8 @@ A round occupies the slices from the first cycle of its snapshot to the cycle in
 Overhead is every cycle of a round in which ``replay.valid`` is low. It includes the snapshot,
 restore, code prefetch, priming, pipeline fill and drain, and the save. Idle time is every cycle
 in which the scheduler is enabled and no round is in progress. Both counters are 64 bits wide, so
-you read the low word first, which latches the high word, and then the high word.
+you read the low word first, which latches the high word, and then the high word. The two counters
+share one holding register, so do not read the other counter between the two words of one.
 
 The overhead target is 11% of slice cycles, which is 4,051 cycles per block or 506 cycles per
 round. ``MAX_OVERHEAD`` holds the largest overhead of any single round.
