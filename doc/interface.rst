@@ -4334,7 +4334,9 @@ strobes. A write to a register marked R and a read of ``SEARCH`` answer SLVERR.
 Bin numbers are 8-bit two's complement, so the first bin plus the count less one should stay
 within −128 to 127. Beyond that the bins still advance by 250 Hz but their numbers wrap.
 
-The result registers change together, in the cycle in which the last record beat is taken.
+The result registers change together, in the cycle in which the last record beat is taken, and
+the completed-search count in ``STATUS`` counts up in the same cycle. To read a consistent result,
+read ``STATUS`` before and after the result registers and repeat if the count changed.
 
 Order, resets and limits
 ------------------------
