@@ -3841,6 +3841,11 @@ If ``IRQ_COAL_TIMEOUT`` is T > 0 and the first pending record was published in c
 raised at the end of cycle c + T unless the count was reached first, and the count returns to 0 then
 too.
 
+Both settings are compared with the pending count and the time waited in every cycle. If you write
+an ``IRQ_COAL_COUNT`` at or below the pending count, the cause is raised by the next published
+record, and if you write an ``IRQ_COAL_TIMEOUT`` that the time waited has already reached, the cause
+is raised right after the write.
+
 Acquisition engine
 ==================
 
