@@ -2926,8 +2926,9 @@ which leaves the loops open. Unused offsets answer SLVERR.
      - RW
      - 15:0 ``V``, 31:16 ``W`` (both signed)
 
-The counters are 32 bits and wrap. Profile p runs from 0 to 7. Writes to the profiles and to
-``FCW_IF`` are honoured byte by byte, and a write to a counter answers SLVERR and changes nothing.
+``UPDATE_COUNT``, ``STALE_COUNT`` and ``LATE_COUNT`` are 32 bits and wrap. Profile p runs from 0
+to 7. Writes to the profiles and to ``FCW_IF`` are honoured byte by byte, and a write to a
+read-only register answers SLVERR and changes nothing.
 
 Each update takes a copy of its channel's loop profile when it starts and reads ``FCW_IF`` once,
 when it computes the code rate, so a profile write never takes effect in the middle of an update.
