@@ -3877,9 +3877,9 @@ Each input sample x(k) = i + jq (the 3-bit front-end levels, -3 to 3) is mixed t
 * The mixed sample is (i c + q s) + j (q c − i s).
 
 Write ``CENTER`` before you arm the capture. A value written during a capture is added from the
-next sample on, and p(k) then no longer follows the formula above. ``CONFIG`` is used in the same
-way, so a band or shift written during a capture applies from the next sample on and the snapshot
-mixes both settings.
+next sample on, and p(k) then no longer follows the formula above. ``CONFIG`` is not held either,
+so a band or shift written during a capture takes effect at once and the snapshot mixes both
+settings.
 
 The resampler keeps a phase φ in 0 to 5,114. Each input sample is added to the running sum and
 φ advances by 512. When φ + 512 reaches 5,115, the sum including that sample is dumped as one
