@@ -985,8 +985,8 @@ Registers
 
 Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as
 does any offset not listed below. A write to a read-only register is ignored and answered
-without error. Every register of the scheduler region and ``CHAN_STATE`` reset to 0. The
-``CFG_*`` registers are held in the configuration RAM, which a reset does not clear, so they
+without error. Apart from ``BUILD``, the registers of the scheduler region and ``CHAN_STATE``
+read 0 after reset. The ``CFG_*`` registers are held in the configuration RAM, which a reset does not clear, so they
 have no reset value.
 
 .. list-table:: Scheduler region (``REG_SCHED_BASE`` = 0x03000)
@@ -2334,17 +2334,17 @@ command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c`
      - RO
      - 31:0 epoch count of the dump whose update completed the last command
 
-The argument registers keep their values after a command. They are not reset, so a read before
-the first write returns an undefined value. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
+The argument registers keep their values after a command. They are not reset, so a read before the
+first write returns an undefined value. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
 (nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
-``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a
-secondary-index command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes
-the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values
-there as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time.
-It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are
-written. The engine reads it when it offers a dump's record, at the end of the dump's processing,
-so a write can already apply to the dump in progress. A write to ``CMD_STATUS`` or ``CMD_EPOCH``
-answers SLVERR.
+``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a secondary-index
+command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes the
+channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values there
+as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time. It is
+the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are written.
+The engine reads it when it offers a dump's record, at the end of the dump's processing, so a write
+can already apply to the dump in progress. A write to ``CMD_STATUS`` or ``CMD_EPOCH`` answers
+SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -2933,8 +2933,8 @@ read-only register answers SLVERR and changes nothing.
 Each update takes a copy of its channel's loop profile when it starts and reads ``FCW_IF`` once,
 when it computes the code rate, so a profile write never takes effect in the middle of an update.
 The two halves of ``FCW_IF`` are separate writes, and an update between them uses one new half and
-one old half. Change ``FCW_IF`` while no channel of the band is running when every
-update must see one value.
+one old half. Change ``FCW_IF`` while no channel of the band is running when every update must
+see one value.
 
 The status registers are served by the lock engine. They are read-only, writes answer SLVERR,
 and every register reads 0 after reset and for a channel not started since reset. Offsets of the
