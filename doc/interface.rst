@@ -523,6 +523,10 @@ and the bound checker flags the start as an error.
 A replay raises ``replay.discontinuity`` on the samples that each word's break mark names, in
 the cycle in which it streams them.
 
+A core reset returns ``writer_block`` and ``blocks_complete`` to 0, drops a partly written word and
+ends a replay in progress without ``last``. The RAM is not cleared, and the writer starts again at
+slot 0 with the first sample delivered after the reset.
+
 Registers
 ---------
 
@@ -817,6 +821,8 @@ ring and does nothing else. Once enabled, it waits for the block that was being 
 enable was set, and from then on it replays the blocks in order. Block ``k`` is replayed once
 ``replay.blocks_complete - k`` is positive (serial arithmetic on 32 bits) and the rounds of block
 ``k - 1`` have ended. Clearing ``CTRL.enable`` takes effect after the current block's round 7.
+The scheduler looks at ``enable`` only between blocks, so clearing it and setting it again before
+then changes nothing.
 
 Each round runs through these steps:
 
@@ -959,7 +965,8 @@ A round occupies the slices from the first cycle of its snapshot to the cycle in
 Overhead is every cycle of a round in which ``replay.valid`` is low. It includes the snapshot,
 restore, code prefetch, priming, pipeline fill and drain, and the save. Idle time is every cycle
 in which the scheduler is enabled and no round is in progress. Both counters are 64 bits wide, so
-you read the low word first, which latches the high word, and then the high word.
+you read the low word first, which latches the high word, and then the high word. The two counters
+share one holding register, so do not read the other counter between the two words of one.
 
 The overhead target is 11% of slice cycles, which is 4,051 cycles per block or 506 cycles per
 round. ``MAX_OVERHEAD`` holds the largest overhead of any single round.
@@ -978,7 +985,9 @@ Registers
 
 Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as
 does any offset not listed below. A write to a read-only register is ignored and answered
-without error. Registers without a reset value in the tables below are reset to 0.
+without error. Apart from ``BUILD``, the registers of the scheduler region and ``CHAN_STATE``
+read 0 after reset. The ``CFG_*`` registers are held in the configuration RAM, which a reset does not clear, so they
+have no reset value.
 
 .. list-table:: Scheduler region (``REG_SCHED_BASE`` = 0x03000)
    :header-rows: 1
@@ -990,7 +999,8 @@ without error. Registers without a reset value in the tables below are reset to 
    * - 0x000
      - ``CTRL``
      - RW
-     - [0] ``enable``; [1] ``clear``, write 1 to clear every counter (reads 0)
+     - [0] ``enable``; [1] ``clear``, write 1 to clear every counter and ``MAX_OVERHEAD``
+       (reads 0)
    * - 0x004
      - ``STATUS``
      - RW1C, RO
@@ -1015,19 +1025,19 @@ without error. Registers without a reset value in the tables below are reset to 
    * - 0x020
      - ``ROUNDS``
      - RO
-     - rounds ended
+     - rounds ended, 32 bits, wraps
    * - 0x024
      - ``OVERRUN_ROUNDS``
      - RO
-     - rounds that coasted because of an overrun
+     - rounds that coasted because of an overrun, 32 bits, wraps
    * - 0x028
      - ``COASTED_BLOCKS``
      - RO
-     - blocks in which at least one round coasted
+     - blocks in which at least one round coasted, 32 bits, wraps
    * - 0x02C
      - ``MAX_OVERHEAD``
      - RW
-     - largest overhead of one round in cycles; any write clears it
+     - [15:0] largest overhead of one round in cycles, saturating at 65,535; any write clears it
    * - 0x100 + 16 p
      - ``PROFILE_MODE`` of profile ``p``
      - RW
@@ -1049,6 +1059,11 @@ without error. Registers without a reset value in the tables below are reset to 
 
 Modes use the ``subcarrier_e`` encoding: 0 none, 1 BOC(1,1), 2 BOC(6,1), 3 time-multiplexed,
 4 CBOC, 5 half-chip gate. There are 8 profiles (``p`` = 0 to 7).
+
+A register write and a hardware update of the same register in one cycle resolve as follows.
+An overrun or a refused start in the cycle of a write that clears its ``STATUS`` bit wins, so the
+bit stays set. ``CTRL.clear`` wins over a count in the same cycle, and a write to
+``MAX_OVERHEAD`` wins over a round that ends in the same cycle, so that event is not counted.
 
 Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offsets 0x000 to
 0x0FF, and a channel beyond the build answers SLVERR. Undefined bits read as zero.
@@ -1081,7 +1096,8 @@ Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offs
      - RO, RW1C
      - [0] running; [1] start waiting; [2] stop waiting; [3] start late, write 1 to clear
 
-A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR.
+A refused start in the cycle of a write that clears the channel's start-late bit wins, so the bit
+stays set. A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR.
 
 Verification
 ------------
@@ -1235,10 +1251,13 @@ Registers
    * - 0x008
      - ``MAX_WAIT``
      - RW
-     - largest wait of any port, in cycles from the first cycle of a request to its grant; any
-       write clears it
+     - [7:0] largest wait of any port, in cycles from the first cycle of a request to its grant,
+       saturating at 255; any write clears it
 
-Any other offset in the region answers SLVERR.
+Any other offset in the region answers SLVERR. Writes must carry all four byte strobes, and a
+partial write answers SLVERR. Every field that is not read-only resets to 0. An address error in
+the cycle of a write that clears ``address_error`` wins, so the bit stays set. A write to
+``GRANTS`` or ``MAX_WAIT`` wins over a grant in the same cycle, which is then not counted.
 
 Verification
 ------------
@@ -2315,15 +2334,17 @@ command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c`
      - RO
      - 31:0 epoch count of the dump whose update completed the last command
 
-The argument registers keep their values after a command. They are not reset, so a read before
-the first write returns an undefined value. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
+The argument registers keep their values after a command. They are not reset, so a read before the
+first write returns an undefined value. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
 (nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
-``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a
-secondary-index command. Offsets 0x124 to 0x13C answer SLVERR. The loop engine takes
-the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values
-there as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time.
-It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are
-written.
+``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a secondary-index
+command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes the
+channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values there
+as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time. It is
+the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are written.
+The engine reads it when it offers a dump's record, at the end of the dump's processing, so a write
+can already apply to the dump in progress. A write to ``CMD_STATUS`` or ``CMD_EPOCH`` answers
+SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -2730,7 +2751,8 @@ the NH20 offset with a window of 200 updates, ``SYM_MIN`` = 120 and ``SYM_MARGIN
 with 10% errors.
 
 To align the replica, read ``SYNC_STATUS``, ``SYM_EPOCH`` and ``SYM_INDEX`` while ``sym_lock`` is
-set, choose an epoch count ``E`` that the channel has not reached yet, and issue the
+set. A window end changes both values, so read ``SYM_EPOCH`` again last and repeat if it changed.
+Then choose an epoch count ``E`` that the channel has not reached yet, and issue the
 secondary-index command with ``ARG_EPOCH`` = ``E`` and the overlay index
 ``(SYM_INDEX + E - SYM_EPOCH) mod N`` in ``ARG_CODE`` bits 26:16. Once the command has been served
 the engine reports ``sym_offset`` = 0 from the next window on, which confirms the alignment. The
@@ -2860,7 +2882,6 @@ which leaves the loops open. Unused offsets answer SLVERR.
      - ``LATE_COUNT``
      - RO
      - late updates
-   
    * - 0x030
      - ``UPDATE_CYCLES``
      - RO
@@ -2907,13 +2928,24 @@ which leaves the loops open. Unused offsets answer SLVERR.
      - RW
      - 15:0 ``V``, 31:16 ``W`` (both signed)
 
-The counters are 32 bits and wrap. Profile p runs from 0 to 7.
+``UPDATE_COUNT``, ``STALE_COUNT`` and ``LATE_COUNT`` are 32 bits and wrap. Profile p runs from 0
+to 7. Writes to the profiles and to ``FCW_IF`` are honoured byte by byte, and a write to a
+read-only register answers SLVERR and changes nothing.
+
+Each update takes a copy of its channel's loop profile when it starts and reads ``FCW_IF`` once,
+when it computes the code rate, so a profile write never takes effect in the middle of an update.
+The two halves of ``FCW_IF`` are separate writes, and an update between them uses one new half and
+one old half. Change ``FCW_IF`` while no channel of the band is running when every update must
+see one value.
 
 The status registers are served by the lock engine. They are read-only, writes answer SLVERR,
 and every register reads 0 after reset and for a channel not started since reset. Offsets of the
 lock part that are not listed answer SLVERR. A read of
 ``BOUNDARY_LO`` latches the high half of the same boundary time, which the next read of
 ``BOUNDARY_HI`` returns, so read the low half first. One latch serves every channel.
+Every read shows the newest result at the time of that read, so a result written between two
+reads separates them. To read a consistent set, read ``BOUNDARY_LO`` before and after the others
+and repeat if it changed.
 
 .. list-table::
    :header-rows: 1
@@ -3094,7 +3126,8 @@ The unit arms a latch when ``MEAS_CTRL.ENABLE`` is written to 1, and again after
 emitted while ``ENABLE`` is still 1. Arming takes the current block C and picks the first grid block
 B with B >= C + 2. After about 60 cycles of arithmetic the latch is broadcast on the latch
 interface: ``armed`` rises and ``time_index`` holds T. ``time_index`` does not change while
-``armed`` is high. ``LATCH_LO`` and ``LATCH_HI`` show T from then on.
+``armed`` is high. ``LATCH_LO`` and ``LATCH_HI`` show T from then on. T changes only when the
+next latch is armed, and unlike ``TIME_LO`` a read of ``LATCH_LO`` does not hold ``LATCH_HI``.
 
 In normal operation each latch is 10P blocks after the previous one. If a set took so long that this
 block is no longer at least two blocks ahead, the grid points in between are skipped, the sticky
@@ -3286,6 +3319,16 @@ that sees the input high. In cycle d the unit captures:
 The capture sets ``STATUS.MARK_VALID`` and ``irq_time_mark`` pulses for one cycle. The mark
 registers then hold their value until firmware clears ``MARK_VALID``. A mark that arrives while
 ``MARK_VALID`` is set is not captured and sets ``STATUS.MARK_MISSED``.
+
+Reset
+-----
+
+A core reset clears the time base, so the first sample after it has time index 0, and returns
+every register in the table below to its reset value. An armed latch and a set that has not been
+emitted in full are dropped without a record, and the set sequence number starts again at 0.
+``pps_out`` is low while the unit is in reset and stays low until PPS is enabled again. The
+time-mark synchronizer is cleared too, so a ``time_mark_in`` that is high when the reset ends is
+captured as a mark. The unit does not answer the register bus while it is in reset.
 
 Registers
 ---------
@@ -3596,6 +3639,11 @@ it is dropped, and the ``DROP_BUFFER`` counter of its type is incremented. The D
 firmware to free space. If ``DMA_SIZE`` is 0, or ``DMA_RD_INDEX`` or the write position is not below
 ``DMA_SIZE``, every record is dropped this way and nothing is written.
 
+The DMA reads ``DMA_RD_INDEX`` once per record, in the cycle after it takes up the record and
+two cycles before it decides whether the record fits. A write of ``DMA_RD_INDEX`` that lands
+later counts from the next record on. ``DMA_WR_INDEX`` moves in one step from the start to the
+end of a record, so every value you read is the end of a published record.
+
 Every burst has these fixed attributes: ``AWSIZE`` 4 (16 bytes), ``AWBURST`` INCR, ``WSTRB`` all
 ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL``. A record is written in one to three
 bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address boundary
@@ -3686,12 +3734,12 @@ Offsets are from 0x06000.
      - ``DMA_RD_INDEX``
      - RW
      - 0
-     - firmware read offset, bits 31:4
+     - firmware read offset, bits 31:4, bits 3:0 read as 0
    * - 0x018
      - ``DMA_WR_INDEX``
      - RO, RW when idle
      - 0
-     - offset after the last published record, bits 31:4
+     - offset after the last published record, bits 31:4, bits 3:0 read as 0
    * - 0x01C
      - ``FIFO_LEVEL``
      - RO
@@ -3716,12 +3764,12 @@ Offsets are from 0x06000.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - one bit per interrupt cause
+     - bits 11:0, one bit per interrupt cause
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one bit per interrupt cause
+     - bits 11:0, one bit per interrupt cause
    * - 0x088
      - ``IRQ_COAL_COUNT``
      - RW
@@ -3761,31 +3809,31 @@ any status bit and its enable bit are both set.
      - any record dropped, at admission or for a full buffer
    * - 3
      - ``IRQ_SAMPLE_DISC``
-     - sample stream discontinuity (front end)
+     - sample stream discontinuity (front end, ``irq_disc``)
    * - 4
      - ``IRQ_RING_OVERRUN``
-     - ring overrun (scheduler)
+     - ring overrun (scheduler, ``irq_overrun``)
    * - 5
      - ``IRQ_CMD_DONE``
-     - channel command done (loop engine)
+     - channel command done (loop engine, ``irq_cmd_done``)
    * - 6
      - ``IRQ_START_LATE``
-     - channel start index already past (scheduler)
+     - channel start index already past (scheduler, ``irq_start_late``)
    * - 7
      - ``IRQ_MEAS_SET``
-     - measurement set emitted
+     - measurement set emitted (``irq_meas_set``)
    * - 8
      - ``IRQ_PPS``
-     - PPS rising edge
+     - PPS rising edge (``irq_pps``)
    * - 9
      - ``IRQ_TIME_MARK``
-     - time mark captured
+     - time mark captured (``irq_time_mark``)
    * - 10
      - ``IRQ_ACQ_DONE``
-     - acquisition search done
+     - acquisition search done (``irq_acq_done``)
    * - 11
      - ``IRQ_LOOP_LATE``
-     - loop update late
+     - loop update late (``irq_loop_late``)
 
 The events of causes 0 to 2 are generated inside the host. The others arrive as one-cycle pulses
 from their units.
@@ -3795,6 +3843,11 @@ published record. When it reaches ``IRQ_COAL_COUNT`` the cause is raised and the
 If ``IRQ_COAL_TIMEOUT`` is T > 0 and the first pending record was published in cycle c, the cause is
 raised at the end of cycle c + T unless the count was reached first, and the count returns to 0 then
 too.
+
+Both settings are compared with the pending count and the time waited in every cycle. If you write
+an ``IRQ_COAL_COUNT`` at or below the pending count, the cause is raised by the next published
+record, and if you write an ``IRQ_COAL_TIMEOUT`` that the time waited has already reached, the cause
+is raised right after the write.
 
 Acquisition engine
 ==================
@@ -3826,7 +3879,9 @@ Each input sample x(k) = i + jq (the 3-bit front-end levels, -3 to 3) is mixed t
 * The mixed sample is (i c + q s) + j (q c − i s).
 
 Write ``CENTER`` before you arm the capture. A value written during a capture is added from the
-next sample on, and p(k) then no longer follows the formula above.
+next sample on, and p(k) then no longer follows the formula above. ``CONFIG`` is not held either,
+so a band or shift written during a capture takes effect at once and the snapshot mixes both
+settings.
 
 The resampler keeps a phase φ in 0 to 5,114. Each input sample is added to the running sum and
 φ advances by 512. When φ + 512 reaches 5,115, the sum including that sample is dumped as one
@@ -3999,7 +4054,7 @@ the offset is
 Here isqrt is the integer square root (floor). The refined Doppler is 256 c + s d, a 16-bit two's
 complement number in units of 1/256 bin (about 0.98 Hz), so it always rounds to the reported bin.
 
-A signal at δ bins above a bin centre has coherent magnitudes proportional to 1/|k − δ| in the
+A signal at δ bins above a bin centre has coherent magnitudes proportional to 1/\|k − δ\| in the
 bins k = −1, 0 and 1 around it, so both forms return δ exactly without noise. The two-neighbour
 form gives the noise of both neighbours the same weight, so near the centre of a bin, where both
 neighbours hold mostly noise, it does not lean toward the stronger one. Its measured accuracy is
@@ -4175,7 +4230,7 @@ cell in 10^8. A worst-case sum of the same roundings would exceed the peak itsel
 given. In ratios to the peak, with d the design's cells, p the design's peak cell and m the
 ideal cells, every cell c meets
 
-  |d_c / d_p − m_c / m_p| ≤ (E(m_c) + (m_c / m_p) E(m_p)) / (m_p − E(m_p)).
+  \|d_c / d_p − m_c / m_p\| ≤ (E(m_c) + (m_c / m_p) E(m_p)) / (m_p − E(m_p)).
 
 The ideal cells are converted to cell units by the factor 2^(6 − x), where x is the surface
 exponent, because a cell holds 64 / 4^(e_top + e_R) times ``|ifft(fft(y) conj(fft(r)))|^2``
@@ -4280,11 +4335,16 @@ nothing.
      - R
      - bits 15:0 refined Doppler, two's complement, 1/256 bin
 
-``CONTROL`` and ``SEARCH`` act on any write, whatever its strobes. Bin numbers are 8-bit two's
-complement, so the first bin plus the count less one should stay within −128 to 127. Beyond that
-the bins still advance by 250 Hz but their numbers wrap.
+``CONFIG`` resets to 0x60, and every other register reads 0 after reset. The completed-search
+count in ``STATUS`` wraps at 16 bits. ``CONTROL`` and ``SEARCH`` act on any write, whatever its
+strobes. A write to a register marked R and a read of ``SEARCH`` answer SLVERR.
 
-The result registers change together, in the cycle in which the last record beat is taken.
+Bin numbers are 8-bit two's complement, so the first bin plus the count less one should stay
+within −128 to 127. Beyond that the bins still advance by 250 Hz but their numbers wrap.
+
+The result registers change together, in the cycle in which the last record beat is taken, and
+the completed-search count in ``STATUS`` counts up in the same cycle. To read a consistent result,
+read ``STATUS`` before and after the result registers and repeat if the count changed.
 
 Order, resets and limits
 ------------------------
