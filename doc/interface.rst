@@ -112,9 +112,9 @@ Ports
      - asynchronous time-mark input
 
 Both resets are asserted asynchronously and released synchronously by a synchronizer inside the
-block. Each reset may be asserted alone. What a reset of each domain does is given in the sample
-path and host sections. From the first clock edge at which the logic behind a port is in reset
-until that reset ends, the port accepts no transfer.
+block. Each reset may be asserted alone. What a reset of each domain does is given in each unit's
+section. From the first clock edge at which the logic behind a port is in reset until that reset
+ends, the port accepts no transfer.
 
 Register space
 --------------

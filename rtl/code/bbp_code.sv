@@ -68,6 +68,7 @@ module bbp_code
   logic [ SLOT_WORD_W-1:0]                  window_word;
   logic                                     window_valid;
   logic                                     full_strobe;
+  logic                                     ctrl_write;
   logic                                     ack_q;
   logic                                     err_q;
   logic [  REG_DATA_W-1:0]                  rdata_q;
@@ -224,13 +225,13 @@ module bbp_code
         end
       end
 
-      if (regs.req && regs.we && ctrl_hit && (regs.addr[11:0] == OFS_MAX_WAIT)) begin
+      if (ctrl_write && (regs.addr[11:0] == OFS_MAX_WAIT)) begin
         max_wait <= '0;
       end else if (grant_any && (wait_count[grant_port] > max_wait)) begin
         max_wait <= wait_count[grant_port];
       end
 
-      if (regs.req && regs.we && ctrl_hit && (regs.addr[11:0] == OFS_GRANTS)) begin
+      if (ctrl_write && (regs.addr[11:0] == OFS_GRANTS)) begin
         grant_count <= '0;
       end else if (grant_any) begin
         grant_count <= grant_count + 1'b1;
@@ -238,8 +239,7 @@ module bbp_code
 
       if (access_valid && access_bad) begin
         address_error <= 1'b1;
-      end else if (regs.req && regs.we && ctrl_hit && (regs.addr[11:0] == OFS_STATUS) &&
-                   regs.wdata[0]) begin
+      end else if (ctrl_write && (regs.addr[11:0] == OFS_STATUS) && regs.wdata[0]) begin
         address_error <= 1'b0;
       end
     end
@@ -252,6 +252,9 @@ module bbp_code
   assign window_word = regs.addr[SLOT_WORD_W+1:2];
   assign window_valid = window_hit && !regs.addr[18] && slot_word_valid({window_slot, window_word});
   assign full_strobe = (regs.wstrb == 4'hF);
+
+  // Take control writes only with every byte strobe, as a refused write changes nothing
+  assign ctrl_write = regs.req && regs.we && ctrl_hit && full_strobe;
 
   // Answer the register bus
   always_ff @(posedge clk) begin
