@@ -81,17 +81,30 @@ module bbp_gate_reset_tb;
 
   wire [6:0] handshake = {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
                           s_axil_rvalid, m_axi_awvalid, m_axi_wvalid};
+  wire [3:0] ready_after = {s_axil_awready, s_axil_wready, s_axil_arready, m_axi_bready};
+  wire [3:0] valid_after = {s_axil_bvalid, s_axil_rvalid, m_axi_awvalid, m_axi_wvalid};
   integer errors = 0;
+  integer checks = 0;
+  reg [8*24-1:0] phase = "start";
+  reg [31:0] reported = 0;
 
-  // Check one port and name it when any bit is unknown
-  task check_port(input [8*16-1:0] name, input [127:0] value, input integer width);
+  // Check one port and name it the first time in a phase that a bit is unknown
+  task check_port(input integer id, input [8*16-1:0] name, input [127:0] value,
+                  input integer width);
     integer bit_index;
+    reg known;
     begin
+      known = 1'b1;
+      checks = checks + 1;
       for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
-        if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
-          $display("gate-reset: FAIL %0s bit %0d unknown at %0t", name, bit_index, $time);
+        if (known && value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
+          known = 1'b0;
           errors = errors + 1;
-          bit_index = width;
+          if (!reported[id]) begin
+            $display("gate-reset: FAIL %0s: %0s bit %0d unknown at %0t ps", phase, name,
+                     bit_index, $time);
+          end
+          reported[id] = 1'b1;
         end
       end
     end
@@ -100,61 +113,105 @@ module bbp_gate_reset_tb;
   // Check the handshake and response outputs, then every other output
   task check_outputs(input all_ports);
     begin
-      check_port("s_axil_awready", s_axil_awready, 1);
-      check_port("s_axil_wready", s_axil_wready, 1);
-      check_port("s_axil_bvalid", s_axil_bvalid, 1);
-      check_port("s_axil_bresp", s_axil_bresp, 2);
-      check_port("s_axil_arready", s_axil_arready, 1);
-      check_port("s_axil_rvalid", s_axil_rvalid, 1);
-      check_port("s_axil_rresp", s_axil_rresp, 2);
-      check_port("m_axi_awvalid", m_axi_awvalid, 1);
-      check_port("m_axi_wvalid", m_axi_wvalid, 1);
-      check_port("m_axi_bready", m_axi_bready, 1);
+      check_port(0, "s_axil_awready", s_axil_awready, 1);
+      check_port(1, "s_axil_wready", s_axil_wready, 1);
+      check_port(2, "s_axil_bvalid", s_axil_bvalid, 1);
+      check_port(3, "s_axil_bresp", s_axil_bresp, 2);
+      check_port(4, "s_axil_arready", s_axil_arready, 1);
+      check_port(5, "s_axil_rvalid", s_axil_rvalid, 1);
+      check_port(6, "s_axil_rresp", s_axil_rresp, 2);
+      check_port(7, "m_axi_awvalid", m_axi_awvalid, 1);
+      check_port(8, "m_axi_wvalid", m_axi_wvalid, 1);
+      check_port(9, "m_axi_bready", m_axi_bready, 1);
       if (all_ports) begin
-        check_port("s_axil_rdata", s_axil_rdata, 32);
-        check_port("m_axi_awaddr", m_axi_awaddr, 40);
-        check_port("m_axi_awlen", m_axi_awlen, 8);
-        check_port("m_axi_awsize", m_axi_awsize, 3);
-        check_port("m_axi_awburst", m_axi_awburst, 2);
-        check_port("m_axi_awcache", m_axi_awcache, 4);
-        check_port("m_axi_awprot", m_axi_awprot, 3);
-        check_port("m_axi_wdata", m_axi_wdata, 128);
-        check_port("m_axi_wstrb", m_axi_wstrb, 16);
-        check_port("m_axi_wlast", m_axi_wlast, 1);
-        check_port("irq", irq, 1);
-        check_port("pps_out", pps_out, 1);
+        check_port(10, "s_axil_rdata", s_axil_rdata, 32);
+        check_port(11, "m_axi_awaddr", m_axi_awaddr, 40);
+        check_port(12, "m_axi_awlen", m_axi_awlen, 8);
+        check_port(13, "m_axi_awsize", m_axi_awsize, 3);
+        check_port(14, "m_axi_awburst", m_axi_awburst, 2);
+        check_port(15, "m_axi_awcache", m_axi_awcache, 4);
+        check_port(16, "m_axi_awprot", m_axi_awprot, 3);
+        check_port(17, "m_axi_wdata", m_axi_wdata, 128);
+        check_port(18, "m_axi_wstrb", m_axi_wstrb, 16);
+        check_port(19, "m_axi_wlast", m_axi_wlast, 1);
+        check_port(20, "irq", irq, 1);
+        check_port(21, "pps_out", pps_out, 1);
       end
     end
   endtask
 
-  // Pulse the core reset for one clock and check while it is held and after it ends
-  // The pin is released just after an edge, so exactly one edge sees it low. The ready and valid
-  // outputs must be low from that edge on, and every output must be known once reset has ended.
-  task core_reset;
+  // Fail once per phase when a value differs from the one stated for it
+  task check_value(input integer id, input [8*24-1:0] name, input [7:0] value,
+                   input [7:0] expected);
+    begin
+      checks = checks + 1;
+      if (value !== expected) begin
+        errors = errors + 1;
+        if (!reported[id]) begin
+          $display("gate-reset: FAIL %0s: %0s %b, expected %b at %0t ps", phase, name, value,
+                   expected, $time);
+        end
+        reported[id] = 1'b1;
+      end
+    end
+  endtask
+
+  task begin_phase(input [8*24-1:0] name);
+    begin
+      phase = name;
+      reported = 0;
+      $display("gate-reset: %0s at %0t ps", phase, $time);
+    end
+  endtask
+
+  // Check the core port through a core reset of one edge and after it
+  // The pin falls and rises 100 ps after an edge, so exactly one edge sees it low. The reset ends
+  // at edge 2 after the release, so ready and valid are low from the edge in reset through edge 2,
+  // every output is known by edge 2, and the ready outputs and BREADY are high from edge 3.
+  task core_release_checks;
     integer cycle;
+    begin
+      for (cycle = 1; cycle <= 2; cycle = cycle + 1) begin
+        @(posedge clk) #100 check_outputs(cycle == 2);
+        check_value(24, "handshake outputs", handshake, 7'h0);
+      end
+      @(posedge clk) #100 check_outputs(1);
+      check_value(25, "ready outputs and BREADY", ready_after, 4'hF);
+      check_value(26, "valid outputs", valid_after, 4'h0);
+      for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
+        @(negedge clk) check_outputs(1);
+        check_value(26, "valid outputs", valid_after, 4'h0);
+      end
+    end
+  endtask
+
+  task core_reset;
     begin
       @(posedge clk) #100 rst_n = 1'b0;
       @(posedge clk) #100 check_outputs(0);
-      if (handshake !== 7'h0) begin
-        $display("gate-reset: FAIL handshake outputs %b during core reset", handshake);
-        errors = errors + 1;
-      end
+      check_value(24, "handshake outputs", handshake, 7'h0);
       rst_n = 1'b1;
-      repeat (3) @(posedge clk);
-      for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
-        @(negedge clk) check_outputs(1);
-      end
+      core_release_checks;
     end
   endtask
 
+  // Check that a sample-domain reset of one edge leaves the core port known and open
   task sample_reset;
     integer cycle;
     begin
       @(posedge clk_sample) #100 rst_sample_n = 1'b0;
-      @(posedge clk_sample) #100 rst_sample_n = 1'b1;
-      for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
-        @(negedge clk) check_outputs(1);
-      end
+      fork
+        begin
+          @(posedge clk_sample) #100 rst_sample_n = 1'b1;
+        end
+        begin
+          for (cycle = 0; cycle < 2 * CHECK_CYCLES; cycle = cycle + 1) begin
+            @(negedge clk) check_outputs(1);
+            check_value(25, "ready outputs and BREADY", ready_after, 4'hF);
+            check_value(26, "valid outputs", valid_after, 4'h0);
+          end
+        end
+      join
     end
   endtask
 
@@ -163,30 +220,38 @@ module bbp_gate_reset_tb;
   initial begin
     if (!$value$plusargs("order=%s", order)) order = "together";
     repeat (4) @(posedge clk);
-    $display("gate-reset: order %0s, reset held for one clock of its domain", order);
+    $display("gate-reset: order %0s, each reset held for one edge of its own clock", order);
     if (order == "together") begin
+      begin_phase("both resets");
       @(posedge clk_sample) #100;
       rst_n = 1'b0;
       rst_sample_n = 1'b0;
       @(posedge clk) #100 check_outputs(0);
-      if (handshake !== 7'h0) begin
-        $display("gate-reset: FAIL handshake outputs %b during reset", handshake);
-        errors = errors + 1;
-      end
+      check_value(24, "handshake outputs", handshake, 7'h0);
       rst_n = 1'b1;
-      @(posedge clk_sample) #100 rst_sample_n = 1'b1;
-      repeat (3) @(posedge clk);
-      repeat (CHECK_CYCLES) @(negedge clk) check_outputs(1);
-    end else begin
-      $display("gate-reset: core reset alone");
+      fork
+        begin
+          @(posedge clk_sample) #100 rst_sample_n = 1'b1;
+        end
+        core_release_checks;
+      join
+    end else if (order == "apart") begin
+      begin_phase("core reset alone");
       core_reset;
-      $display("gate-reset: sample reset alone");
+      begin_phase("sample reset alone");
       sample_reset;
-      $display("gate-reset: core reset alone again");
+      begin_phase("core reset alone again");
       core_reset;
+    end else begin
+      $display("gate-reset: FAIL unknown order %0s", order);
+      errors = errors + 1;
     end
-    if (errors == 0) $display("gate-reset: PASS every output known after reset, order %0s", order);
-    else $display("gate-reset: FAIL %0d unknown outputs, order %0s", errors, order);
+    if (errors == 0 && checks > 0) begin
+      $display("gate-reset: PASS every output known after reset, %0d checks, order %0s", checks,
+               order);
+    end else begin
+      $display("gate-reset: FAIL %0d of %0d checks, order %0s", errors, checks, order);
+    end
     $finish;
   end
 endmodule
