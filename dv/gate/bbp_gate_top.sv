@@ -191,12 +191,17 @@ module bbp_top
   assign round_link.round = u_rtl.round_link.round;
   assign round_link.block = u_rtl.round_link.block;
   assign round_link.restore = u_rtl.round_link.restore;
+  assign round_link.active = u_rtl.round_link.active;
   assign round_link.start = u_rtl.round_link.start;
   assign round_link.stop = u_rtl.round_link.stop;
+  assign round_link.cfg = u_rtl.round_link.cfg;
+  assign round_link.profile = u_rtl.round_link.profile;
+  assign round_link.shadow = u_rtl.round_link.shadow;
   assign lock_link.channel = u_rtl.lock_link.channel;
   assign lock_link.valid = u_rtl.lock_link.valid;
   assign lock_link.ready = u_rtl.lock_link.ready;
   assign lock_link.clear = u_rtl.lock_link.clear;
+  assign lock_link.late = u_rtl.lock_link.late;
   assign lock_link.boundary_time = u_rtl.lock_link.boundary_time;
   assign fe_link.valid = u_rtl.fe_link.valid;
   assign fe_link.sample = u_rtl.fe_link.sample;
