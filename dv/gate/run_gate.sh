@@ -1,86 +1,159 @@
 #!/usr/bin/env bash
-# Gate-level runs of the small build's synthesized netlist
+# Gate-level runs of the small build's netlist
 set -u
 if [ $# -lt 1 ]; then
   echo "usage: dv/gate/run_gate.sh BUILD_DIR [CASE]" >&2
+  echo "  NETLIST=FILE takes another netlist, GATE_STEPS='reset case' picks the runs" >&2
   exit 2
 fi
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 root=$(cd "$(dirname "$0")/../.." && pwd)
+mkdir -p "$1"
 build=$(cd "$1" && pwd)
-case_name=${2:-smoke_small}
+case_file=${2:-$root/dv/gate/gate_l1ca.case}
+case "$case_file" in
+  */*) ;;
+  *) case_file=$root/dv/tests/cases/${case_file%.case}.case ;;
+esac
+case_name=$(basename "$case_file" .case)
+steps=${GATE_STEPS:-reset case}
+jobs=${BUILD_JOBS:-2}
 out=$build/gate
 mkdir -p "$out"
 cd "$root"
 
-# Take the netlist that make pnr synthesized
-results=$build/pnr/results/asap7/bbp_small/base
-netlist=""
-for name in 1_synth.v 1_2_yosys.v; do
-  if [ -s "$results/$name" ]; then
-    netlist=$results/$name
-    break
-  fi
-done
+# Take the netlist that make pnr synthesized, or the one named in NETLIST
+netlist=${NETLIST:-}
 if [ -z "$netlist" ]; then
-  echo "gate: FAIL no synthesized netlist in $results, run make pnr first"
+  results=$build/pnr/results/asap7/bbp_small/base
+  for name in 1_synth.v 1_2_yosys.v; do
+    if [ -s "$results/$name" ]; then
+      netlist=$results/$name
+      break
+    fi
+  done
+fi
+if [ -z "$netlist" ] || [ ! -s "$netlist" ]; then
+  echo "gate: FAIL no synthesized netlist (${netlist:-none in $build/pnr/results}), run make pnr first"
   exit 1
 fi
-echo "gate: netlist $netlist"
+echo "gate: netlist $netlist ($(stat -c %s "$netlist") bytes, $(stat -c %y "$netlist" | cut -d. -f1))"
 stdcells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+cells=$(ls "$stdcells"/asap7sc7p5t_*_RVT_TT_*.v)
 rams=$(ls syn/lib/fake*.sv)
 status=0
 
-# Start the netlist from unknown values in Icarus and release each reset
-echo "gate: building the reset check in Icarus, log in $out/reset_build.log"
-if ! timeout 3600 iverilog -g2012 -o "$out/reset.vvp" -s bbp_gate_reset_tb \
-    dv/gate/bbp_gate_reset_tb.v "$netlist" "$stdcells"/*RVT*.v "$stdcells/empty.v" $rams \
-    >"$out/reset_build.log" 2>&1; then
-  echo "gate: FAIL reset check did not build"
-  tail -n 20 "$out/reset_build.log"
-  status=1
-else
-  for order in together apart; do
-    echo "gate: reset check, resets $order"
-    timeout 3600 vvp -n "$out/reset.vvp" "+order=$order" >"$out/reset_$order.log" 2>&1
-    grep '^gate-reset:' "$out/reset_$order.log" | head -n 20
-    grep -q '^gate-reset: PASS' "$out/reset_$order.log" || status=1
+# Stop a step that would take more memory than is free, less 4 GB for the other users
+memory_limit() {
+  local free_kb
+  free_kb=$(awk '$1 == "MemAvailable:" {print $2}' /proc/meminfo)
+  echo $((free_kb - 4 * 1024 * 1024))
+}
+
+# Start the netlist from unknown values in Icarus and reset each domain
+if [[ " $steps " == *" reset "* ]]; then
+  limit=$(memory_limit)
+  echo "gate: building the reset check in Icarus, memory limit $((limit / 1024)) MB," \
+    "log in $out/reset_build.log"
+  start=$SECONDS
+  if ! (ulimit -v "$limit" && timeout 3600 iverilog -g2012 -o "$out/reset.vvp" \
+      -s bbp_gate_reset_tb dv/gate/bbp_gate_reset_tb.v "$netlist" $cells \
+      "$stdcells/empty.v" $rams) >"$out/reset_build.log" 2>&1; then
+    echo "gate: FAIL reset check did not build"
+    tail -n 20 "$out/reset_build.log"
+    status=1
+  else
+    echo "gate: built the reset check in $((SECONDS - start)) s"
+    for order in together apart; do
+      limit=$(memory_limit)
+      echo "gate: reset check, resets $order, memory limit $((limit / 1024)) MB"
+      start=$SECONDS
+      (ulimit -v "$limit" && exec timeout 3600 /usr/bin/time -f "gate: %e s, %M KB" \
+        vvp -n "$out/reset.vvp" "+order=$order") >"$out/reset_$order.log" 2>&1
+      echo "gate: exit $?, $((SECONDS - start)) s"
+      grep -E '^gate(-reset)?:' "$out/reset_$order.log" | head -n 40
+      grep -q '^gate-reset: PASS' "$out/reset_$order.log" || status=1
+    done
+  fi
+fi
+
+# Build the top-level testbench around the netlist, with an RTL copy for the monitored links
+if [[ " $steps " == *" case "* ]]; then
+  # Write each cell as the function its Liberty gives, because Verilator's time grows with the
+  # square of the cell instances in one module
+  echo "gate: writing the netlist's cells as logic from the ASAP7 Liberty"
+  libraries=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_*.lib* | grep -v FAKE)
+  if ! python3 dv/gate/cells_to_logic.py --module bbp_top_gate --check "$out/cells_check.v" \
+      "$netlist" "$out/bbp_top_gate.v" $libraries; then
+    echo "gate: FAIL the netlist's cells could not be written as logic"
+    exit 1
+  fi
+
+  # Compare every used cell type with the kit's own model over all its input patterns
+  if ! (iverilog -g2012 -o "$out/cells_check.vvp" -s cells_check "$out/cells_check.v" $cells &&
+      vvp -n "$out/cells_check.vvp") >"$out/cells_check.log" 2>&1; then
+    echo "gate: FAIL the cell check did not run, see $out/cells_check.log"
+    exit 1
+  fi
+  grep '^cells:' "$out/cells_check.log" | head -n 10
+  if ! grep -q '^cells: PASS' "$out/cells_check.log"; then
+    echo "gate: FAIL cells written as logic differ from the kit models"
+    exit 1
+  fi
+  sed 's/^module bbp_top$/module bbp_top_rtl/' rtl/top/bbp_top.sv >"$out/bbp_top_rtl.sv"
+  {
+    grep '^-G' rtl/bbp_small.f
+    sed "s|^rtl/top/bbp_top.sv|$out/bbp_top_rtl.sv|" rtl/bbp_files.f
+    echo "dv/gate/bbp_gate_top.sv"
+    echo "$out/bbp_top_gate.v"
+    printf '%s\n' $rams
+  } >"$out/bbp_small.f"
+  dir=$out/top/top_small
+  model=()
+  for file in dv/model/*.c; do
+    [ "$(basename "$file")" = selftest.c ] || model+=("$file")
   done
-fi
+  mkdir -p "$dir"
+  rm -f "$dir/obj/bbp_tb"
 
-# Write the cells as plain logic for Verilator
-# Verilator does not take the kit's UDP cell models, so Yosys writes each cell from its Liberty
-# function. The cells are kept as modules, because inlining 600,000 of them takes Verilator far
-# more memory than the machine has.
-echo "gate: writing cell models for Verilator, log in $out/cells.log"
-read_libs=""
-for lib in $(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_*.lib* | grep -v FAKE); do
-  read_libs="$read_libs read_liberty -ignore_miss_func $lib;"
-done
-if ! TMPDIR=/tmp yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" \
-    >/dev/null 2>&1; then
-  echo "gate: FAIL cell models could not be written"
-  exit 1
-fi
-sed -i 's|^\(module .*);\)$|\1 /*verilator no_inline_module*/|' "$out/cells.v"
-sed 's/^module bbp_top(/module bbp_top_gate(/' "$netlist" >"$out/bbp_top_gate.v"
+  # Split the C++ into small files and compile it at -O1 with few jobs, and leave out the DFG
+  # pass, to keep the build within the memory left beside the layout runs
+  limit=$(memory_limit)
+  echo "gate: building $case_name's testbench on the netlist in Verilator, memory limit" \
+    "$((limit / 1024)) MB, log in $dir/build.log"
+  start=$SECONDS
+  if ! (ulimit -v "$limit" &&
+      timeout 10800 /usr/bin/time -f "gate: verilator %e s, %M KB" verilator --cc --exe --main \
+        --timing --assert -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique --timescale 1ps/1fs --coverage-user \
+        --output-split 20000 --output-split-cfuncs 2000 -CFLAGS "-I$root/dv/model" \
+        --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb -f "$out/bbp_small.f" \
+        -f rtl/bbp_sva.f -f dv/tb/files.f "${model[@]}" &&
+      timeout 10800 /usr/bin/time -f "gate: make %e s, %M KB" make -C "$dir/obj" \
+        -f Vbbp_tb_top.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1) \
+      >"$dir/build.log" 2>&1; then
+    echo "gate: FAIL testbench on the netlist did not build after $((SECONDS - start)) s"
+    grep -E '%Error|error:|Killed|gate:' "$dir/build.log" | head -n 20
+    rm -f "$dir/obj/bbp_tb"
+    status=1
+  else
+    grep '^gate: ' "$dir/build.log"
+    echo "gate: built the testbench in $((SECONDS - start)) s"
+  fi
 
-# Run one top-level case on the netlist, with an RTL copy for the monitored links
-sed 's/^module bbp_top$/module bbp_top_rtl/' rtl/top/bbp_top.sv >"$out/bbp_top_rtl.sv"
-{
-  grep '^-G' rtl/bbp_small.f
-  sed "s|^rtl/top/bbp_top.sv|$out/bbp_top_rtl.sv|" rtl/bbp_files.f
-  echo "dv/gate/bbp_gate_top.sv"
-  echo "$out/bbp_top_gate.v"
-  echo "$out/cells.v"
-  printf '%s\n' $rams
-} >"$out/bbp_small.f"
-echo "gate: case $case_name on the netlist"
-BUILD_JOBS=${BUILD_JOBS:-2} bash dv/run_top.sh "$out/top" "$out/bbp_small.f" \
-  "dv/tests/cases/$case_name.case" || status=1
-grep -h '^gate:' "$out/top/top_small/logs/$case_name.log" 2>/dev/null | head -n 12
-grep -q '^gate: netlist outputs equal' "$out/top/top_small/logs/$case_name.log" 2>/dev/null ||
-  status=1
+  # Run the case and judge it as the top-level runner does
+  if [ -x "$dir/obj/bbp_tb" ]; then
+    echo "gate: case $case_name on the netlist, log in $dir/logs/$case_name.log"
+    start=$SECONDS
+    bash dv/run_top.sh --case "$out/top" "$out/bbp_small.f" "$case_file"
+    echo "gate: case ran for $((SECONDS - start)) s"
+    bash dv/run_top.sh --report "$out/top" "$out/bbp_small.f" "$case_file" || status=1
+    grep -h '^gate:' "$dir/logs/$case_name.log" 2>/dev/null | head -n 12
+    grep -q '^gate: netlist outputs equal' "$dir/logs/$case_name.log" 2>/dev/null || status=1
+  else
+    status=1
+  fi
+fi
 
 if [ $status -eq 0 ]; then
   echo "gate: PASS"
