@@ -153,9 +153,10 @@ layout-all:
 	  bash syn/run_layout.sh $$unit $(BUILD)/layout/$$unit || status=1; \
 	done; exit $$status
 
-# Run the netlist from make pnr from unknown state and through one top-level case
+# Run the netlist from make pnr, or the one named in NETLIST, from unknown state and through one
+# top-level case
 gate:
-	@bash dv/gate/run_gate.sh $(BUILD)
+	@NETLIST=$(NETLIST) bash dv/gate/run_gate.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

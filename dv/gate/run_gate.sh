@@ -47,7 +47,12 @@ status=0
 memory_limit() {
   local free_kb
   free_kb=$(awk '$1 == "MemAvailable:" {print $2}' /proc/meminfo)
-  echo $((free_kb - 4 * 1024 * 1024))
+  if [ $((free_kb - 4 * 1024 * 1024)) -lt $((1024 * 1024)) ]; then
+    echo "gate: only $((free_kb / 1024)) MB free, less than the 4 GB kept for others and 1 GB" >&2
+    echo 1
+  else
+    echo $((free_kb - 4 * 1024 * 1024))
+  fi
 }
 
 # Start the netlist from unknown values in Icarus and reset each domain
