@@ -130,7 +130,7 @@ repository. A miss is stated as a miss.
 | Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
 | Measurement unit of the large build after clock tree synthesis, estimated wires, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 16,352 cells synthesized (21,299 placed), four macros, 4,007 um^2; setup -773 ps, all of it on the port-to-port path from `latch.valid` to `latch.ready`; hold +12.4 ps; routing not finished; missed | `make layout UNIT=meas` |
 | Large build synthesized unit by unit with the hierarchy kept and timed as one top, ASAP7 slow corner, no wires and no buffering, resets left out | no negative setup slack | 1,518,522 cells, 179,457 flops, 168 macros, the 16 slices from one slice netlist; core clock -8,995.2 ps with 5,445 failing endpoints, the worst from the loop queue's grant index to its dump write register (depth 11); sample clock +14,646.4 ps; ports +1,072.3 ps at worst (`m_axi` inputs); every unit boundary met but host to scheduler (-38.1 ps, depth 10) and measurement to lock (-971.7 ps, depth 5); missed | `make synth` |
-| Small build netlist from `make pnr`, started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock, together and one at a time | ready and valid low from the first edge in reset, every output known by the edge at which the reset ends, the ready outputs and `m_axi_bready` high from the next edge | not run on this round's netlist, whose synthesis had not finished; before the DMA reset fix, `m_axi_awaddr` bits 4 and up, `m_axi_awlen`, `m_axi_awcache`, `m_axi_awprot`, `m_axi_wdata` and `m_axi_wlast` stayed unknown after every reset; missed | `make gate` |
+| Small build netlist from `make pnr`, started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock, together and one at a time | ready and valid low from the first edge in reset, every output known by the edge at which the reset ends, the ready outputs and `m_axi_bready` high from the next edge | 586,109 cells with 84,302 flops: every output known and every stated value met, 1,541 checks with both resets together and 6,154 with each alone, 0 failed (85 s and 134 s, 2.1 GB each) | `make gate` |
 | Case `gate_l1ca` (six L1 C/A channels for 4 ms) on the small build's netlist in Verilator, each cell written as its ASAP7 Liberty function | every record equal to the model's, the netlist's outputs equal to those of the RTL copy | not run; the cells as written equal the kit's models on all 2,858 values of the cell check, and the same case on the RTL passes 7,437 checks; the build on the previous round's netlist reached its 3.9 GB memory limit after 287 s; missed | `make gate` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
@@ -238,8 +238,6 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   whole top has not been timed after buffering.
 - The host to scheduler (-38.1 ps) and measurement to lock (-971.7 ps) boundaries fail as
   synthesized.
-- After a reset from unknown state the AXI master's address and write payload outputs stayed
-  unknown in `make gate`. Those registers are now reset, but `make gate` has not been run again.
 - The top-level case on the netlist in `make gate` has not been run. Verilator 5.052 takes time
   that grows with the square of the instance count in one module, whether the cells are inlined
   or not, so `make gate` writes each cell as its Liberty function instead. The build of the
