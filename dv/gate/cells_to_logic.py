@@ -1,14 +1,9 @@
 #!/usr/bin/env python3
 # Netlist cells as plain logic
-"""Write a netlist with every standard cell replaced by the function its Liberty gives.
-
-Verilator takes time that grows with the square of the instance count when a flat netlist
-instantiates its cells, so each combinational cell becomes one assign and each flip-flop one
-always block. Macros and every other line pass through unchanged.
-"""
 
 import argparse
 import gzip
+import io
 import re
 import sys
 
@@ -176,7 +171,6 @@ def write_check(cells, used, path):
         own = {pin: f"in_{index}[{k}]" for k, pin in enumerate(inputs)}
         for pin in outputs:
             own[pin] = f"own_{index}_{pin}"
-        import io
         buffer = io.StringIO()
         emit_cell(cell_type, cell, f"own_{index}", own, buffer, index, both_live=True)
         out.write(buffer.getvalue())
