@@ -94,7 +94,8 @@ if [[ " $steps " == *" case "* ]]; then
     exit 1
   fi
 
-  # Compare every used cell type with the kit's own model over all its input patterns
+  # Compare every used cell type with the kit's own model, a gate over all its input patterns and
+  # a flip-flop over 1,024 single input changes
   if ! (iverilog -g2012 -o "$out/cells_check.vvp" -s cells_check "$out/cells_check.v" $cells &&
       vvp -n "$out/cells_check.vvp") >"$out/cells_check.log" 2>&1; then
     echo "gate: FAIL the cell check did not run, see $out/cells_check.log"

@@ -131,7 +131,7 @@ repository. A miss is stated as a miss.
 | Measurement unit of the large build after clock tree synthesis, estimated wires, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 16,352 cells synthesized (21,299 placed), four macros, 4,007 um^2; setup -773 ps, all of it on the port-to-port path from `latch.valid` to `latch.ready`; hold +12.4 ps; routing not finished; missed | `make layout UNIT=meas` |
 | Large build synthesized unit by unit with the hierarchy kept and timed as one top, ASAP7 slow corner, no wires and no buffering, resets left out | no negative setup slack | 1,518,522 cells, 179,457 flops, 168 macros, the 16 slices from one slice netlist; core clock -8,995.2 ps with 5,445 failing endpoints, the worst from the loop queue's grant index to its dump write register (depth 11); sample clock +14,646.4 ps; ports +1,072.3 ps at worst (`m_axi` inputs); every unit boundary met but host to scheduler (-38.1 ps, depth 10) and measurement to lock (-971.7 ps, depth 5); missed | `make synth` |
 | Small build netlist from `make pnr`, started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock, together and one at a time | ready and valid low from the first edge in reset, every output known by the edge at which the reset ends, the ready outputs and `m_axi_bready` high from the next edge | 586,109 cells with 84,302 flops: every output known and every stated value met, 1,541 checks with both resets together and 6,154 with each alone, 0 failed (85 s and 134 s, 2.1 GB each) | `make gate` |
-| Case `gate_l1ca` (six L1 C/A channels for 4 ms) on the small build's netlist in Verilator, each cell written as its ASAP7 Liberty function | every record equal to the model's, the netlist's outputs equal to those of the RTL copy | not run; the cells as written equal the kit's models on all 2,856 values of the cell check, and the same case on the RTL passes 7,437 checks; Verilator took 499 s and 4.3 GB for this round's netlist, and its 607 C++ files (895 MB) compile at about 8 a minute at two jobs, so the build was stopped unfinished; missed | `make gate` |
+| Case `gate_l1ca` (six L1 C/A channels for 4 ms) on the small build's netlist in Verilator, each cell written as its ASAP7 Liberty function | every record equal to the model's, the netlist's outputs equal to those of the RTL copy | not run; the cells as written equal the kit's models on all 2,856 values of the cell check, and the same case on the RTL passes 7,437 checks; Verilator took 499 s and 4.3 GB for this round's netlist, and its 607 C++ files (895 MB) compile at about 8 a minute at two jobs, so the case was not reached in this round; missed | `make gate` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
 signal the coherent PLL correlates. Read as the total CBOC signal C/N0 instead, the pilot-prompt
