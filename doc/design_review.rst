@@ -199,4 +199,5 @@ is not yet covered, the row says so, and the README's known-issues list carries 
        stayed unknown after reset in the gate-level run from unknown values.
      - low
      - These registers are reset.
-     - ``make gate`` (run before the fix, not yet run after it)
+     - ``make gate`` (the Icarus reset check from unknown values, which passes on the netlist of
+       the fixed RTL)

@@ -131,7 +131,8 @@ repository. A miss is stated as a miss.
 | Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
 | Measurement unit of the large build after clock tree synthesis, estimated wires, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 16,352 cells synthesized (21,299 placed), four macros, 4,007 um^2; setup -773 ps, all of it on the port-to-port path from `latch.valid` to `latch.ready`; hold +12.4 ps; routing not finished; missed | `make layout UNIT=meas` |
 | Large build synthesized unit by unit with the hierarchy kept and timed as one top, ASAP7 slow corner, no wires and no buffering, resets left out | no negative setup slack | 1,514,460 cells, 187,907 flops, 168 macros: acquisition 242,581 cells, 32,223 flops, 74 macros (its netlist of the RTL before the latest replica change); each of the 16 slices 63,820, 7,536, 1; loop 71,947, 10,785, 20; scheduler 53,457, 9,233, 7; front end 44,200, 4,410, 0; lock 40,790, 5,410, 25; measurement 20,467, 2,181, 4; host 13,965, 2,119, 2; code store 3,363, 391, 17; ring 2,560, 575, 3. The whole-top timing was stopped twice for lack of free memory on the shared machine. The same netlists timed by `syn/sta_top.tcl` on the bound top without slices 1 to 14: core clock -3,738.2 ps with 771 failing endpoints, the worst inside the acquisition replica (depth 15); sample clock +14,646.4 ps; ports +1,184.0 ps at worst (`s_axil` inputs); every unit boundary met, the least +211.1 ps (acquisition to host), measurement to lock +2,102.9 ps, host to scheduler +1,898.0 ps; missed | `make synth` |
-| Small build netlist from `make pnr`, started from unknown values in Icarus, each reset held for one cycle of its clock, together and one at a time | every output known after reset | every ready, valid and response output known, and ready and valid low from the first edge in reset, `irq`, `pps_out` and `s_axil_rdata` known; `m_axi_awaddr` bits 4 and up, `m_axi_awlen`, `m_axi_awcache`, `m_axi_awprot`, `m_axi_wdata` and `m_axi_wlast` unknown after every reset; missed | `make gate` |
+| Small build netlist from `make pnr`, started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock, together and one at a time | ready and valid low from the first edge in reset, every output known by the edge at which the reset ends, the ready outputs and `m_axi_bready` high from the next edge | 586,109 cells with 84,302 flops: every output known and every stated value met, 1,541 checks with both resets together and 6,154 with each alone, 0 failed (85 s and 134 s, 2.1 GB each) | `make gate` |
+| Case `gate_l1ca` (six L1 C/A channels for 4 ms) on the small build's netlist in Verilator, each cell written as its ASAP7 Liberty function | every record equal to the model's, the netlist's outputs equal to those of the RTL copy | not run; the cells as written equal the kit's models on all 2,856 values of the cell check, and the same case on the RTL passes 7,437 checks; Verilator took 499 s and 4.3 GB for this round's netlist, and its 607 C++ files (895 MB) compile at about 8 a minute at two jobs, so the case was not reached in this round; missed | `make gate` |
 
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
 signal the coherent PLL correlates. Read as the total CBOC signal C/N0 instead, the pilot-prompt
@@ -259,11 +260,11 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   feeds, because the unbuffered reset nets keep their slew in the timing although their paths
   are false. Neither case analysis on the reset nor disabled timing on its driver removed that
   slew.
-- After a reset from unknown state the AXI master's address and write payload outputs stayed
-  unknown in `make gate`. Those registers are now reset, but `make gate` has not been run again.
-- The top-level case on the netlist in `make gate` has not been run. Verilator took 1.2 GB for a
-  63,000-cell netlist, so the 590,855-cell small build needs about 11 GB, which the machine did
-  not have free beside the layout run.
+- The top-level case on the netlist in `make gate` has not been run. Verilator 5.052 takes time
+  that grows with the square of the instance count in one module, whether the cells are inlined
+  or not, so `make gate` writes each cell as its Liberty function instead. Verilator then takes
+  499 s and 4.3 GB for the 586,109-cell netlist, but its C++ (895 MB in 607 files) compiles at
+  about 8 files a minute at two jobs, so the case needs well over an hour before it starts.
 - A core reset alone and a sample-domain reset in the same instant (`reset_both`) leave the
   first sample unflagged, as the core reset rule states, and the specification does not say which
   of the two rules wins. The case checks the other status bits only.
