@@ -265,10 +265,8 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   or not, so `make gate` writes each cell as its Liberty function instead. Verilator then takes
   499 s and 4.3 GB for the 586,109-cell netlist, but its C++ (895 MB in 607 files) compiles at
   about 8 files a minute at two jobs, so the case needs well over an hour before it starts.
-- A core reset alone and a sample-domain reset in the same instant (`reset_both`) leave the
-  first sample unflagged, as the core reset rule states, and the specification does not say which
-  of the two rules wins. The case checks the other status bits only.
-- The specification says that a core reset refuses samples until two edges after `rst_n` rises,
-  but not which sample is the first delivered. `reset_core` accepts the samples of edges 1 to 3.
-- The specification gives the scheduler's idle time after round 7 as at least one cycle with no
-  upper bound, and the argument that no loop update is late at the top level needs fewer than 44.
+- Writes to read-only registers are ignored without an error by the front end and the
+  scheduler, but answered with SLVERR by the measurement, host, loop, lock and acquisition units.
+  Each unit's section states its own rule.
+- The register header names the channel boundary registers `BBP_CHAN_TIME_LO` and `_HI`, while
+  the specification calls them `BOUNDARY_LO` and `BOUNDARY_HI`.
