@@ -7,12 +7,57 @@ out=${2:-build/layout/$unit}
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 mkdir -p "$out"
 out=$(realpath "$out")
-flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/unit.mk" WORK_HOME="$out" UNIT="$unit"
-  BBP_ROOT="$(pwd)" BBP_UNIT_DIR="$out" NUM_CORES="${NUM_CORES:-2}")
+
+# Run the flow's make serially, outside the job pool of the project make
+# Under -j the flow's make asks for 2_1_floorplan.sdc before the floorplan step that writes it
+# and stops with no rule to make it.
+flow=(env -u MAKEFLAGS -u MFLAGS make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/unit.mk"
+  WORK_HOME="$out" UNIT="$unit" BBP_ROOT="$(pwd)" BBP_UNIT_DIR="$out" NUM_CORES="${NUM_CORES:-2}")
 start=$(date +%s)
 
 # Cut the unit from the large top and map it
 bash syn/run_unit_timing.sh "$unit" "$out/synth" large
+
+# Size a square core for the cells, the macros and the pins
+# The cells take 40 % of what is left beside the macros and their halos. The side is at least
+# the longest macro with its halos, and the perimeter gives every pin three tracks of 48 nm,
+# because at one track a pin the measurement unit's 4,778 pins congested the edges of its core.
+lef_dir=$FLOW_HOME/platforms/asap7/lef
+side=$(awk -v lef_dir="$lef_dir" -v halo=2 -v utilization=0.40 -v pin_pitch=0.144 '
+  / port bits$/ { pins = $1 }
+  $NF ~ /^fake/ && NF == 3 {
+    lef = lef_dir "/" $NF ".lef"
+    while ((getline line < lef) > 0) {
+      if (line ~ /^ *SIZE /) {
+        split(line, size, " ")
+        width = size[2] + 2 * halo
+        height = size[4] + 2 * halo
+      }
+    }
+    close(lef)
+    macros += $1
+    macro_area += $1 * width * height
+    cut += $1 * (width - 2 * halo) * (height - 2 * halo)
+    longest = width > longest ? width : longest
+    longest = height > longest ? height : longest
+  }
+  /Chip area for module/ { area = $NF }
+  END {
+    side = sqrt((area - cut) / utilization + macro_area)
+    side = side > longest + 2 ? side : longest + 2
+    side = side > pins * pin_pitch / 4 ? side : pins * pin_pitch / 4
+    printf "%d\n", side + 1
+  }' "$out/synth/stat.txt")
+[[ $side =~ ^[0-9]+$ ]] || {
+  echo "layout: $unit core size not found from $out/synth/stat.txt"
+  exit 1
+}
+margin=2
+cat >"$out/floorplan.mk" <<END
+export CORE_AREA = $margin $margin $((side + margin)) $((side + margin))
+export DIE_AREA = 0 0 $((side + 2 * margin)) $((side + 2 * margin))
+END
+echo "layout: $unit core $side um by $side um"
 
 # Hold back when the run would leave too little memory
 # Routing took about 18 GB for 60,000 cells, so the need is scaled from that with 2 GB on top,
@@ -25,7 +70,10 @@ if [ "$free" -lt "$need" ]; then
   exit 1
 fi
 
-# Run the stock flow to the final layout
+# Run the stock flow to the final layout, from the floorplan on unless a resume is asked for
+if [ -z "${LAYOUT_RESUME:-}" ]; then
+  rm -rf "$out/logs" "$out/objects" "$out/reports" "$out/results"
+fi
 echo "layout: $unit flow with $cells cells, log in $out/flow.log"
 TMPDIR=/tmp "${flow[@]}" finish >"$out/flow.log" 2>&1 || {
   echo "layout: $unit flow FAILED after $(($(date +%s) - start)) s"

@@ -5,8 +5,12 @@ out=${1:-build/pnr}
 mkdir -p "$out"
 out=$(realpath "$out")
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
-flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/config.mk" WORK_HOME="$out"
-  BBP_ROOT="$(pwd)" NUM_CORES="${NUM_CORES:-2}")
+
+# Run the flow's make serially, outside the job pool of the project make
+# Under -j the flow's make asks for 2_1_floorplan.sdc before the floorplan step that writes it
+# and stops with no rule to make it.
+flow=(env -u MAKEFLAGS -u MFLAGS make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/config.mk"
+  WORK_HOME="$out" BBP_ROOT="$(pwd)" NUM_CORES="${NUM_CORES:-2}")
 results=$out/results/asap7/bbp_small/base
 
 # Run the stock flow up to global placement

@@ -26,11 +26,8 @@ export ADDER_MAP_FILE :=
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Place pins one track apart, because units such as the measurement unit (4,778 pins) have more
-# pins than the default two-track spacing fits around a core sized by utilization
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
-export CORE_UTILIZATION ?= 40
+# Take the core that syn/run_layout.sh sized for the unit's cells, macros and pins
+include $(BBP_UNIT_DIR)/floorplan.mk
 export PLACE_DENSITY ?= 0.60
 
 # Keep a small margin on both checks, because the router's detours and the extracted
