@@ -25,11 +25,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 
-# Place the macros by script, because the automatic macro placer spent over 20 minutes
-# partitioning the flat netlist without placing one
+# Place the macros by script, in one region per unit beside the unit's logic, because the
+# automatic macro placer spent over 20 minutes partitioning the flat netlist without placing one
 export MACRO_PLACEMENT_TCL = $(BBP_ROOT)/syn/macro_place.tcl
 
-# Place the pins on the two edges without macros before global placement, so the flow runs one
+# Place the pins next to their units' regions before global placement, so the flow runs one
 # global placement instead of two
 export POST_MACRO_PLACE_TCL = $(BBP_ROOT)/syn/pin_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
