@@ -23,10 +23,10 @@ export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fake*.lib))
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Take the core that syn/run_layout.sh sized for the unit's cells, macros and pins
+# Take the core and the macro halo that syn/run_layout.sh chose for the unit's cells, macros
+# and pins
 include $(BBP_UNIT_DIR)/floorplan.mk
 export PLACE_DENSITY ?= 0.60
 
