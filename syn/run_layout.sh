@@ -66,9 +66,11 @@ echo "layout: $unit core $side um by $side um"
 
 # Hold back when the run would leave too little memory
 # Routing took about 18 GB for 60,000 cells, so the need is scaled from that with 2 GB on top,
-# and 4 GB must stay free for the other jobs on the machine.
+# and 4 GB must stay free for the other jobs on the machine. The need is never taken below
+# 10 GB, because detailed routing of the ring bank's 2,560 cells peaked at 9.4 GB.
 cells=$(awk '$NF == "cells" {print $1; exit}' "$out/synth/stat.txt")
-need=$((2 + cells * 18 / 60000 + 4))
+need=$((2 + cells * 18 / 60000))
+need=$(((need < 10 ? 10 : need) + 4))
 free=$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
 if [ "$free" -lt "$need" ]; then
   echo "layout: $unit needs about $need GB with the reserve, only $free GB available"
