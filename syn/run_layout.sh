@@ -22,9 +22,8 @@ bash syn/run_unit_timing.sh "$unit" "$out/synth" large
 # The cells take 40 % of what is left beside the macros and their halos. The side is at least
 # the longest macro with its halos, and the perimeter gives every pin three tracks of 48 nm,
 # because at one track a pin the measurement unit's 4,778 pins congested the edges of its core.
-# The halo is 10 um, because every macro has its pins on one long edge, and at 2 um two
-# neighbouring macros left a 4 um channel for up to 92 pins, in which detailed routing of the ring
-# bank had finished 10 % of its first pass after 13 minutes.
+# The halo is the platform's 10 um, because every macro has its pins on one long edge, and at 2 um
+# two neighbouring macros left a 4 um channel for up to 92 pins.
 halo=10
 lef_dir=$FLOW_HOME/platforms/asap7/lef
 side=$(awk -v lef_dir="$lef_dir" -v halo=$halo -v utilization=0.40 -v pin_pitch=0.144 '
