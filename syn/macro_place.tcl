@@ -25,7 +25,6 @@ proc unit_of { name } {
     return ""
   }
   set path [list]
-  set depth 0
   foreach part [lrange $parts 0 end-1] {
     lappend path $part
     if { [string match u_* $part] } {
@@ -72,7 +71,6 @@ if { [llength $split_units] > 0 } {
 }
 
 # Label the instances with hierarchical names
-set labels [dict create]
 set frontier [list]
 foreach inst [$block getInsts] {
   set unit [unit_of [$inst getName]]
