@@ -89,6 +89,15 @@ acquisition unit (about 276,000 cells) is laid out as its submodules. The share 
 period that each side of a unit port gets is stated in `syn/unit.sdc`. A run does not start when
 it would leave less than 4 GB of memory free.
 
+`syn/run_layout.sh` sizes a square core for each unit. The cells take 40% of the area beside the
+macros, each macro keeps a 10 um halo, the side holds the longest macro, and the perimeter gives
+every pin three routing tracks. `make pnr` places the small build's macros with
+`syn/macro_place.tcl`. It names each cell's unit from the instance names of the flat netlist,
+gives the unnamed cells the unit of their nearest named neighbour, cuts the core into one region
+per unit with neighbouring units side by side, and stacks each unit's macros in its own region
+with their pins facing the unit's logic. `syn/pin_place.tcl` then places each pin on the die edge
+nearest its unit's region.
+
 ## Layout
 
 | Folder | Contents |
@@ -135,6 +144,32 @@ repository. A miss is stated as a miss.
 The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
 signal the coherent PLL correlates. Read as the total CBOC signal C/N0 instead, the pilot-prompt
 run gives 1.47 times the formula.
+
+## Unit layouts
+
+Each row is one run of `make layout UNIT=<unit>`, whose last line is the row that
+`syn/layout_summary.sh` prints from the sign-off report. A unit passes when every net is routed,
+the router reports no DRC violation, and no setup slack at the slow corner nor hold slack at the
+fast corner is negative, at 2,715 ps for the core clock and 24,438 ps for the sample clock. Units
+past about 60,000 cells (the loop engine, the acquisition engine and, at the limit, a slice) are
+laid out as their submodules, because routing took about 18 GB for 60,000 cells.
+
+| Unit | Cells | Macros | Area (um^2) | Worst setup slack, slow (ps) | Worst hold slack, fast (ps) | DRC violations | Routed | Wall time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ring` | 2,560 synthesized | 3 | 10,795 placed in a 189 um core | +357.7 after global routing | not measured | 373 after the first routing pass | no, detailed routing not finished | over 80 min |
+| `code` | not run | | | | | | | |
+| `host` | not run | | | | | | | |
+| `meas` | not run | | | | | | | |
+| `lock` | not run | | | | | | | |
+| `fe` | not run | | | | | | | |
+| `sched` | not run | | | | | | | |
+| `slice` | not run | | | | | | | |
+| `loop`, `acq` submodules | not run | | | | | | | |
+
+Every row is a miss. The ring bank's first pass of detailed routing took 48 minutes and 9.2 GB
+on a loaded machine, and its second pass was still running when this table was written. No
+other unit was started, because at that rate the next unit (the code store, 3,363 cells and 17
+macros) could not have finished in the time left.
 
 ## Known issues
 
@@ -201,15 +236,24 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   where it arrives, and the measurement latch's armed flag comes from a flop. A rerun of
   `make pnr` on the RTL before these slice, acquisition and measurement registers reached the end
   of global placement (4,778 s), but its timing report did not finish, so no new slack is measured.
-- `make pnr` stops at global placement. Macros are placed by script on shelves along two core
-  edges and pins by name on the left and right edges. Detailed placement, clock tree synthesis,
-  routing and the fast corner have not been run. The timed netlist predates the mapping of a
-  4,992-bit FFT delay line to one macro, so those bits were flops in that run.
-- No unit of the large build has been routed. The measurement unit reached global routing, which
-  was stopped after 15 minutes of overflow along the snapshot bus (`latch.snap`, 16 slices into
-  one pick multiplexer) in a core of 97 um by 97 um with 4,778 pins. Its next run needs a lower
-  `CORE_UTILIZATION`. Detailed routing, the final step and the sign-off report have not been run
-  on any unit, and the other units have not been started.
+- `make pnr` stops at global placement. Detailed placement, clock tree synthesis, routing and the
+  fast corner have not been run. The timed netlist predates the mapping of a 4,992-bit FFT delay
+  line to one macro, so those bits were flops in that run.
+- The slack figures of `make pnr` above come from macros on shelves along two core edges. The
+  region placement that replaced the shelves has been run on that run's floorplan through the
+  power grid and 280 iterations of global placement, where the wire length was 6.33 m against
+  10.20 m for the shelves at the same overflow (0.645). That run was stopped to free memory, so
+  the small build has not been timed with its macros beside their logic.
+- The region placement took 148 s on its own and 392 s inside the flow on a loaded machine. The
+  chain of units is greedy, so a unit that talks to many others (the slices, the scheduler) can
+  sit two regions away from some of them, and unit logic is drawn to its region by its nets only,
+  with no placement fence.
+- No unit of the large build has been routed to the end, and only the ring bank has reached
+  detailed routing (see Unit layouts). Its routing ran far slower and took far more memory than
+  the figures that the unit order and the memory check were planned on. The measurement unit's
+  earlier run stalled in global routing along the snapshot bus (`latch.snap`, 16 slices into one
+  pick multiplexer) in a core of 97 um by 97 um with 4,778 pins. Its core is now sized for three
+  tracks a pin (about 172 um a side), but it has not been run again.
 - The layout run above predates the registered snapshot grant. In that run the round-robin pick
   went from every `latch.valid` bit straight to `latch.ready` (`bbp_meas_set`), 15 to 18 cells
   deep, and failed by 773 ps after clock tree synthesis. `latch.ready` now comes from a register
