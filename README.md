@@ -156,7 +156,7 @@ laid out as their submodules, because routing took about 18 GB for 60,000 cells.
 
 | Unit | Cells | Macros | Area (um^2) | Worst setup slack, slow (ps) | Worst hold slack, fast (ps) | DRC violations | Routed | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ring` | 2,560 synthesized | 3 | 10,795 placed in a 189 um core | +357.7 after global routing | not measured | 373 after the first routing pass | no, detailed routing not finished | over 80 min |
+| `ring` | 2,901 | 3 | 10,795 | +466.7 | -15.1 | 0 | yes | 111 min |
 | `code` | not run | | | | | | | |
 | `host` | not run | | | | | | | |
 | `meas` | not run | | | | | | | |
@@ -166,10 +166,14 @@ laid out as their submodules, because routing took about 18 GB for 60,000 cells.
 | `slice` | not run | | | | | | | |
 | `loop`, `acq` submodules | not run | | | | | | | |
 
-Every row is a miss. The ring bank's first pass of detailed routing took 48 minutes and 9.2 GB
-on a loaded machine, and its second pass was still running when this table was written. No
-other unit was started, because at that rate the next unit (the code store, 3,363 cells and 17
-macros) could not have finished in the time left.
+Every row is a miss. The ring bank (core 189 um by 189 um) is routed with every net and no DRC
+violation, and it meets setup at both corners, but it misses hold at the fast corner. Its worst
+paths run from the write data registers to the RAM macros' `wd_in` pins (-15.1 ps, no cell
+between them) and from `writer_block` to the `replay` outputs (-6.0 ps against the 2% hold
+budget of `syn/unit.sdc`). The flow repairs hold with a 10 ps margin before routing, and the
+routed wires took more than that. Detailed routing took 84 minutes and peaked at 9.7 GB on a
+loaded machine. No other unit was started, because at that rate the next unit (the code store,
+3,363 cells and 17 macros) could not have finished in the time left.
 
 ## Known issues
 
@@ -248,9 +252,9 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   chain of units is greedy, so a unit that talks to many others (the slices, the scheduler) can
   sit two regions away from some of them, and unit logic is drawn to its region by its nets only,
   with no placement fence.
-- No unit of the large build has been routed to the end, and only the ring bank has reached
-  detailed routing (see Unit layouts). Its routing ran far slower and took far more memory than
-  the figures that the unit order and the memory check were planned on. The measurement unit's
+- Only the ring bank of the large build has been routed (see Unit layouts), and it misses hold at
+  the fast corner by 15.1 ps. Its routing ran far slower and took far more memory than the
+  figures that the unit order and the memory check were planned on. The measurement unit's
   earlier run stalled in global routing along the snapshot bus (`latch.snap`, 16 slices into one
   pick multiplexer) in a core of 97 um by 97 um with 4,778 pins. Its core is now sized for three
   tracks a pin (about 172 um a side), but it has not been run again.
