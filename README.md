@@ -168,12 +168,12 @@ laid out as their submodules, because routing took about 18 GB for 60,000 cells.
 
 Every row is a miss. The ring bank (core 189 um by 189 um) is routed with every net and no DRC
 violation, and it meets setup at both corners, but it misses hold at the fast corner. Its worst
-paths run from the write data registers to the RAM macros' `wd_in` pins (-15.1 ps, no cell
-between them) and from `writer_block` to the `replay` outputs (-6.0 ps against the 2% hold
-budget of `syn/unit.sdc`). The flow repairs hold at both corners with a 10 ps margin after global
-routing, and the detailed routes took more than that margin. Detailed routing took 84 minutes and peaked at 9.7 GB on a
-loaded machine. No other unit was started, because at that rate the next unit (the code store,
-3,363 cells and 17 macros) could not have finished in the time left.
+paths run from the write data registers to the RAM macros' `wd_in` pins (-15.1 ps, no cell between
+them) and from `writer_block` to the `replay` outputs (-6.0 ps against the 2% hold budget of
+`syn/unit.sdc`). The flow repairs hold at both corners with a 10 ps margin after global routing,
+and the detailed routes took more than that margin. Detailed routing took 84 minutes and peaked at
+9.7 GB on a loaded machine. No other unit was started, because at that rate the next unit (the
+code store, 3,363 cells and 17 macros) could not have finished in the time left.
 
 ## Known issues
 
