@@ -242,6 +242,10 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   where it arrives, and the measurement latch's armed flag comes from a flop. A rerun of
   `make pnr` on the RTL before these slice, acquisition and measurement registers reached the end
   of global placement (4,778 s), but its timing report did not finish, so no new slack is measured.
+  The rerun on this round's RTL synthesized the small build (586,109 cells, 155 macros, with the
+  region macro placement) and stopped after the power grid, because the flow's make, run inside
+  the project's job pool, asked for `2_1_floorplan.sdc` before the step that writes it.
+  `syn/run_pnr.sh` now runs the flow outside the pool, but the run was not repeated.
 - `make pnr` stops at global placement. Detailed placement, clock tree synthesis, routing and the
   fast corner have not been run. The timed netlist predates the mapping of a 4,992-bit FFT delay
   line to one macro, so those bits were flops in that run.
