@@ -922,7 +922,7 @@ static void emit_meas_set(bbp_engine *engine, long long index) {
   for (int c = 0; c < BBP_CHANNELS; c++) {
     const bbp_snapshot *snap = &engine->channels[c].snaps[index % BBP_SNAP_KEEP];
     if (!snap->valid || snap->latch != latch || !snap->active) continue;
-    bbp_lock_result lock = bbp_lock_query(engine, c, latch);
+    bbp_lock_result lock = bbp_lock_query(engine, c, latch, BBP_RESULTS_KEEP);
     bbp_record *rec = (bbp_record *)calloc(1, sizeof(*rec));
     if (rec == NULL) continue;
     rec->type = BBP_REC_MEAS_CHANNEL;

@@ -17,6 +17,8 @@ extern "C" {
  * waits for the design's command choice, and the other channels' reported updates go on meanwhile,
  * so the answer at its latch can be many updates old. */
 #define BBP_RESULTS_KEEP 64
+/* Lock results that the design keeps per channel and a direct query searches */
+#define BBP_RESULTS_DESIGN 2
 #define BBP_COAST_KEEP 64
 #define BBP_RUN_LIMIT (1ll << 25)
 #define BBP_SNAP_KEEP 64
@@ -402,7 +404,7 @@ void bbp_code_rate(int64_t fcw, int64_t fcw_if, int band, int div, int64_t dll, 
 void bbp_cordic(int64_t i, int64_t q, uint64_t *magnitude, int *phase);
 int bbp_lock_cn0(uint64_t avg_p, uint64_t avg_n, int cn0_offset);
 int bbp_log2_256(uint64_t x);
-bbp_lock_result bbp_lock_query(bbp_engine *engine, int channel, long long time_index);
+bbp_lock_result bbp_lock_query(bbp_engine *engine, int channel, long long time_index, int depth);
 long long bbp_loop_status(bbp_engine *engine, int channel, const char *field);
 void bbp_sync_clear(bbp_sync_state *state);
 void bbp_sync_update(const bbp_sync_settings *cfg, bbp_sync_state *state, const bbp_lock_input *in,

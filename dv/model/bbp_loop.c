@@ -193,12 +193,12 @@ static void lock_update(bbp_channel *ch, const bbp_loop_profile *prof, long long
 }
 
 /* Report a slip once, to the first query whose answer carries a new slip count. */
-bbp_lock_result bbp_lock_query(bbp_engine *engine, int channel, long long time_index) {
+bbp_lock_result bbp_lock_query(bbp_engine *engine, int channel, long long time_index, int depth) {
   bbp_channel *ch = &engine->channels[channel];
   bbp_lock_result none;
   memset(&none, 0, sizeof(none));
 
-  for (int k = 0; k < BBP_RESULTS_KEEP; k++) {
+  for (int k = 0; k < depth && k < BBP_RESULTS_KEEP; k++) {
     if (ch->results[k].valid && ch->results[k].boundary_time <= time_index) {
       bbp_lock_result answer = ch->results[k];
       answer.slip = answer.slip_count != ch->slip_answered;

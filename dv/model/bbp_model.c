@@ -439,7 +439,8 @@ long long bbp_model_shadow_get(void *handle, int channel, const char *field) {
 int bbp_model_lock_query(void *handle, int channel, long long time_index) {
   bbp_model *model = MODEL(handle);
   if (model == NULL || channel < 0 || channel >= BBP_CHANNELS) return -1;
-  model->engine->lock_answer = bbp_lock_query(model->engine, channel, time_index);
+  /* Search only the results the design keeps, because a direct query is made at once */
+  model->engine->lock_answer = bbp_lock_query(model->engine, channel, time_index, BBP_RESULTS_DESIGN);
   return model->engine->lock_answer.valid;
 }
 
