@@ -274,10 +274,18 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 - The drained-block order and bound proof (`loop_done`) is bounded to depth 30. An unbounded
   attempt with 43 helper invariants closed neither with k-induction nor with PDR in 10 minutes,
   because both bounds are waiting times that need an exact measure of the work left.
-- `.ci/run` took 52.5 minutes on eight cores (279.6 minutes of user CPU time), on a machine that
-  also ran a whole-design placement and, for its first 17 minutes, a second CI run, against the
-  aim of half an hour. It has not been measured on two cores, and its CPU time means that two
-  cores would need well over an hour.
+- `.ci/run` took 38.9 minutes on eight cores (2,331 s, 234.1 minutes of user CPU time) from a
+  clean clone with an empty `HOME`, against the aim of half an hour. Three long-suite simulations
+  at nice 15 shared the machine for its first 20 minutes. On that commit `tb_loop_model` failed 10
+  of 6,354 lock query checks, because the model searched 64 kept results where the design keeps
+  two; the model now searches two for a direct query, `tb_loop_model` then passed 6,354 checks,
+  and the coverage step rerun on that run's data passed (lines 99.2%, branches 97.1%, 87 of 96
+  cover points hit and 9 listed). The whole run was not repeated after that fix.
+- On two cores (`taskset -c 0,1`, before the data overlay and command changes) `.ci/run` had run
+  81 minutes and was still in the one-band cases (lint, elab, 16 of 16 proofs, the large and small
+  cases done; unit testbenches, mutants and coverage not started) when it was stopped, so it
+  misses the one-hour aim. Most of its CPU time is in the top-level cases: the builds now take
+  537, 358 and 323 CPU-seconds (large, small, one-band), against 1,093, 892 and 1,265 before.
 - 9 of the 96 cover points are not hit by any CI case. They are listed with their reasons in
   `dv/coverage/known_misses.txt`: events of the long suite (surfaces, bit and symbol sync), a
   block whose eight rounds all coast, late code and late updates, which cannot happen at the top
