@@ -145,12 +145,18 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path acquisition search of the small build takes 19.67 ms, against the 10 ms target,
   because one path needs twice the transform time.
-- The long suite has not been run as a whole on the present RTL. `acq_handoff`, `bit_sync` and
-  `sym_sync` last passed on an earlier RTL. On the RTL before this round's changes, `bit_sync` ran
-  clean to 220 of its 440 ms and `sym_sync` to 140 of its 540 ms, with every record equal to the
-  model so far, and both were then stopped to free the machine; the large-build long cases were
-  not started. The hand-off case's check of the mean C/N0 after the profile switch has not been
-  run at the top level.
+- The long suite has not been run to its end on the present RTL. These cases had not finished:
+  - `bit_sync` was still running at 410 of its 445 ms, in the loss test after its bit-sync offset
+    checks, with every record equal to the model so far.
+  - `acq_handoff` was stopped during its search, at 5 of its 160 ms. The large build ran at about
+    4 us of simulated time per second on the shared machine, so the case would need more than its
+    4-hour limit. Its check of the mean C/N0 after the profile switch has not been run at the top
+    level.
+  - `acq_search`, `acq_surface`, `corner_overrun` and `corner_drift` were not started, and
+    `long_acq` was not run.
+- The large build ran at 4.9 us/s (`cmd_random_large`) to 22 us/s (`cboc_prompt`) while sharing
+  the machine. At the lower speed `acq_search` and `acq_surface` (40 ms each) need more than
+  their 1-hour limit.
 - The top-level testbench derives its loop profiles from loop bandwidths and the integration time
   (`firmware::loop_design`). From a 15 Hz start error, phase lock takes 150 to 170 ms
   (`bit_sync`, seed 7753), and from the search result in `acq_handoff` 78 ms.
