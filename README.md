@@ -130,7 +130,7 @@ repository. A miss is stated as a miss.
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest) | `make test-long` (`long_acq`) |
-| Records against the C model | bit for bit | every record matched in every case of the CI suite, on the large build (`capacity`, `sig_mixed`), the small build (among them `cmd_random`, `cmd_coast`, `retune_mid`, the `sig_*` cases but `sig_mixed`, the `corner_*` cases and the `reset_*` cases) and the one-band build (among them `track_one`, `sec_index`, `restart`). The long-suite cases `corner_overrun`, `corner_drift`, `cboc_prompt`, `sig_l2`, `acq_handoff`, `bit_sync` and `sym_sync` matched on an earlier RTL | `make test-top`, `make test-top-long` |
+| Records against the C model | bit for bit | every record matched in every case of the CI suite, on the large build (`capacity`, `sig_mixed`), the small build (among them `cmd_random`, `cmd_coast`, `retune_mid`, the `sig_*` cases but `sig_mixed`, the `corner_*` cases and the `reset_*` cases) and the one-band build (among them `track_one`, `sec_index`, `restart`). Of the long suite, `cmd_random_large`, `sig_l2`, `cboc_prompt` and `sym_sync` matched on the RTL before this round's overlay and timing changes, and `corner_overrun`, `corner_drift` and `acq_handoff` on an earlier RTL | `make test-top`, `make test-top-long` |
 | Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-top-long` (case `acq_surface`) |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
 | Coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case on every build | 90% of lines and of branches, every cover point hit | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt`; 67 of 96 cover points hit, the other 29 listed with their reasons in `dv/coverage/known_misses.txt`; missed | `make coverage` |
@@ -186,9 +186,10 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path acquisition search of the small build takes 19.67 ms, against the 10 ms target,
   because one path needs twice the transform time.
-- The long suite has not been run to its end on the present RTL. These cases had not finished:
-  - `bit_sync` was still running at 410 of its 445 ms, in the loss test after its bit-sync offset
-    checks, with every record equal to the model so far.
+- The long suite has not been run to its end. It ran on the RTL before this round's data overlay
+  index and timing stages, and these cases had not finished:
+  - `bit_sync` reached 430 of its 445 ms, in the loss test after its bit-sync offset checks, with
+    every record equal to the model so far, and was then stopped with the machine's other runs.
   - `acq_handoff` was stopped during its search, at 5 of its 160 ms. The large build ran at about
     4 us of simulated time per second on the shared machine, so the case would need more than its
     4-hour limit. Its check of the mean C/N0 after the profile switch has not been run at the top
