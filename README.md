@@ -196,6 +196,8 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
     level.
   - `acq_search`, `acq_surface`, `corner_overrun` and `corner_drift` were not started, and
     `long_acq` was not run.
+  - On this round's RTL, with the data codes stored at their own lengths, `sym_sync` ran with
+    every record equal to the model to 140 ms of signal and was then stopped.
 - The large build ran at 4.9 us/s (`cmd_random_large`) to 22 us/s (`cboc_prompt`) while sharing
   the machine. At the lower speed `acq_search` and `acq_surface` (40 ms each) need more than
   their 1-hour limit.
