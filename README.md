@@ -130,7 +130,7 @@ repository. A miss is stated as a miss.
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
 | Refined acquisition code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest) | `make test-long` (`long_acq`) |
-| Records against the C model | bit for bit | every record matched in every case of the CI suite, on the large build (`capacity`, `sig_mixed`), the small build (among them `cmd_random`, `cmd_coast`, `retune_mid`, the `sig_*` cases but `sig_mixed`, the `corner_*` cases and the `reset_*` cases) and the one-band build (among them `track_one`, `sec_index`, `restart`). The long-suite cases `corner_overrun`, `corner_drift`, `cboc_prompt`, `sig_l2`, `acq_handoff`, `bit_sync` and `sym_sync` matched on an earlier RTL | `make test-top`, `make test-top-long` |
+| Records against the C model | bit for bit | every record matched in every case of the CI suite, on the large build (`capacity`, `sig_mixed`), the small build (among them `cmd_random`, `cmd_coast`, `retune_mid`, the `sig_*` cases but `sig_mixed`, the `corner_*` cases and the `reset_*` cases) and the one-band build (among them `track_one`, `sec_index`, `restart`). Of the long suite, `cmd_random_large`, `sig_l2`, `cboc_prompt` and `sym_sync` matched on the RTL before this round's overlay and timing changes, and `corner_overrun`, `corner_drift` and `acq_handoff` on an earlier RTL | `make test-top`, `make test-top-long` |
 | Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-top-long` (case `acq_surface`) |
 | Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
 | Coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case on every build | 90% of lines and of branches, every cover point hit | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt`; 67 of 96 cover points hit, the other 29 listed with their reasons in `dv/coverage/known_misses.txt`; missed | `make coverage` |
@@ -186,12 +186,21 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path acquisition search of the small build takes 19.67 ms, against the 10 ms target,
   because one path needs twice the transform time.
-- The long suite has not been run as a whole on the present RTL. `acq_handoff`, `bit_sync` and
-  `sym_sync` last passed on an earlier RTL. On the RTL before this round's changes, `bit_sync` ran
-  clean to 220 of its 440 ms and `sym_sync` to 140 of its 540 ms, with every record equal to the
-  model so far, and both were then stopped to free the machine; the large-build long cases were
-  not started. The hand-off case's check of the mean C/N0 after the profile switch has not been
-  run at the top level.
+- The long suite has not been run to its end. It ran on the RTL before this round's data overlay
+  index and timing stages, and these cases had not finished:
+  - `bit_sync` reached 430 of its 445 ms, in the loss test after its bit-sync offset checks, with
+    every record equal to the model so far, and was then stopped with the machine's other runs.
+  - `acq_handoff` was stopped during its search, at 5 of its 160 ms. The large build ran at about
+    4 us of simulated time per second on the shared machine, so the case would need more than its
+    4-hour limit. Its check of the mean C/N0 after the profile switch has not been run at the top
+    level.
+  - `acq_search`, `acq_surface`, `corner_overrun` and `corner_drift` were not started, and
+    `long_acq` was not run.
+  - On this round's RTL, with the data codes stored at their own lengths, `sym_sync` ran with
+    every record equal to the model to 140 ms of signal and was then stopped.
+- The large build ran at 4.9 us/s (`cmd_random_large`) to 22 us/s (`cboc_prompt`) while sharing
+  the machine. At the lower speed `acq_search` and `acq_surface` (40 ms each) need more than
+  their 1-hour limit.
 - The top-level testbench derives its loop profiles from loop bandwidths and the integration time
   (`firmware::loop_design`). From a 15 Hz start error, phase lock takes 150 to 170 ms
   (`bit_sync`, seed 7753), and from the search result in `acq_handoff` 78 ms.
