@@ -302,6 +302,10 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
   block. The command landings are reached only because `cmd_random` and `cmd_coast` aim their
   command writes, and a change of restore or round timing can make an aim miss, which the
   coverage report then shows.
+- The model answers a measurement set only after every pending command choice is known, so it
+  searches up to 64 kept lock results of a channel where the design keeps two. A set that the
+  design answered after its two results had moved past the latch would show as a record mismatch;
+  none has been seen. A direct query of the model searches two, as the design does.
 - `cmd_coast` writes no command to a channel of the round that coasts, because the round monitor
   reports a coast in the round's run cycle, after the write, and the model must know a channel's
   coasts before it is told of its command. While rounds coast, the case also holds back the update
