@@ -103,12 +103,17 @@ $(foreach b,$(TOP_BUILDS),$(eval $(call top_case_rule,$(b))))
 test-long: test-top-long
 	@JOBS=$(JOBS) UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
 
-# Run the top-level cases marked "suite long", which take too long for CI
-test-top-long:
-	@mkdir -p $(BUILD)/top-long; status=0; \
-	for b in one small large; do \
-	  JOBS=$(JOBS) SUITE=long bash dv/run_top.sh $(BUILD)/top-long rtl/bbp_$$b.f || status=1; \
+# Run the top-level cases marked "suite long", which take too long for CI, the three builds side
+# by side so that the longest case of each starts at once
+test-top-long: $(TOP_BUILDS:%=$(BUILD)/top-long/%.status)
+	@status=0; for b in $(TOP_BUILDS); do \
+	  echo "test-top-long: $$b $$(cat $(BUILD)/top-long/$$b.status)"; \
+	  [ "$$(cat $(BUILD)/top-long/$$b.status)" = 0 ] || status=1; \
 	done; exit $$status
+
+$(BUILD)/top-long/%.status: FORCE
+	@mkdir -p $(BUILD)/top-long
+	@JOBS=$(JOBS) SUITE=long bash dv/run_top.sh $(BUILD)/top-long rtl/bbp_$*.f; echo $$? > $@
 
 # Measure the C/N0 readings of the hand-off channel on the model alone
 cn0-track:
@@ -142,7 +147,7 @@ pnr:
 
 # Lay out units of the large build, one at a time and smallest first
 UNIT        ?= meas
-LAYOUT_UNITS ?= meas code ring lock host fe loop sched slice acq_fft_path acq_spectra \
+LAYOUT_UNITS ?= ring code host meas lock fe sched slice loop acq_fft_path acq_spectra \
                 acq_accum acq_front acq_capture acq_replica acq_reorder acq_ctrl acq_regs acq_surface
 
 .PHONY: layout layout-all

@@ -643,8 +643,8 @@
 #define BBP_CHAN_COUNTS_LATE_MASK 0x00FF0000u
 #define BBP_CHAN_COUNTS_SLIPS_SHIFT 24
 #define BBP_CHAN_COUNTS_SLIPS_MASK 0xFF000000u
-#define BBP_CHAN_TIME_LO(c) (BBP_CHAN_PAGE(c) + 0x190u)
-#define BBP_CHAN_TIME_HI(c) (BBP_CHAN_PAGE(c) + 0x194u)
+#define BBP_CHAN_BOUNDARY_LO(c) (BBP_CHAN_PAGE(c) + 0x190u)
+#define BBP_CHAN_BOUNDARY_HI(c) (BBP_CHAN_PAGE(c) + 0x194u)
 
 /* Channel synchronization, lock part */
 #define BBP_SYNC_CTRL(c) (BBP_CHAN_PAGE(c) + 0x1A0u)

@@ -1302,12 +1302,14 @@ class tb_cases;
         while (env.time_now() < target - lead) env.cycles(1);
         time_mark(aimed_mark, aimed_phase, unused_cycle);
         env.rd(R_MEAS_STATUS, status);
-        tb_log::check(status[MEAS_MARK_VALID] && aimed_mark >= target - 16 - lead &&
-                      aimed_mark <= target + 16 - lead, $sformatf(
-                      "mark aimed at sample %0d: STATUS 0x%08h, MARK %0d", target, status,
-                      aimed_mark));
+        tb_log::check(
+            status[MEAS_MARK_VALID] && aimed_mark >= target - 16 - lead &&
+                      aimed_mark <= target + 16 - lead,
+            $sformatf(
+            "mark aimed at sample %0d: STATUS 0x%08h, MARK %0d", target, status, aimed_mark));
         lead += aimed_mark - target;
-        tb_log::note($sformatf("mark aimed at block boundary %0d landed at %0d", target, aimed_mark));
+        tb_log::note($sformatf("mark aimed at block boundary %0d landed at %0d", target, aimed_mark
+                     ));
       end
     end
   endtask

@@ -91,15 +91,9 @@ class tb_coverage;
 
   covergroup cg_command_record with function sample (int unsigned opcode, int unsigned result);
     cp_opcode: coverpoint opcode {
-      bins stop = {2};
-      bins retune = {3};
-      bins secondary = {4};
-      bins profile = {5};
+      bins stop = {2}; bins retune = {3}; bins secondary = {4}; bins profile = {5};
     }
-    cp_result: coverpoint result {
-      bins done = {1};
-      bins refused = {3};
-    }
+    cp_result: coverpoint result {bins done = {1}; bins refused = {3};}
   endgroup
 
   covergroup cg_sync with function sample (int unsigned event_kind);
@@ -114,9 +108,7 @@ class tb_coverage;
   // Scheduler events from the round monitor
   covergroup cg_round with function sample (int unsigned event_kind);
     cp_event: coverpoint event_kind {
-      bins coasted_round = {0};
-      bins coasted_block = {1};
-      bins doppler_through_zero = {2};
+      bins coasted_round = {0}; bins coasted_block = {1}; bins doppler_through_zero = {2};
     }
   endgroup
 
@@ -133,9 +125,7 @@ class tb_coverage;
   // Resets in mid-traffic and the first access after them
   covergroup cg_reset with function sample (int unsigned event_kind);
     cp_event: coverpoint event_kind {
-      bins core_mid_traffic = {0};
-      bins sample_mid_traffic = {1};
-      bins core_burst_open = {2};
+      bins core_mid_traffic = {0}; bins sample_mid_traffic = {1}; bins core_burst_open = {2};
     }
   endgroup
 
@@ -206,7 +196,7 @@ class tb_coverage;
   function void coast_seen(longint unsigned block);
     cg_round.sample(0);
     if (block != coast_block) begin
-      coast_block = block;
+      coast_block  = block;
       coast_rounds = 0;
     end
     coast_rounds++;
@@ -256,7 +246,7 @@ class tb_coverage;
     real prompt;
     real b61;
     real noise;
-    int signal;
+    int  signal;
     if (channel >= MAX_CHANNELS || beats.size() < 6 || beats[0][30]) return;
     signal = signal_of[channel];
     if (signal == SIGNAL_NONE) return;
@@ -306,7 +296,7 @@ class tb_coverage;
       end
       if (core_release_cycles < 1000) core_release_cycles++;
       if (sample_release_cycles < 1000) sample_release_cycles++;
-      core_low = pins.rst_n === 1'b0;
+      core_low   = pins.rst_n === 1'b0;
       sample_low = pins.rst_sample_n === 1'b0;
     end
   endtask

@@ -358,8 +358,8 @@ class tb_env;
         int unsigned entry = updates_fed[channel] % pins.UPDATE_KEEP;
         longint boundary = longint'(pins.update_time[channel][entry]);
         updates_fed[channel]++;
-        tb_log::check(bbp_model_command(model, int'(channel), time_now(), "updated", boundary, 0) >=
-                          0, $sformatf(
+        tb_log::check(bbp_model_command(model, int'(channel), time_now(), "updated", boundary, 0
+                      ) >= 0, $sformatf(
                       "model refused the update of channel %0d at %0d", channel, boundary));
       end
     end
@@ -372,11 +372,9 @@ class tb_env;
     feed_updates();
     for (int unsigned channel = 0; channel < num_channels; channel++) begin
       longint missing = bbp_model_status(model, int'(channel), "unreported");
-      tb_log::check(missing == 0, $sformatf(
-                    "channel %0d: %0d updates of the model never reported by the design",
-                    channel,
-                    missing
-                    ));
+      tb_log::check(
+          missing == 0, $sformatf(
+          "channel %0d: %0d updates of the model never reported by the design", channel, missing));
     end
   endfunction
 
@@ -385,7 +383,8 @@ class tb_env;
   // cancelled that start.
   function void feed_stops();
     tb_log::check(pins.stop_events - stop_events_read <= 256, $sformatf(
-                  "%0d stops outran the monitor's 256 entries", pins.stop_events - stop_events_read));
+                  "%0d stops outran the monitor's 256 entries", pins.stop_events - stop_events_read
+                  ));
     while (stop_events_read != pins.stop_events) begin
       int unsigned entry = stop_events_read % 256;
       stop_queue[pins.stop_channel[entry]].push_back(longint'(pins.stop_block[entry]));

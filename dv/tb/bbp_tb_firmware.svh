@@ -122,8 +122,7 @@ class firmware;
   task set_loop_profile(int unsigned profile, loop_profile_t lp);
     logic [19:0] base = 20'(20'h04100 + 20'h20 * profile);
     env.wr(base + 20'h00, {
-           16'(lp.c_pll_a), 3'd0, 5'(lp.s_pll_a), 5'd0, lp.prompt_cn0, lp.prompt_pll, 1'(lp.mode)
-           });
+           16'(lp.c_pll_a), 3'd0, 5'(lp.s_pll_a), 5'd0, lp.prompt_cn0, lp.prompt_pll, 1'(lp.mode)});
     env.wr(base + 20'h04, {11'd0, 5'(lp.s_pll_p), 16'(lp.c_pll_p)});
     env.wr(base + 20'h08, {11'd0, 5'(lp.s_pll_i), 16'(lp.c_pll_i)});
     env.wr(base + 20'h0C, {11'd0, 5'(lp.s_fll), 16'(lp.c_fll)});
@@ -191,7 +190,7 @@ class firmware;
       accumulated += integral * error;
       written = accumulated + proportional * error;
       phase += rate_now * period;
-      rate_now = rate_next;
+      rate_now  = rate_next;
       rate_next = written;
     end
     return sum / (2.0 * period);
@@ -240,8 +239,9 @@ class firmware;
     // Solve for the natural frequency
     for (int unsigned step = 0; step < 48; step++) begin
       natural = 0.5 * (low + high);
-      if (pll_noise_bandwidth($sqrt(2.0) * natural, natural * natural * integration_s,
-                              integration_s) > pll_hz)
+      if (pll_noise_bandwidth(
+              $sqrt(2.0) * natural, natural * natural * integration_s, integration_s
+          ) > pll_hz)
         high = natural;
       else low = natural;
     end
@@ -280,22 +280,46 @@ class firmware;
 
   // Pilot profile of the E1-like channels, 4 ms and BOC(1,1) with early and late 0.2 chip apart
   static function loop_profile_t tracking_profile();
-    return loop_design(pll_bandwidth(4.0e-3), fll_bandwidth(4.0e-3, 1'b0),
-                       dll_bandwidth(), 4.0e-3, code_slope(3.0, 0.2), 1'b0);
+    return loop_design(
+        pll_bandwidth(
+            4.0e-3
+        ),
+        fll_bandwidth(
+            4.0e-3, 1'b0
+        ),
+        dll_bandwidth(),
+        4.0e-3,
+        code_slope(
+            3.0, 0.2
+        ),
+        1'b0
+    );
   endfunction
 
   // Costas profile of the C/A-like and L5-like channels, 1 ms and BPSK with 0.5 chip spacing
   static function loop_profile_t costas_profile();
-    return loop_design(pll_bandwidth(1.0e-3), fll_bandwidth(1.0e-3, 1'b0),
-                       dll_bandwidth(), 1.0e-3, code_slope(1.0, 0.5), 1'b1);
+    return loop_design(
+        pll_bandwidth(
+            1.0e-3
+        ),
+        fll_bandwidth(
+            1.0e-3, 1'b0
+        ),
+        dll_bandwidth(),
+        1.0e-3,
+        code_slope(
+            1.0, 0.5
+        ),
+        1'b1
+    );
   endfunction
 
   // Check the design against the unit testbench's 10 Hz loop at 1 ms (21053 shift 13 and
   // 16891 shift 7), which was derived independently
   static function void check_loop_design();
     loop_profile_t lp = loop_design(10.0, 0.0, 1.0, 1.0e-3, 1.0, 1'b0);
-    tb_log::check(lp.c_pll_p == 21053 && lp.s_pll_p == 13 && lp.c_pll_i == 16891 &&
-                  lp.s_pll_i == 7, $sformatf(
+    tb_log::check(lp.c_pll_p == 21053 && lp.s_pll_p == 13 && lp.c_pll_i == 16891 && lp.s_pll_i == 7,
+                  $sformatf(
                   "10 Hz loop design gives c_pll_p %0d shift %0d, c_pll_i %0d shift %0d",
                   lp.c_pll_p,
                   lp.s_pll_p,
@@ -492,9 +516,10 @@ class firmware;
            1'b0, 7'(sync.bit_margin), 1'b0, 7'(sync.bit_min), 5'd0, 11'(sync.bit_window)});
     env.wr(base + R_SYNC_SYM_WINDOW, {21'd0, 11'(sync.sym_window)});
     env.wr(base + R_SYNC_SYM_THRESH, {5'd0, 11'(sync.sym_margin), 5'd0, 11'(sync.sym_min)});
-    env.wr(base + R_SYNC_CTRL, {
-           19'd0, 5'(sync.sym_length), 4'd0, sync.sym_source, sync.sym_en, sync.bit_source,
-           sync.bit_en});
+    env.wr(
+        base + R_SYNC_CTRL, {
+        19'd0, 5'(sync.sym_length), 4'd0, sync.sym_source, sync.sym_en, sync.bit_source, sync.bit_en
+        });
     model_channel_set(int'(channel), "sync_pattern", longint'(sync.pattern));
     model_channel_set(int'(channel), "bit_window", sync.bit_window);
     model_channel_set(int'(channel), "bit_min", sync.bit_min);
@@ -795,8 +820,7 @@ class firmware;
 
   // Arm a capture between two reads of the time base
   task automatic acq_capture(output longint unsigned armed_before,
-                             output longint unsigned armed_after,
-                             output logic [1:0] resp);
+                             output longint unsigned armed_after, output logic [1:0] resp);
     bit ok;
     read_time(armed_before);
     env.axil.write(R_ACQ_CONTROL, 32'd1, resp, ok);
@@ -804,11 +828,11 @@ class firmware;
   endtask
 
   task automatic acq_search(input int unsigned slot, input bit boc, input bit short_code,
-                            input int first_bin, input int unsigned count,
-                            output logic [1:0] resp, input bit surface = 1'b0);
+                            input int first_bin, input int unsigned count, output logic [1:0] resp,
+                            input bit surface = 1'b0);
     bit ok;
-    env.axil.write(R_ACQ_SEARCH, {
-                   8'd0, surface, 7'(count), 8'(first_bin), short_code, boc, 6'(slot)}, resp, ok);
+    env.axil.write(R_ACQ_SEARCH, {8'd0, surface, 7'(count), 8'(first_bin), short_code, boc, 6'(slot)
+                   }, resp, ok);
   endtask
 
   // Poll STATUS until a bit reaches a level, every interval cycles
@@ -827,8 +851,8 @@ class firmware;
       env.cycles(interval);
       waited += interval;
       if (waited % 1_841_400 < interval) begin
-        tb_log::note($sformatf("waiting for acquisition STATUS bit %0d, now 0x%08h", bit_index,
-                               status));
+        tb_log::note($sformatf(
+                     "waiting for acquisition STATUS bit %0d, now 0x%08h", bit_index, status));
       end
     end
   endtask

@@ -117,8 +117,7 @@ class invariants;
     int unsigned count = active_min;
     bit excused[int unsigned];
     foreach (absences[a]) begin
-      bit inside_span = longint'(latch) >= absences[a].first &&
-          longint'(latch) <= absences[a].last;
+      bit inside_span = longint'(latch) >= absences[a].first && longint'(latch) <= absences[a].last;
       if (!inside_span || excused.exists(absences[a].channel)) continue;
       excused[absences[a].channel] = 1'b1;
       if (count > 0) count--;
@@ -164,7 +163,9 @@ class invariants;
                     h,
                     latch,
                     count,
-                    running_at(latch, active_min)
+                    running_at(
+                        latch, active_min
+                    )
                     ));
 
       // Channel records of the set

@@ -9,55 +9,55 @@ interface bbp_tb_pins_if;
   localparam int unsigned FE_TRACE_SAMPLES = 1 << 20;
   localparam int unsigned UPDATE_KEEP = 64;
 
-  logic                                      clk;
-  logic                                      clk_sample;
-  logic                                      rst_n;
-  logic                                      rst_sample_n;
-  logic            [MAX_BANDS-1:0][RF_W-1:0] rf_i;
-  logic            [MAX_BANDS-1:0][RF_W-1:0] rf_q;
-  logic                                      irq;
-  logic                                      pps_out;
-  logic                                      time_mark_in;
-  longint unsigned                           cycle;
-  longint unsigned                           sample_edge;
-  realtime                                   sample_edge_time;
-  real                                       sample_period_scale = 1.0;
+  logic clk;
+  logic clk_sample;
+  logic rst_n;
+  logic rst_sample_n;
+  logic [MAX_BANDS-1:0][RF_W-1:0] rf_i;
+  logic [MAX_BANDS-1:0][RF_W-1:0] rf_q;
+  logic irq;
+  logic pps_out;
+  logic time_mark_in;
+  longint unsigned cycle;
+  longint unsigned sample_edge;
+  realtime sample_edge_time;
+  real sample_period_scale = 1.0;
 
   // Front-end samples of one band, kept by time index from fe_trace_from on
-  int unsigned                               fe_trace_band;
-  longint unsigned                           fe_trace_from;
-  longint unsigned                           fe_index;
-  logic            [SAMPLE_BITS-1:0]         fe_trace      [FE_TRACE_SAMPLES];
+  int unsigned fe_trace_band;
+  longint unsigned fe_trace_from;
+  longint unsigned fe_index;
+  logic [SAMPLE_BITS-1:0] fe_trace[FE_TRACE_SAMPLES];
 
   // Coasted rounds taken from the scheduler's round interface
-  int unsigned                               coasts;
-  int unsigned                               coast_round   [256];
-  longint unsigned                           coast_block   [256];
-  logic            [MAX_SLICES-1:0]          coast_slices  [256];
+  int unsigned coasts;
+  int unsigned coast_round[256];
+  longint unsigned coast_block[256];
+  logic [MAX_SLICES-1:0] coast_slices[256];
 
   // Restores since the last core reset and the latest one, the latest start that a restore
   // delivered to each channel, and every stop in the order of the restores that delivered them
-  int unsigned                               restores;
-  int unsigned                               restore_round;
-  longint unsigned                           restore_block;
-  int unsigned                               starts        [MAX_CHANNELS];
-  longint unsigned                           start_block   [MAX_CHANNELS];
-  int unsigned                               stop_events;
-  int unsigned                               stop_channel  [256];
-  longint unsigned                           stop_block    [256];
+  int unsigned restores;
+  int unsigned restore_round;
+  longint unsigned restore_block;
+  int unsigned starts[MAX_CHANNELS];
+  longint unsigned start_block[MAX_CHANNELS];
+  int unsigned stop_events;
+  int unsigned stop_channel[256];
+  longint unsigned stop_block[256];
 
   // Dumps taken by the loop engine's queue with the cycles of the latest ones, stop entries
   // accepted by the scheduler, and whether the round in progress coasts
-  int unsigned                               dumps;
-  longint unsigned                           dump_cycle    [4];
-  int unsigned                               stop_entries;
-  int unsigned                               stop_entry_channel;
-  bit                                        coasting;
+  int unsigned dumps;
+  longint unsigned dump_cycle[4];
+  int unsigned stop_entries;
+  int unsigned stop_entry_channel;
+  bit coasting;
 
   // Updates passed to the lock engine by channel, with the boundary times of the latest ones in
   // order, at updates % UPDATE_KEEP
-  int unsigned                               updates       [MAX_CHANNELS];
-  longint unsigned                           update_time   [MAX_CHANNELS][UPDATE_KEEP];
+  int unsigned updates[MAX_CHANNELS];
+  longint unsigned update_time[MAX_CHANNELS][UPDATE_KEEP];
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */

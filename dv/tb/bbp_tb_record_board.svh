@@ -194,8 +194,9 @@ class record_board;
   // Tell whether the model holds the expected record, or holds it back for a command choice
   function bit model_ready(record_t record);
     if (bbp_model_waiting(model) == 0) return 1'b1;
-    return bbp_model_ready(model, int'(record.beats[0][7:0]), int'(record.channel),
-                           longint'(record.time_stamp)) == 1;
+    return bbp_model_ready(
+        model, int'(record.beats[0][7:0]), int'(record.channel), longint'(record.time_stamp)
+    ) == 1;
   endfunction
 
   // Check the held measurement records, in order, as soon as the model has them

@@ -139,7 +139,8 @@ module bbp_tb_top
         if (dut.round_link.start[s] === 1'b1) begin
           pins.start_block[channel] <= 64'(dut.round_link.block);
           pins.starts[channel] <= pins.starts[channel] + 1;
-          tb_coverage::current.start_seen(channel, dut.round_link.cfg[s], dut.round_link.profile[s]);
+          tb_coverage::current.start_seen(channel, dut.round_link.cfg[s],
+                                          dut.round_link.profile[s]);
         end
         if (dut.round_link.active[s] === 1'b1) begin
           tb_coverage::current.entry_seen(channel, int'(dut.round_link.cfg[s].band),
@@ -147,7 +148,7 @@ module bbp_tb_top
         end
         if (dut.round_link.stop[s] === 1'b1) begin
           pins.stop_channel[events%256] <= channel;
-          pins.stop_block[events%256] <= 64'(dut.round_link.block);
+          pins.stop_block[events%256]   <= 64'(dut.round_link.block);
           events++;
         end
       end

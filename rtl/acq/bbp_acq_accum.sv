@@ -202,7 +202,7 @@ module bbp_acq_accum #(
         .rdata(rdata)
     );
     assign bank_rdata[b] = rdata;
-    assign port_read[b] = read_en || surface_read;
+    assign port_read[b]  = read_en || surface_read;
     assign port_write[b] = write_en;
 
     always_ff @(posedge clk) begin

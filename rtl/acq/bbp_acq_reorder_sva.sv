@@ -12,14 +12,18 @@ module bbp_acq_reorder_sva (
 
   // Leave reset with the copy-out pipeline empty
   a_empty_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(rst_n) |-> !(copying || read_valid || scale_valid || copy_valid || copy_done))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_n
+  ) |-> !(copying || read_valid || scale_valid || copy_valid || copy_done))
   else $error("acq reorder: copy-out pipeline not empty after reset");
 
   // Move each copied word one stage per cycle
   a_copy_follows_scale :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> (copy_valid == $past(scale_valid)))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (copy_valid == $past(
+      scale_valid
+  )))
   else $error("acq reorder: copy_valid does not follow scale_valid");
 
 endmodule

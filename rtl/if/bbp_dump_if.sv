@@ -5,9 +5,9 @@ interface bbp_dump_if #(
 );
   import bbp_pkg::*;
 
-  logic [NUM_SLICES-1:0]               valid;
-  dump_t [NUM_SLICES-1:0]              dump;
-  logic [NUM_SLICES-1:0]               ready;
+  logic  [NUM_SLICES-1:0] valid;
+  dump_t [NUM_SLICES-1:0] dump;
+  logic  [NUM_SLICES-1:0] ready;
 
   modport slice(output valid, output dump, input ready);
   modport loop(input valid, input dump, output ready);

@@ -5,12 +5,12 @@ interface bbp_latch_if #(
 );
   import bbp_pkg::*;
 
-  logic                                armed;
-  logic [TIME_W-1:0]                   time_index;
+  logic                       armed;
+  logic      [    TIME_W-1:0] time_index;
 
-  logic [NUM_SLICES-1:0]               valid;
-  snapshot_t [NUM_SLICES-1:0]          snap;
-  logic [NUM_SLICES-1:0]               ready;
+  logic      [NUM_SLICES-1:0] valid;
+  snapshot_t [NUM_SLICES-1:0] snap;
+  logic      [NUM_SLICES-1:0] ready;
 
   modport meas(output armed, output time_index, input valid, input snap, output ready);
   modport slice(input armed, input time_index, output valid, output snap, input ready);

@@ -5,10 +5,10 @@ interface bbp_record_if #(
 );
   import bbp_pkg::*;
 
-  logic [NUM_PROD-1:0]                 valid;
-  logic [NUM_PROD-1:0][REC_W-1:0]      data;
-  logic [NUM_PROD-1:0]                 last;
-  logic [NUM_PROD-1:0]                 ready;
+  logic [NUM_PROD-1:0]            valid;
+  logic [NUM_PROD-1:0][REC_W-1:0] data;
+  logic [NUM_PROD-1:0]            last;
+  logic [NUM_PROD-1:0]            ready;
 
   modport producer(output valid, output data, output last, input ready);
   modport host(input valid, input data, input last, output ready);

@@ -28,33 +28,33 @@ module bbp_loop_queue
   localparam int unsigned COPY_W = 64;
   localparam int unsigned COPIES = (DUMP_W + COPY_W - 1) / COPY_W;
 
-  logic  [ NUM_SLICES-1:0] grant_next;
-  logic  [SLICE_IDX_W-1:0] pick_index;
-  logic                    pick_any;
-  logic  [ NUM_SLICES-1:0] grant;
-  logic  [    COPIES-1:0][NUM_SLICES-1:0] grant_copy;
-  logic  [SLICE_IDX_W-1:0] last_grant;
-  logic  [ NUM_SLICES-1:0] candidates;
-  logic                    room;
-  logic                    write_valid;
-  dump_t                   write_dump;
-  logic  [      TAG_W-1:0] write_tag;
-  logic  [      PTR_W-1:0] write_ptr;
-  logic  [      PTR_W-1:0] read_ptr;
-  logic  [    ENTRY_W-1:0] read_entry;
-  logic                    accept;
-  dump_t                   granted_dump;
+  logic  [ NUM_SLICES-1:0]                 grant_next;
+  logic  [SLICE_IDX_W-1:0]                 pick_index;
+  logic                                    pick_any;
+  logic  [ NUM_SLICES-1:0]                 grant;
+  logic  [     COPIES-1:0][NUM_SLICES-1:0] grant_copy;
+  logic  [SLICE_IDX_W-1:0]                 last_grant;
+  logic  [ NUM_SLICES-1:0]                 candidates;
+  logic                                    room;
+  logic                                    write_valid;
+  dump_t                                   write_dump;
+  logic  [      TAG_W-1:0]                 write_tag;
+  logic  [      PTR_W-1:0]                 write_ptr;
+  logic  [      PTR_W-1:0]                 read_ptr;
+  logic  [    ENTRY_W-1:0]                 read_entry;
+  logic                                    accept;
+  dump_t                                   granted_dump;
 
   // Output stages
-  logic  [    COUNT_W-1:0] stored;
-  logic                    fetch;
-  logic                    fetch_valid;
-  logic                    head_valid;
-  logic  [    ENTRY_W-1:0] head_entry;
-  logic                    head_free;
-  logic                    head_load;
-  logic                    bypass;
-  logic                    ram_write;
+  logic  [    COUNT_W-1:0]                 stored;
+  logic                                    fetch;
+  logic                                    fetch_valid;
+  logic                                    head_valid;
+  logic  [    ENTRY_W-1:0]                 head_entry;
+  logic                                    head_free;
+  logic                                    head_load;
+  logic                                    bypass;
+  logic                                    ram_write;
 
   // Pick the next slice after the last grant for the following cycle. The room check counts the
   // grant now on ready rather than the transfer, to keep valid out of that path.

@@ -58,86 +58,86 @@ module bbp_loop_regs
     BUS_ACK
   } bus_state_e;
 
-  bus_state_e                                                         bus_state;
-  logic       [    REG_DATA_W-1:0]                                    bus_wdata;
-  logic       [               3:0]                                    bus_wstrb;
-  logic                                                               bus_we;
-  logic                                                               bus_err;
-  logic       [    REG_DATA_W-1:0]                                    bus_rdata;
-  logic       [    REG_DATA_W-1:0]                                    strobe_mask;
+  bus_state_e                                                        bus_state;
+  logic       [   REG_DATA_W-1:0]                                    bus_wdata;
+  logic       [              3:0]                                    bus_wstrb;
+  logic                                                              bus_we;
+  logic                                                              bus_err;
+  logic       [   REG_DATA_W-1:0]                                    bus_rdata;
+  logic       [   REG_DATA_W-1:0]                                    strobe_mask;
 
-  logic       [ LOOP_PROFILES-1:0][PROFILE_WORDS-1:0][REG_DATA_W-1:0] profile_word;
-  logic       [     MAX_BANDS-1:0][              1:0][REG_DATA_W-1:0] fcw_if_word;
-  logic       [ LOOP_PROFILES-1:0][   REG_DATA_W-1:0]                 cboc_word;
+  logic       [LOOP_PROFILES-1:0][PROFILE_WORDS-1:0][REG_DATA_W-1:0] profile_word;
+  logic       [    MAX_BANDS-1:0][              1:0][REG_DATA_W-1:0] fcw_if_word;
+  logic       [LOOP_PROFILES-1:0][   REG_DATA_W-1:0]                 cboc_word;
 
-  logic       [        NUM_CH-1:0][              2:0]                 last_op;
-  logic       [        NUM_CH-1:0][              1:0]                 last_result;
-  logic       [        NUM_CH-1:0]                                    served_valid;
-  logic                                                               served_read_valid;
-  logic       [      SERVED_W-1:0]                                    served_rdata;
+  logic       [       NUM_CH-1:0][              2:0]                 last_op;
+  logic       [       NUM_CH-1:0][              1:0]                 last_result;
+  logic       [       NUM_CH-1:0]                                    served_valid;
+  logic                                                              served_read_valid;
+  logic       [     SERVED_W-1:0]                                    served_rdata;
 
-  logic       [              31:0]                                    update_count;
-  logic       [              31:0]                                    stale_count;
-  logic       [              31:0]                                    late_count;
+  logic       [             31:0]                                    update_count;
+  logic       [             31:0]                                    stale_count;
+  logic       [             31:0]                                    late_count;
 
-  logic       [              15:0]                                    cycles_last;
-  logic       [              15:0]                                    cycles_max;
+  logic       [             15:0]                                    cycles_last;
+  logic       [             15:0]                                    cycles_max;
 
   // Address decode
-  logic       [               3:0]                                    word_index;
-  logic       [      CH_IDX_W-1:0]                                    page_index;
-  logic       [      CH_IDX_W-1:0]                                    event_index;
-  logic                                                               arg_hit;
-  logic                                                               cmd_hit;
-  logic                                                               status_hit;
-  logic                                                               ctrl_hit;
-  logic                                                               epoch_hit;
-  logic                                                               cboc_hit;
-  logic                                                               profile_hit;
-  logic                                                               fcw_if_hit;
-  logic                                                               counter_hit;
-  logic       [               2:0]                                    profile_field;
-  logic       [               2:0]                                    command;
+  logic       [              3:0]                                    word_index;
+  logic       [     CH_IDX_W-1:0]                                    page_index;
+  logic       [     CH_IDX_W-1:0]                                    event_index;
+  logic                                                              arg_hit;
+  logic                                                              cmd_hit;
+  logic                                                              status_hit;
+  logic                                                              ctrl_hit;
+  logic                                                              epoch_hit;
+  logic                                                              cboc_hit;
+  logic                                                              profile_hit;
+  logic                                                              fcw_if_hit;
+  logic                                                              counter_hit;
+  logic       [              2:0]                                    profile_field;
+  logic       [              2:0]                                    command;
 
   // Address decode of the arriving request
-  logic                                                               next_region_hit;
-  logic                                                               next_page_hit;
-  logic       [              11:2]                                    next_offset;
-  logic       [               6:0]                                    next_page_offset;
-  logic       [        NUM_CH-1:0]                                    page_sel;
-  logic       [ LOOP_PROFILES-1:0][PROFILE_WORDS-1:0]                 profile_sel;
-  logic       [ LOOP_PROFILES-1:0]                                    cboc_sel;
-  logic       [     MAX_BANDS-1:0][              1:0]                 fcw_if_sel;
+  logic                                                              next_region_hit;
+  logic                                                              next_page_hit;
+  logic       [             11:2]                                    next_offset;
+  logic       [              6:0]                                    next_page_offset;
+  logic       [       NUM_CH-1:0]                                    page_sel;
+  logic       [LOOP_PROFILES-1:0][PROFILE_WORDS-1:0]                 profile_sel;
+  logic       [LOOP_PROFILES-1:0]                                    cboc_sel;
+  logic       [    MAX_BANDS-1:0][              1:0]                 fcw_if_sel;
 
   // Selected channel and table words
-  logic                                                               sel_pending;
-  logic       [               1:0]                                    sel_state;
-  logic       [         GEN_W-1:0]                                    sel_gen;
-  logic       [               2:0]                                    sel_op;
-  logic       [               2:0]                                    sel_last_op;
-  logic       [               1:0]                                    sel_last_result;
-  logic                                                               sel_rec_en;
-  logic                                                               sel_served;
-  logic       [    REG_DATA_W-1:0]                                    table_word;
-  logic       [    REG_DATA_W-1:0]                                    table_mask;
-  logic       [    REG_DATA_W-1:0]                                    table_new;
-  logic                                                               table_write;
+  logic                                                              sel_pending;
+  logic       [              1:0]                                    sel_state;
+  logic       [        GEN_W-1:0]                                    sel_gen;
+  logic       [              2:0]                                    sel_op;
+  logic       [              2:0]                                    sel_last_op;
+  logic       [              1:0]                                    sel_last_result;
+  logic                                                              sel_rec_en;
+  logic                                                              sel_served;
+  logic       [   REG_DATA_W-1:0]                                    table_word;
+  logic       [   REG_DATA_W-1:0]                                    table_mask;
+  logic       [   REG_DATA_W-1:0]                                    table_new;
+  logic                                                              table_write;
 
   // Argument RAM
-  logic                                                               ram_en;
-  logic                                                               ram_we;
-  logic       [    ARG_ADDR_W-1:0]                                    ram_addr;
-  logic       [    REG_DATA_W-1:0]                                    ram_wdata;
-  logic       [    REG_DATA_W-1:0]                                    ram_rdata;
-  logic       [    REG_DATA_W-1:0]                                    merge_data;
-  logic                                                               bus_port;
+  logic                                                              ram_en;
+  logic                                                              ram_we;
+  logic       [   ARG_ADDR_W-1:0]                                    ram_addr;
+  logic       [   REG_DATA_W-1:0]                                    ram_wdata;
+  logic       [   REG_DATA_W-1:0]                                    ram_rdata;
+  logic       [   REG_DATA_W-1:0]                                    merge_data;
+  logic                                                              bus_port;
 
   // Command issue
-  logic                                                               issue_valid;
-  logic                                                               issue_pending;
-  logic                                                               issue_complete;
-  logic       [               1:0]                                    issue_result;
-  logic                                                               issue_channel_pending;
+  logic                                                              issue_valid;
+  logic                                                              issue_pending;
+  logic                                                              issue_complete;
+  logic       [              1:0]                                    issue_result;
+  logic                                                              issue_channel_pending;
 
   function automatic logic [REG_DATA_W-1:0] profile_mask(input logic [2:0] field);
     unique case (field)
@@ -162,8 +162,7 @@ module bbp_loop_regs
 
   always_ff @(posedge clk) begin
     if ((bus_state == BUS_IDLE) && regs.req) begin
-      arg_hit <= next_page_hit &&
-          ((next_page_offset[6:5] == 2'b00) || (next_page_offset == 7'h20));
+      arg_hit <= next_page_hit && ((next_page_offset[6:5] == 2'b00) || (next_page_offset == 7'h20));
       cmd_hit <= next_page_hit && (next_page_offset == 7'h40);
       status_hit <= next_page_hit && (next_page_offset == 7'h44);
       ctrl_hit <= next_page_hit && (next_page_offset == 7'h48);

@@ -60,7 +60,7 @@ package bbp_pkg;
 
   // Mark 1 to 6 names the one break of the word as sample mark - 1.
   typedef struct packed {
-    logic    [RING_MARK_W-1:0]           mark;
+    logic [RING_MARK_W-1:0]              mark;
     sample_t [RING_SAMPLES_PER_WORD-1:0] samples;
   } ring_word_t;
 
@@ -110,17 +110,17 @@ package bbp_pkg;
   } group_mode_t;
 
   typedef struct packed {
-    group_mode_t                    early_late;
-    group_mode_t                    prompt;
-    group_mode_t                    data;
-    logic [TM_SLOTS-1:0]            tm_mask;
-    logic [TM_PERIOD_W-1:0]         tm_period;
-    logic [CBOC_WEIGHT_W-1:0]       cboc_v;
-    logic [CBOC_WEIGHT_W-1:0]       cboc_w;
-    logic [TAP_W-1:0]               tap_early;
-    logic [TAP_W-1:0]               tap_prompt;
-    logic [TAP_W-1:0]               tap_late;
-    logic [TAP_W-1:0]               tap_very_late;
+    group_mode_t              early_late;
+    group_mode_t              prompt;
+    group_mode_t              data;
+    logic [TM_SLOTS-1:0]      tm_mask;
+    logic [TM_PERIOD_W-1:0]   tm_period;
+    logic [CBOC_WEIGHT_W-1:0] cboc_v;
+    logic [CBOC_WEIGHT_W-1:0] cboc_w;
+    logic [TAP_W-1:0]         tap_early;
+    logic [TAP_W-1:0]         tap_prompt;
+    logic [TAP_W-1:0]         tap_late;
+    logic [TAP_W-1:0]         tap_very_late;
   } rep_profile_t;
 
   // Correlators
@@ -128,14 +128,14 @@ package bbp_pkg;
   localparam int unsigned ACC_W = 32;
 
   typedef enum logic [2:0] {
-    CORR_VE = 3'd0,
-    CORR_E = 3'd1,
-    CORR_P = 3'd2,
-    CORR_L = 3'd3,
-    CORR_VL = 3'd4,
-    CORR_DP = 3'd5,
+    CORR_VE  = 3'd0,
+    CORR_E   = 3'd1,
+    CORR_P   = 3'd2,
+    CORR_L   = 3'd3,
+    CORR_VL  = 3'd4,
+    CORR_DP  = 3'd5,
     CORR_B61 = 3'd6,
-    CORR_N = 3'd7
+    CORR_N   = 3'd7
   } corr_e;
 
   typedef struct packed {
@@ -161,40 +161,40 @@ package bbp_pkg;
   localparam int unsigned GEN_W = 4;
 
   typedef enum logic [1:0] {
-    SH_NONE = 2'd0,
-    SH_START = 2'd1,
+    SH_NONE   = 2'd0,
+    SH_START  = 2'd1,
     SH_UPDATE = 2'd2,
-    SH_STOP = 2'd3
+    SH_STOP   = 2'd3
   } shadow_kind_e;
 
   typedef struct packed {
-    shadow_kind_e                   kind;
-    logic [SEQ_W-1:0]               seq;
-    logic [GEN_W-1:0]               gen;
-    logic [BLOCK_NUM_W-1:0]         start_block;
-    logic [CHIP_W-1:0]              code_chip;
-    logic [CODE_FRAC_W-1:0]         code_frac;
-    logic                           ovl_set;
-    logic [OVL_W-1:0]               ovl_index;
-    logic signed [FCW_W-1:0]        carr_fcw;
-    logic [CODE_FRAC_W-1:0]         code_rate_int;
-    logic [CODE_DIV_W-1:0]          code_rate_rem;
-    logic [CODE_BLOCK_W-1:0]        code_block_int;
-    logic [CODE_DIV_W-1:0]          code_block_rem;
+    shadow_kind_e            kind;
+    logic [SEQ_W-1:0]        seq;
+    logic [GEN_W-1:0]        gen;
+    logic [BLOCK_NUM_W-1:0]  start_block;
+    logic [CHIP_W-1:0]       code_chip;
+    logic [CODE_FRAC_W-1:0]  code_frac;
+    logic                    ovl_set;
+    logic [OVL_W-1:0]        ovl_index;
+    logic signed [FCW_W-1:0] carr_fcw;
+    logic [CODE_FRAC_W-1:0]  code_rate_int;
+    logic [CODE_DIV_W-1:0]   code_rate_rem;
+    logic [CODE_BLOCK_W-1:0] code_block_int;
+    logic [CODE_DIV_W-1:0]   code_block_rem;
   } shadow_t;
 
   // Channel configuration
   typedef struct packed {
-    logic [BAND_W-1:0]              band;
-    logic [SLOT_W-1:0]              slot;
-    logic [CHIP_W-1:0]              code_len;
-    logic                           data_en;
-    logic [OVL_LEN_W-1:0]           ovl_pilot_len;
-    logic [OVL_LEN_W-1:0]           ovl_data_len;
-    logic [OVL_W-1:0]               ovl_data_base;
-    logic [CODE_DIV_W-1:0]          code_div;
-    logic [REP_PROFILE_W-1:0]       rep_profile;
-    logic [INT_PERIODS_W-1:0]       int_periods;
+    logic [BAND_W-1:0]        band;
+    logic [SLOT_W-1:0]        slot;
+    logic [CHIP_W-1:0]        code_len;
+    logic                     data_en;
+    logic [OVL_LEN_W-1:0]     ovl_pilot_len;
+    logic [OVL_LEN_W-1:0]     ovl_data_len;
+    logic [OVL_W-1:0]         ovl_data_base;
+    logic [CODE_DIV_W-1:0]    code_div;
+    logic [REP_PROFILE_W-1:0] rep_profile;
+    logic [INT_PERIODS_W-1:0] int_periods;
   } chan_cfg_t;
 
   // Dumps
@@ -206,14 +206,14 @@ package bbp_pkg;
   } dump_flags_t;
 
   typedef struct packed {
-    logic [CHAN_W-1:0]              channel;
-    logic [GEN_W-1:0]               gen;
-    logic [SEQ_W-1:0]               seq;
-    logic [TIME_W-1:0]              boundary_time;
-    logic [EPOCH_W-1:0]             epoch;
-    logic [OVL_W-1:0]               ovl_index;
-    dump_flags_t                    flags;
-    corr_sum_t [NUM_CORR-1:0]       sums;
+    logic [CHAN_W-1:0]        channel;
+    logic [GEN_W-1:0]         gen;
+    logic [SEQ_W-1:0]         seq;
+    logic [TIME_W-1:0]        boundary_time;
+    logic [EPOCH_W-1:0]       epoch;
+    logic [OVL_W-1:0]         ovl_index;
+    dump_flags_t              flags;
+    corr_sum_t [NUM_CORR-1:0] sums;
   } dump_t;
 
   // Slice context
@@ -223,44 +223,44 @@ package bbp_pkg;
   localparam int unsigned CTX_WORD_W = 64;
 
   typedef struct packed {
-    logic [CHIP_W-1:0]              chip;
-    logic [CODE_FRAC_W-1:0]         frac;
-    logic [CODE_DIV_W-1:0]          rem;
-    logic [CODE_FRAC_W-1:0]         rate_int;
-    logic [CODE_DIV_W-1:0]          rate_rem;
-    logic [CODE_BLOCK_W-1:0]        block_int;
-    logic [CODE_DIV_W-1:0]          block_rem;
-    logic [SEQ_W-1:0]               seq;
-    logic [EPOCH_W-1:0]             epoch;
-    logic [OVL_W-1:0]               ovl_index;
-    logic [INT_PERIODS_W-1:0]       periods;
-    logic                           boundary;
-    logic                           apply;
+    logic [CHIP_W-1:0]        chip;
+    logic [CODE_FRAC_W-1:0]   frac;
+    logic [CODE_DIV_W-1:0]    rem;
+    logic [CODE_FRAC_W-1:0]   rate_int;
+    logic [CODE_DIV_W-1:0]    rate_rem;
+    logic [CODE_BLOCK_W-1:0]  block_int;
+    logic [CODE_DIV_W-1:0]    block_rem;
+    logic [SEQ_W-1:0]         seq;
+    logic [EPOCH_W-1:0]       epoch;
+    logic [OVL_W-1:0]         ovl_index;
+    logic [INT_PERIODS_W-1:0] periods;
+    logic                     boundary;
+    logic                     apply;
   } code_state_t;
 
   typedef struct packed {
-    logic [CARR_FRAC_W-1:0]         carr_frac;
-    logic [CARR_INT_W-1:0]          carr_cycles;
-    logic signed [FCW_W-1:0]        carr_fcw;
-    corr_sum_t [NUM_CORR-1:0]       sums;
-    logic [LFSR_W-1:0]              lfsr;
-    dump_flags_t                    flags;
+    logic [CARR_FRAC_W-1:0]   carr_frac;
+    logic [CARR_INT_W-1:0]    carr_cycles;
+    logic signed [FCW_W-1:0]  carr_fcw;
+    corr_sum_t [NUM_CORR-1:0] sums;
+    logic [LFSR_W-1:0]        lfsr;
+    dump_flags_t              flags;
   } corr_state_t;
 
   // Measurement latch
   typedef struct packed {
-    logic [CHAN_W-1:0]              channel;
-    logic [GEN_W-1:0]               gen;
-    logic                           active;
-    logic                           overrun;
-    logic                           discontinuity;
-    logic [CARR_INT_W-1:0]          carr_cycles;
-    logic [CARR_FRAC_W-1:0]         carr_frac;
-    logic signed [FCW_W-1:0]        carr_fcw;
-    logic [CHIP_W-1:0]              code_chip;
-    logic [CODE_FRAC_W-1:0]         code_frac;
-    logic [OVL_W-1:0]               ovl_index;
-    logic [EPOCH_W-1:0]             epoch;
+    logic [CHAN_W-1:0]       channel;
+    logic [GEN_W-1:0]        gen;
+    logic                    active;
+    logic                    overrun;
+    logic                    discontinuity;
+    logic [CARR_INT_W-1:0]   carr_cycles;
+    logic [CARR_FRAC_W-1:0]  carr_frac;
+    logic signed [FCW_W-1:0] carr_fcw;
+    logic [CHIP_W-1:0]       code_chip;
+    logic [CODE_FRAC_W-1:0]  code_frac;
+    logic [OVL_W-1:0]        ovl_index;
+    logic [EPOCH_W-1:0]      epoch;
   } snapshot_t;
 
   // Lock state
@@ -283,26 +283,26 @@ package bbp_pkg;
   localparam int unsigned SYM_SCORE_W = 11;
 
   typedef struct packed {
-    logic signed [LOOP_COEF_W-1:0]  coef;
-    logic [LOOP_SHIFT_W-1:0]        shift;
+    logic signed [LOOP_COEF_W-1:0] coef;
+    logic [LOOP_SHIFT_W-1:0]       shift;
   } loop_coef_t;
 
   typedef struct packed {
-    logic                           arctan;
-    logic                           prompt_pll;
-    logic                           prompt_cn0;
-    logic signed [LOOP_COEF_W-1:0]  cboc_v;
-    logic signed [LOOP_COEF_W-1:0]  cboc_w;
-    loop_coef_t                     pll_p;
-    loop_coef_t                     pll_i;
-    loop_coef_t                     pll_a;
-    loop_coef_t                     fll;
-    loop_coef_t                     dll;
-    logic [3:0]                     avg_shift;
-    logic signed [CN0_W-1:0]        cn0_offset;
-    logic [CN0_W-1:0]               cn0_threshold;
-    logic [PLI_W-1:0]               pli_threshold;
-    logic [LOOP_PHASE_W-1:0]        slip_threshold;
+    logic                          arctan;
+    logic                          prompt_pll;
+    logic                          prompt_cn0;
+    logic signed [LOOP_COEF_W-1:0] cboc_v;
+    logic signed [LOOP_COEF_W-1:0] cboc_w;
+    loop_coef_t                    pll_p;
+    loop_coef_t                    pll_i;
+    loop_coef_t                    pll_a;
+    loop_coef_t                    fll;
+    loop_coef_t                    dll;
+    logic [3:0]                    avg_shift;
+    logic signed [CN0_W-1:0]       cn0_offset;
+    logic [CN0_W-1:0]              cn0_threshold;
+    logic [PLI_W-1:0]              pli_threshold;
+    logic [LOOP_PHASE_W-1:0]       slip_threshold;
   } loop_profile_t;
 
   // Loop engine steps, shared by the sequencer and its datapath units
@@ -368,54 +368,54 @@ package bbp_pkg;
 
   // Command arguments captured by the loop engine
   typedef struct packed {
-    logic [BLOCK_NUM_W-1:0]         start_block;
-    logic [CHIP_W-1:0]              chip;
-    logic [OVL_W-1:0]               ovl;
-    logic [CODE_FRAC_W-1:0]         frac;
-    logic signed [FCW_W-1:0]        fcw;
-    logic [CODE_DIV_W-1:0]          div;
-    logic [BAND_W-1:0]              band;
-    logic [LOOP_PROFILE_W-1:0]      profile;
+    logic [BLOCK_NUM_W-1:0]    start_block;
+    logic [CHIP_W-1:0]         chip;
+    logic [OVL_W-1:0]          ovl;
+    logic [CODE_FRAC_W-1:0]    frac;
+    logic signed [FCW_W-1:0]   fcw;
+    logic [CODE_DIV_W-1:0]     div;
+    logic [BAND_W-1:0]         band;
+    logic [LOOP_PROFILE_W-1:0] profile;
   } loop_args_t;
 
   typedef struct packed {
-    logic [CN0_W-1:0]               cn0;
-    logic signed [PLI_W-1:0]        pli;
-    logic                           phase_lock;
-    logic                           code_lock;
-    logic                           bit_sync;
-    logic [SYNC_OFFSET_W-1:0]       bit_offset;
-    logic                           sym_lock;
-    logic [SYNC_OFFSET_W-1:0]       sym_offset;
-    logic                           slip;
-    logic [TIME_W-1:0]              boundary_time;
+    logic [CN0_W-1:0]         cn0;
+    logic signed [PLI_W-1:0]  pli;
+    logic                     phase_lock;
+    logic                     code_lock;
+    logic                     bit_sync;
+    logic [SYNC_OFFSET_W-1:0] bit_offset;
+    logic                     sym_lock;
+    logic [SYNC_OFFSET_W-1:0] sym_offset;
+    logic                     slip;
+    logic [TIME_W-1:0]        boundary_time;
   } lock_state_t;
 
   // Cycles from a lock query's first req to its ack
   localparam int unsigned LOCK_QUERY_LATENCY = 4;
 
   typedef struct packed {
-    logic [SYM_MAX_LEN-1:0]         pattern;
-    logic                           bit_source;
-    logic                           sym_source;
-    logic [SYNC_OFFSET_W-1:0]       sym_length;
-    logic [SYNC_WINDOW_W-1:0]       bit_window;
-    logic [BIT_BIN_W-1:0]           bit_min;
-    logic [BIT_BIN_W-1:0]           bit_margin;
-    logic [SYNC_WINDOW_W-1:0]       sym_window;
-    logic [SYM_SCORE_W-1:0]         sym_min;
-    logic [SYM_SCORE_W-1:0]         sym_margin;
+    logic [SYM_MAX_LEN-1:0]   pattern;
+    logic                     bit_source;
+    logic                     sym_source;
+    logic [SYNC_OFFSET_W-1:0] sym_length;
+    logic [SYNC_WINDOW_W-1:0] bit_window;
+    logic [BIT_BIN_W-1:0]     bit_min;
+    logic [BIT_BIN_W-1:0]     bit_margin;
+    logic [SYNC_WINDOW_W-1:0] sym_window;
+    logic [SYM_SCORE_W-1:0]   sym_min;
+    logic [SYM_SCORE_W-1:0]   sym_margin;
   } sync_cfg_t;
 
   typedef struct packed {
-    logic                                         prev_valid;
-    logic                                         prev_sign;
-    logic [EPOCH_W-1:0]                           prev_epoch;
-    logic [BIT_BINS-1:0][BIT_BIN_W-1:0]           histogram;
-    logic [SYNC_WINDOW_W-1:0]                     bit_count;
-    logic [SYM_MAX_LEN-1:0][SYM_SUM_W-1:0]        sums;
-    logic [SYM_MAX_LEN-1:0][SYM_SCORE_W-1:0]      scores;
-    logic [SYNC_WINDOW_W-1:0]                     sym_count;
+    logic                                    prev_valid;
+    logic                                    prev_sign;
+    logic [EPOCH_W-1:0]                      prev_epoch;
+    logic [BIT_BINS-1:0][BIT_BIN_W-1:0]      histogram;
+    logic [SYNC_WINDOW_W-1:0]                bit_count;
+    logic [SYM_MAX_LEN-1:0][SYM_SUM_W-1:0]   sums;
+    logic [SYM_MAX_LEN-1:0][SYM_SCORE_W-1:0] scores;
+    logic [SYNC_WINDOW_W-1:0]                sym_count;
   } sync_state_t;
 
   // Records

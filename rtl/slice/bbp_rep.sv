@@ -144,7 +144,7 @@ module bbp_rep
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [           19:0]            twelve_frac;
   /* verilator lint_on UNUSEDSIGNAL */
-  bundle_t                                  line          [LINE_DEPTH];
+  bundle_t                                  line           [LINE_DEPTH];
   logic        [ LINE_DEPTH-1:0]            line_valid;
   logic        [      TAP_W-1:0]            write_ptr;
 
@@ -447,28 +447,28 @@ module bbp_rep
   bbp_rep_fetch #(
       .SLICE_INDEX(SLICE_INDEX)
   ) u_fetch (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .load        (load),
-      .load_word   (load_state.chip[CHIP_W-1:5]),
-      .load_ovl    (load_state.ovl_index),
-      .load_set    (load_set),
-      .load_set_ovl(load_set_ovl),
-      .data_load   (data_load),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .load         (load),
+      .load_word    (load_state.chip[CHIP_W-1:5]),
+      .load_ovl     (load_state.ovl_index),
+      .load_set     (load_set),
+      .load_set_ovl (load_set_ovl),
+      .data_load    (data_load),
       .data_load_ovl(data_ovl_index),
-      .data_set_ovl(data_set_index),
-      .fetch_en    (fetch_en),
-      .word_shift  (word_shift),
-      .ovl_shift   (step & epoch_step),
-      .ovl_switch  (index_set),
-      .pilot_word  (pilot_word),
-      .data_word   (data_word),
-      .pilot_ovl   (pilot_ovl),
-      .data_ovl    (data_ovl),
-      .cur_ok      (cur_ok),
-      .all_ok      (all_ok),
-      .code        (code)
+      .data_set_ovl (data_set_index),
+      .fetch_en     (fetch_en),
+      .word_shift   (word_shift),
+      .ovl_shift    (step & epoch_step),
+      .ovl_switch   (index_set),
+      .pilot_word   (pilot_word),
+      .data_word    (data_word),
+      .pilot_ovl    (pilot_ovl),
+      .data_ovl     (data_ovl),
+      .cur_ok       (cur_ok),
+      .all_ok       (all_ok),
+      .code         (code)
   );
 
   // Form the replica bits of the current step

@@ -297,7 +297,7 @@ module bbp_rep_fetch
           next_ovl_valid[c][NEXT] = 1'b0;
         end
         next_ovl_idx[PILOT][NEXT] = ovl_after(ovl_idx[PILOT][NEXT], '0, ovl_last, ovl_off);
-        next_ovl_idx[DATA][NEXT] = ovl_after(ovl_idx[DATA][NEXT], data_first, data_end, data_off);
+        next_ovl_idx[DATA][NEXT]  = ovl_after(ovl_idx[DATA][NEXT], data_first, data_end, data_off);
       end
 
       // Switch to the prepared pair at the step that sets the index
@@ -343,7 +343,7 @@ module bbp_rep_fetch
         next_ovl_idx[DATA][CUR] = data_cur;
         next_ovl_idx[DATA][NEXT] = ovl_after(data_cur, data_first, data_end, data_off);
         next_ovl_valid[DATA] = '0;
-        set_idx[DATA][CUR] <= data_set;
+        set_idx[DATA][CUR]  <= data_set;
         set_idx[DATA][NEXT] <= ovl_after(data_set, data_first, data_end, data_off);
         next_set_valid[DATA] = '0;
         data_wait <= 1'b0;

@@ -71,9 +71,9 @@ module bbp_slice_context
   logic                           read_data_valid;
   logic        [      WORD_W-1:0] read_data_word;
   logic        [  CTX_WORD_W-1:0] read_data;
-  logic                           saved_ovl_set    [CH_PER_SLICE];
-  logic        [       OVL_W-1:0] saved_ovl_index  [CH_PER_SLICE];
-  logic        [       OVL_W-1:0] saved_data_ovl   [CH_PER_SLICE];
+  logic                           saved_ovl_set       [CH_PER_SLICE];
+  logic        [       OVL_W-1:0] saved_ovl_index     [CH_PER_SLICE];
+  logic        [       OVL_W-1:0] saved_data_ovl      [CH_PER_SLICE];
 
   // Context to save
   context_t                       ctx_out;

@@ -3,58 +3,58 @@
 module bbp_top
   import bbp_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 3,
+    parameter int unsigned NUM_BANDS  = 3,
     parameter int unsigned NUM_SLICES = 16,
-    parameter int unsigned FFT_PATHS = 2
+    parameter int unsigned FFT_PATHS  = 2
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                clk_sample,
-    input  logic                                rst_sample_n,
+    input logic clk,
+    input logic rst_n,
+    input logic clk_sample,
+    input logic rst_sample_n,
 
-    input  logic [NUM_BANDS-1:0][RF_W-1:0]      rf_i,
-    input  logic [NUM_BANDS-1:0][RF_W-1:0]      rf_q,
+    input logic [NUM_BANDS-1:0][RF_W-1:0] rf_i,
+    input logic [NUM_BANDS-1:0][RF_W-1:0] rf_q,
 
-    input  logic [REG_ADDR_W-1:0]               s_axil_awaddr,
-    input  logic [2:0]                          s_axil_awprot,
-    input  logic                                s_axil_awvalid,
-    output logic                                s_axil_awready,
-    input  logic [REG_DATA_W-1:0]               s_axil_wdata,
-    input  logic [3:0]                          s_axil_wstrb,
-    input  logic                                s_axil_wvalid,
-    output logic                                s_axil_wready,
-    output logic [1:0]                          s_axil_bresp,
-    output logic                                s_axil_bvalid,
-    input  logic                                s_axil_bready,
-    input  logic [REG_ADDR_W-1:0]               s_axil_araddr,
-    input  logic [2:0]                          s_axil_arprot,
-    input  logic                                s_axil_arvalid,
-    output logic                                s_axil_arready,
-    output logic [REG_DATA_W-1:0]               s_axil_rdata,
-    output logic [1:0]                          s_axil_rresp,
-    output logic                                s_axil_rvalid,
-    input  logic                                s_axil_rready,
+    input  logic [REG_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [           2:0] s_axil_awprot,
+    input  logic                  s_axil_awvalid,
+    output logic                  s_axil_awready,
+    input  logic [REG_DATA_W-1:0] s_axil_wdata,
+    input  logic [           3:0] s_axil_wstrb,
+    input  logic                  s_axil_wvalid,
+    output logic                  s_axil_wready,
+    output logic [           1:0] s_axil_bresp,
+    output logic                  s_axil_bvalid,
+    input  logic                  s_axil_bready,
+    input  logic [REG_ADDR_W-1:0] s_axil_araddr,
+    input  logic [           2:0] s_axil_arprot,
+    input  logic                  s_axil_arvalid,
+    output logic                  s_axil_arready,
+    output logic [REG_DATA_W-1:0] s_axil_rdata,
+    output logic [           1:0] s_axil_rresp,
+    output logic                  s_axil_rvalid,
+    input  logic                  s_axil_rready,
 
-    output logic [AXI_ADDR_W-1:0]               m_axi_awaddr,
-    output logic [7:0]                          m_axi_awlen,
-    output logic [2:0]                          m_axi_awsize,
-    output logic [1:0]                          m_axi_awburst,
-    output logic [3:0]                          m_axi_awcache,
-    output logic [2:0]                          m_axi_awprot,
-    output logic                                m_axi_awvalid,
-    input  logic                                m_axi_awready,
-    output logic [AXI_DATA_W-1:0]               m_axi_wdata,
-    output logic [AXI_STRB_W-1:0]               m_axi_wstrb,
-    output logic                                m_axi_wlast,
-    output logic                                m_axi_wvalid,
-    input  logic                                m_axi_wready,
-    input  logic [1:0]                          m_axi_bresp,
-    input  logic                                m_axi_bvalid,
-    output logic                                m_axi_bready,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
 
-    output logic                                irq,
-    output logic                                pps_out,
-    input  logic                                time_mark_in
+    output logic irq,
+    output logic pps_out,
+    input  logic time_mark_in
 );
 
   localparam int unsigned NUM_REQ = NUM_SLICES + 1;
@@ -287,8 +287,8 @@ module bbp_top
   );
 
   // Record and DMA causes are raised inside the host
-  assign irq_event[IRQ_RECORDS] = 1'b0;
+  assign irq_event[IRQ_RECORDS]   = 1'b0;
   assign irq_event[IRQ_DMA_ERROR] = 1'b0;
-  assign irq_event[IRQ_DMA_DROP] = 1'b0;
+  assign irq_event[IRQ_DMA_DROP]  = 1'b0;
 
 endmodule

@@ -358,8 +358,7 @@ module tb_loop;
   // Reference record
   function automatic record_t model_record(input dump_t d, input logic [7:0] flags,
                                            input int entry_seq = 0, input int cmd_op = 0,
-                                           input int cmd_result = 0,
-                                           input corr_sum_t cboc = '0);
+                                           input int cmd_result = 0, input corr_sum_t cboc = '0);
     record_t rec;
     rec[REC_W-1:0] = {d.boundary_time, d.epoch, flags, 8'(d.channel), 8'(REC_BEATS), 8'd1};
     for (int n = 1; n <= 4; n++) begin
@@ -388,9 +387,9 @@ module tb_loop;
     corr_sum_t c;
     longint total;
     total = longint'(p.i) * longint'(prof.cboc_v) + longint'(b.i) * longint'(prof.cboc_w);
-    c.i = ACC_W'(total >>> 15);
+    c.i   = ACC_W'(total >>> 15);
     total = longint'(p.q) * longint'(prof.cboc_v) + longint'(b.q) * longint'(prof.cboc_w);
-    c.q = ACC_W'(total >>> 15);
+    c.q   = ACC_W'(total >>> 15);
     return c;
   endfunction
 
@@ -421,7 +420,7 @@ module tb_loop;
     prof = profiles[mch[ch].profile];
     had_prev = mch[ch].have_prev;
     model_cordic(d.sums[CORR_P].i, d.sums[CORR_P].q, mag_pilot, phi_pilot);
-    cboc = '0;
+    cboc  = '0;
     mag_c = 0;
     phi_c = 0;
     if (prof.prompt_pll || prof.prompt_cn0) begin
@@ -457,8 +456,8 @@ module tb_loop;
     index_set = 1'b0;
     index = 0;
     if (mch[ch].pending_op == OP_SECONDARY) begin
-      periods = (mch[ch].pending_periods == 0) ? 1 : mch[ch].pending_periods;
-      landing = (longint'(d.epoch) + longint'(periods)) & 64'hFFFF_FFFF;
+      periods  = (mch[ch].pending_periods == 0) ? 1 : mch[ch].pending_periods;
+      landing  = (longint'(d.epoch) + longint'(periods)) & 64'hFFFF_FFFF;
       distance = (mch[ch].pending_epoch - landing) & 64'hFFFF_FFFF;
       if ((mch[ch].pending_len == 0) || (mch[ch].pending_ovl >= mch[ch].pending_len) ||
           (distance >= 64'd65536)) begin
@@ -486,7 +485,7 @@ module tb_loop;
     end else begin
       entry.kind = SH_UPDATE;
       model_aid(mch[ch].band, mch[ch].div, fcw, dll, entry);
-      entry.ovl_set = index_set;
+      entry.ovl_set   = index_set;
       entry.ovl_index = OVL_W'(index);
     end
     if (!late) begin
@@ -509,9 +508,14 @@ module tb_loop;
     flags[4] = late;
     flags[5] = complete && !late;
     if (rec_en) begin
-      exp_record[ch].push_back(model_record(d, flags, late ? 0 : int'(entry.seq),
-                                            (complete && !late) ? op : 0,
-                                            (complete && !late) ? result : 0, cboc));
+      exp_record[ch].push_back(model_record(
+                               d,
+                               flags,
+                               late ? 0 : int'(entry.seq),
+                               (complete && !late) ? op : 0,
+                               (complete && !late) ? result : 0,
+                               cboc
+                               ));
     end
     model_lock(ch, mag_p, mag_n, ph, dph, had_prev, late, d.boundary_time, prof);
     return 1'b1;
@@ -574,8 +578,10 @@ module tb_loop;
   task automatic set_profile(input int p, input loop_profile_t prof);
     int unsigned base = int'(REG_LOOP_BASE) + 'h100 + 32 * p;
     profiles[p] = prof;
-    loop_write(base + 0, {prof.pll_a.coef, 3'd0, prof.pll_a.shift, 5'd0, prof.prompt_cn0,
-                          prof.prompt_pll, prof.arctan});
+    loop_write(
+        base + 0, {
+        prof.pll_a.coef, 3'd0, prof.pll_a.shift, 5'd0, prof.prompt_cn0, prof.prompt_pll, prof.arctan
+        });
     loop_write(base + 4, {11'd0, prof.pll_p.shift, prof.pll_p.coef});
     loop_write(base + 8, {11'd0, prof.pll_i.shift, prof.pll_i.coef});
     loop_write(base + 12, {11'd0, prof.fll.shift, prof.fll.coef});
@@ -673,10 +679,19 @@ module tb_loop;
     exp_epoch = valid ? mch[ch].served_epoch : 0;
     loop_read(page(ch, 'h144), status);
     loop_read(page(ch, 'h14C), epoch);
-    check((int'(status[31:24]) == exp_seq) && (status[22] == exp_by_update) &&
-          (longint'(epoch) == exp_epoch), $sformatf(
-          "%s: served seq %0d by update %0d epoch %0d, expected %0d %0d %0d", what, status[31:24],
-          status[22], epoch, exp_seq, exp_by_update, exp_epoch));
+    check(
+        (int'(status[31:24]) == exp_seq) && (status[22] == exp_by_update) &&
+          (longint'(epoch) == exp_epoch),
+        $sformatf(
+        "%s: served seq %0d by update %0d epoch %0d, expected %0d %0d %0d",
+        what,
+        status[31:24],
+        status[22],
+        epoch,
+        exp_seq,
+        exp_by_update,
+        exp_epoch
+        ));
   endtask
 
   // Issue a secondary-index command and note it in the model
@@ -904,9 +919,13 @@ module tb_loop;
             same = (record_beats[n] == expected[n*REC_W+:REC_W]);
           end
           check(same, $sformatf(
-                "record ch %0d: header %h tail %h, expected %h tail %h", ch, record_beats[0],
-                record_beats[record_beats.size()-1], expected[REC_W-1:0],
-                expected[(REC_BEATS-1)*REC_W+:REC_W]));
+                "record ch %0d: header %h tail %h, expected %h tail %h",
+                ch,
+                record_beats[0],
+                record_beats[record_beats.size()-1],
+                expected[REC_W-1:0],
+                expected[(REC_BEATS-1)*REC_W+:REC_W]
+                ));
         end
         record_beats.delete();
       end

@@ -562,9 +562,8 @@ module tb_loop_targets #(
     void'(bbp_model_analytic_run(model));
     prompt = bbp_model_analytic_real(model, int'(CORR_P), 0);
     if (use_cboc) begin
-      prompt = (real'(CBOC_V) * prompt +
-                real'(CBOC_W) * bbp_model_analytic_real(model, int'(CORR_B61), 0)) / 32768.0 /
-          CBOC_NOISE_GAIN;
+      prompt = (real'(CBOC_V) * prompt + real'(CBOC_W) *
+                bbp_model_analytic_real(model, int'(CORR_B61), 0)) / 32768.0 / CBOC_NOISE_GAIN;
     end
     cn0_prompt = (prompt / (SUM_SCALE * NOISE_RMS * 40920.0)) ** 2 * FS / 2.0;
     return prompt_dbhz + 45.0 - 10.0 * $log10(cn0_prompt);
@@ -587,8 +586,8 @@ module tb_loop_targets #(
     select_prompt(use_cboc);
     total_45 = total_for_prompt(45.0, use_cboc);
     total_27 = total_for_prompt(27.0, use_cboc);
-    $display("carrier: %s at 45 dB-Hz needs %.2f dB-Hz total, at 27 dB-Hz %.2f", name,
-             total_45, total_27);
+    $display("carrier: %s at 45 dB-Hz needs %.2f dB-Hz total, at 27 dB-Hz %.2f", name, total_45,
+             total_27);
     sc = '{
         cn0_total: total_45,
         mp_delay: 0.0,

@@ -1257,8 +1257,13 @@ module tb_slice;
           models[c].dump_data_ovl[0] == 11'(data_index) &&
           models[c].dumps[0].seq == plan[c].start_entry.seq + 8'd1 &&
           models[c].dumps[0].flags.overrun == overrun,
-        $sformatf("set channel %0d sets indices %0d and %0d at the boundary of sample %0d", c,
-                  index, data_index, boundary));
+        $sformatf(
+        "set channel %0d sets indices %0d and %0d at the boundary of sample %0d",
+        c,
+        index,
+        data_index,
+        boundary
+        ));
   endtask
 
   initial begin
@@ -1343,13 +1348,15 @@ module tb_slice;
         "channel 1 boundary falls inside the coasted blocks");
     check(models[3].dumps.size() > 2 && models[3].dumps[0].boundary_time == 64'(5 * 4092),
           "channel 3 first boundary is the first sample of a round");
-    check(models[3].dumps.size() > 2 && models[3].dumps[0].ovl_index == 11'd18 &&
+    check(
+        models[3].dumps.size() > 2 && models[3].dumps[0].ovl_index == 11'd18 &&
           models[3].dump_data_ovl[0] == 11'd8 && models[3].dumps[2].ovl_index == 11'd0 &&
           models[3].dump_data_ovl[2] == 11'd0,
-          "channel 3 starts its data index at 17 mod 10 and wraps it at 10");
-    check(models[4].dumps.size() > 1 && models[4].dumps[0].ovl_index == 11'd0 &&
+        "channel 3 starts its data index at 17 mod 10 and wraps it at 10");
+    check(
+        models[4].dumps.size() > 1 && models[4].dumps[0].ovl_index == 11'd0 &&
           models[4].dump_data_ovl[0] == 11'd5,
-          "channel 4 starts its data index at 30 mod 13 without a pilot overlay");
+        "channel 4 starts its data index at 30 mod 13 without a pilot overlay");
     check(models[4].dumps.size() > 1 && models[4].dumps[0].boundary_time == 64'(5 * 4092 - 1),
           "channel 4 first boundary is the last sample of a round");
     check(
