@@ -35,7 +35,7 @@ export OBJCACHE = ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint elab test test-model test-units test-top test-top-long test-long cn0-track mutants coverage formal synth pnr gate clean FORCE
+.PHONY: all lint elab test test-model test-units test-top test-top-long test-units-long test-long cn0-track mutants coverage formal synth pnr gate clean FORCE
 
 all: lint elab test
 
@@ -100,7 +100,10 @@ $(BUILD)/top/top_$(1)/logs/%.exit: $(BUILD)/top/top_$(1)/obj/bbp_tb FORCE
 endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_case_rule,$(b))))
 
-test-long: test-top-long
+test-long: test-top-long test-units-long
+
+# Run the long unit testbenches beside the long top-level cases
+test-units-long:
 	@JOBS=$(JOBS) UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
 
 # Run the top-level cases marked "suite long", which take too long for CI, the three builds side
