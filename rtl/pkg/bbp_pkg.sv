@@ -58,7 +58,7 @@ package bbp_pkg;
   localparam logic [RING_MARK_W-1:0] RING_MARK_NONE = 3'd0;
   localparam logic [RING_MARK_W-1:0] RING_MARK_MANY = 3'd7;
 
-  // Mark 1 to 6 names the one break of the word as sample mark - 1.
+  // A mark from 1 to 6 places the one break of the word at sample mark - 1.
   typedef struct packed {
     logic [RING_MARK_W-1:0]              mark;
     sample_t [RING_SAMPLES_PER_WORD-1:0] samples;
@@ -282,6 +282,7 @@ package bbp_pkg;
   localparam int unsigned SYM_SUM_W = 7;
   localparam int unsigned SYM_SCORE_W = 11;
 
+  // Loop profiles
   typedef struct packed {
     logic signed [LOOP_COEF_W-1:0] coef;
     logic [LOOP_SHIFT_W-1:0]       shift;
@@ -305,7 +306,7 @@ package bbp_pkg;
     logic [LOOP_PHASE_W-1:0]       slip_threshold;
   } loop_profile_t;
 
-  // Loop engine steps, shared by the sequencer and its datapath units
+  // Loop engine steps and jobs
   typedef enum logic [5:0] {
     E_IDLE,
     E_ARG,
@@ -378,6 +379,7 @@ package bbp_pkg;
     logic [LOOP_PROFILE_W-1:0] profile;
   } loop_args_t;
 
+  // Lock results
   typedef struct packed {
     logic [CN0_W-1:0]         cn0;
     logic signed [PLI_W-1:0]  pli;
@@ -394,6 +396,7 @@ package bbp_pkg;
   // Cycles from a lock query's first req to its ack
   localparam int unsigned LOCK_QUERY_LATENCY = 4;
 
+  // Synchronization settings and state
   typedef struct packed {
     logic [SYM_MAX_LEN-1:0]   pattern;
     logic                     bit_source;
