@@ -1,4 +1,4 @@
-// Code store fetch port, one requester per slice plus acquisition
+// Code store fetch port
 
 interface bbp_code_if #(
     parameter int unsigned NUM_REQ = 17

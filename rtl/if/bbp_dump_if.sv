@@ -1,4 +1,4 @@
-// Integration dumps from the slices to the loop engine
+// Slice dumps to the loop engine
 
 interface bbp_dump_if #(
     parameter int unsigned NUM_SLICES = 16

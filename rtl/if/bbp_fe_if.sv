@@ -1,4 +1,4 @@
-// Requantized front-end output, one sample per band per strobe
+// Requantized front-end samples
 
 interface bbp_fe_if #(
     parameter int unsigned NUM_BANDS = 3

@@ -1,4 +1,4 @@
-// Measurement latch broadcast and per-slice snapshots
+// Measurement latch and snapshots
 
 interface bbp_latch_if #(
     parameter int unsigned NUM_SLICES = 16

@@ -3,7 +3,7 @@
 interface bbp_lock_if;
   import bbp_pkg::*;
 
-  // one update or clear per handshake
+  // Update or clear handshake
   logic                           valid;
   logic                           ready;
   logic                           clear;
@@ -19,20 +19,20 @@ interface bbp_lock_if;
   logic        [  LOOP_MAG_W-1:0] mag_noise;
   logic                           late;
 
-  // dump counters and prompt signs for bit and symbol synchronization
+  // Synchronization inputs
   logic        [     EPOCH_W-1:0] epoch;
   logic        [       OVL_W-1:0] ovl_index;
   logic                           sign_p;
   logic                           sign_dp;
 
-  // lock settings of the channel's loop profile
+  // Profile lock settings
   logic        [             3:0] avg_shift;
   logic signed [       CN0_W-1:0] cn0_offset;
   logic        [       CN0_W-1:0] cn0_threshold;
   logic        [       PLI_W-1:0] pli_threshold;
   logic        [LOOP_PHASE_W-1:0] slip_threshold;
 
-  // every dump whose boundary lies in a block up to done_block has been passed on
+  // Every dump with its boundary in a block up to done_block has been passed on.
   logic                           done_valid;
   logic        [ BLOCK_NUM_W-1:0] done_block;
 

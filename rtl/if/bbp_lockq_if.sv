@@ -1,4 +1,4 @@
-// Lock state query from the measurement unit to the lock engine
+// Lock state query
 
 interface bbp_lockq_if;
   import bbp_pkg::*;
@@ -9,7 +9,7 @@ interface bbp_lockq_if;
   logic                          ack;
   lock_state_t                   state;
 
-  // every dump whose boundary lies in a block up to done_block is processed
+  // Every dump with its boundary in a block up to done_block has been processed.
   logic                          done_valid;
   logic        [BLOCK_NUM_W-1:0] done_block;
 

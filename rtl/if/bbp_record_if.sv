@@ -1,4 +1,4 @@
-// Record producers to the record FIFO, whole records of 128-bit beats
+// Record stream to the host
 
 interface bbp_record_if #(
     parameter int unsigned NUM_PROD = 3

@@ -1,20 +1,20 @@
-// Ring replay: block control from the scheduler, sample stream to every slice
+// Ring replay port
 
 interface bbp_replay_if #(
     parameter int unsigned NUM_BANDS = 3
 );
   import bbp_pkg::*;
 
-  // scheduler to ring
+  // Scheduler to ring
   logic                      start;
   logic    [BLOCK_NUM_W-1:0] block;
 
-  // ring to scheduler
+  // Ring to scheduler
   logic    [BLOCK_NUM_W-1:0] blocks_complete;
   logic    [BLOCK_NUM_W-1:0] writer_block;
   logic                      busy;
 
-  // ring to slices, one sample per cycle, all bands in lockstep
+  // Ring to slices
   logic                      valid;
   logic    [BLOCK_POS_W-1:0] pos;
   sample_t [  NUM_BANDS-1:0] sample;

@@ -5,7 +5,7 @@ interface bbp_round_if #(
 );
   import bbp_pkg::*;
 
-  // scheduler to slices
+  // Scheduler to slices
   logic                           restore;
   logic         [    ROUND_W-1:0] round;
   logic         [BLOCK_NUM_W-1:0] block;
@@ -18,7 +18,7 @@ interface bbp_round_if #(
   shadow_t      [ NUM_SLICES-1:0] shadow;
   logic                           run;
 
-  // slices to scheduler
+  // Slices to scheduler
   logic         [ NUM_SLICES-1:0] ready;
   logic         [ NUM_SLICES-1:0] saved;
 

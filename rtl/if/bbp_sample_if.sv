@@ -1,4 +1,4 @@
-// Raw samples from the band FIFOs, one per band per pop
+// Raw band FIFO samples
 
 interface bbp_sample_if #(
     parameter int unsigned NUM_BANDS = 3

@@ -1,4 +1,4 @@
-// Configuration RAM access from the scheduler registers to its RAMs
+// Scheduler configuration RAM port
 
 interface bbp_sched_cfg_if #(
     parameter int unsigned NUM_SLICES = 16
@@ -7,7 +7,7 @@ interface bbp_sched_cfg_if #(
 
   localparam int unsigned CHAN_ADDR_W = $clog2(NUM_SLICES * CH_PER_SLICE);
 
-  // registers to RAMs
+  // Registers to RAMs
   logic                   issue;
   logic                   we;
   logic [CHAN_ADDR_W-1:0] channel;
