@@ -1,12 +1,5 @@
 // Asynchronous FIFO
 
-// A reset of either side resets both. Each side's own reset is passed to the other through a
-// reset synchronizer, so it reaches the other side's flops at their next edge, and the read side
-// also waits for the write side's release. Both pointers and both pointer synchronizers
-// therefore leave reset at zero, the write side first, and no pointer ever jumps.
-// A write reset clears the read pointer only at the next read edge, which can come after the
-// write side has left reset. The write side's copy of the read pointer is therefore held at zero
-// until the read side has left reset too.
 module bbp_afifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH_LOG2 = 3
@@ -67,6 +60,8 @@ module bbp_afifo #(
   logic flush;
 
   // Cross the resets
+  // A reset of either side resets both. The read side also waits for the release of the write
+  // side, so both pointers leave reset at zero, the write side first, and no pointer jumps.
   bbp_rst_sync u_read_reset_sync (
       .clk      (wclk),
       .rst_in_n (rrst_n),
@@ -84,6 +79,8 @@ module bbp_afifo #(
   assign read_active_n = rrst_n && write_reset_r_n;
 
   // Release the read pointer copy after the read side
+  // A write reset clears the read pointer only at the next read edge, which can come after the
+  // write side has left reset. The copy is held at zero until the read side is out of reset too.
   bbp_rst_sync u_read_active_sync (
       .clk      (wclk),
       .rst_in_n (read_active_n),

@@ -1,8 +1,5 @@
 // One-read one-write RAM
 
-// Both ports run on clk. Only the bits set in wmask are written, so a whole-word user ties it to
-// all ones. A read of the address being written in the same cycle returns the old contents
-// (read-first). rdata holds its value in cycles without re.
 module bbp_ram_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
@@ -28,6 +25,7 @@ module bbp_ram_1r1w #(
   end
 
   // Read port
+  // A read of the word being written returns the old contents, and rdata holds without re.
   always_ff @(posedge clk) begin
     if (re) begin
       rdata <= mem[raddr];

@@ -1,8 +1,5 @@
 // One-port RAM
 
-// Read-first: a write cycle also reads, and rdata then shows the old contents of the written
-// word. rdata holds its value in cycles without en. Arrays over 4,096 bits map to the ASAP7
-// fakeram macros in the layout flow, which have no write mask.
 module bbp_ram_sp #(
     parameter  int unsigned DEPTH  = 2048,
     parameter  int unsigned WIDTH  = 36,
@@ -16,9 +13,12 @@ module bbp_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
+  // Keep this RAM without a write mask, because arrays over 4,096 bits map to the ASAP7 fakeram
+  // macros in the layout flow, which have none.
   logic [WIDTH-1:0] mem[DEPTH];
 
   // Read and write
+  // A write cycle also reads, so rdata shows the old contents of the written word.
   always_ff @(posedge clk) begin
     if (en) begin
       rdata <= mem[addr];

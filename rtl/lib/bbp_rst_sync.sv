@@ -1,9 +1,5 @@
 // Reset synchronizer
 
-// Assertion is asynchronous and release is synchronous. The output therefore goes low without
-// a clock edge, so it is known from the first edge on even when the clock starts after the reset
-// (clk_sample comes from the RF chip), and its rising edge meets recovery time. Every flop that
-// the output drives uses it as a synchronous reset.
 module bbp_rst_sync #(
     parameter int unsigned STAGES = 2
 ) (
@@ -15,6 +11,9 @@ module bbp_rst_sync #(
   logic [STAGES-1:0] chain;
 
   // Shift in the release
+  // Assert asynchronously, so the output is known from the first edge even when the clock starts
+  // after the reset (clk_sample comes from the RF chip). Every flop it drives uses it as a
+  // synchronous reset.
   always_ff @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
       chain <= '0;
