@@ -233,6 +233,7 @@ module bbp_fe
   assign blank_hit = (blank_thresh != '0) && ((raw_mag_i >= (RF_W + 1)'(blank_thresh))
       || (raw_mag_q >= (RF_W + 1)'(blank_thresh)));
 
+  // Hold the blanking after a pulse
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_count <= '0;
@@ -401,6 +402,7 @@ module bbp_fe
     assign sign_state_i = state_sign(state_i);
     assign sign_state_q = state_sign(state_q);
 
+    // Merge the written zero bytes
     assign zero_written = {
       zero_wstrb[3] ? zero_wdata[31:24] : zero_im[15:8],
       zero_wstrb[2] ? zero_wdata[23:16] : zero_im[7:0],
@@ -459,6 +461,7 @@ module bbp_fe
       end
     end
 
+    // Select the multiplier operands
     always_comb begin
       case (phase)
         3'd0: begin
@@ -601,6 +604,7 @@ module bbp_fe
       WINDOW_W'(1) << WINDOW_LOG2_MAX : WINDOW_W'(1) << window_log2;
   assign window_end = (window_count + 1'b1) >= window_length;
 
+  // Count levels into the histogram
   always_comb begin
     for (int level = 0; level < LEVELS; level++) begin
       hist_next[level] = hist_acc[level] + COUNT_W'(stats_level_i == LEVEL_W'(level))

@@ -194,6 +194,7 @@ module bbp_frontend
     end
   end
 
+  // Cross the restart sample number
   // The number changes only at a restart, long before firmware reads it, so its bits are
   // synchronized one by one.
   bbp_sync #(
@@ -425,7 +426,7 @@ module bbp_frontend
     end
   end
 
-  // Read mux
+  // Select read data
   always_comb begin
     read_value = '0;
     if (band_hit) begin

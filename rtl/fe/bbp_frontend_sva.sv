@@ -24,6 +24,7 @@ module bbp_frontend_sva
 
   logic [NUM_BANDS-1:0] flags_match;
 
+  // Compare gap flags across bands
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_match
     assign flags_match[band] = head[band][FIFO_W-1-:2] == head[0][FIFO_W-1-:2];
   end
@@ -54,7 +55,7 @@ module bbp_frontend_sva
       && (!band_out_valid[0] || (band_out_mark == {NUM_BANDS{band_out_mark[0]}})))
   else $error("frontend: bands delivered out of step");
 
-  // Check the notch terms are ready before the next sample reaches each filter
+  // Check notch terms settle in time
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_notch
     a_notch0_ready :
     assert property (@(posedge clk) disable iff (!rst_n) pop |=> !notch_settling[band][0])
