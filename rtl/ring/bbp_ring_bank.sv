@@ -150,6 +150,7 @@ module bbp_ring_bank
     end
   end
 
+  // Report writer progress
   assign replay.writer_block = writer_block;
   assign replay.blocks_complete = writer_block;
 

@@ -39,7 +39,7 @@ module bbp_ring_sva
 
   assign accepted = start && !busy;
 
-  // Track the replayed block and the writer's progress in its block
+  // Track replay and writer progress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       replay_block  <= '0;
@@ -65,7 +65,7 @@ module bbp_ring_sva
   assert property (@(posedge clk) disable iff (!rst_n) word_done |-> !write_pending || ram_write)
   else $error("ring: finished word overwrote a pending one");
 
-  // Check that every band read back the same break mark
+  // Compare break marks across bands
   always_comb begin
     marks_agree = 1'b1;
     for (int band = 1; band < NUM_BANDS; band++) begin
