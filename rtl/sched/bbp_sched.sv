@@ -19,7 +19,7 @@ module bbp_sched
   localparam int unsigned NUM_CHANNELS = NUM_SLICES * CH_PER_SLICE;
   localparam int unsigned CHAN_ADDR_W = $clog2(NUM_CHANNELS);
 
-  // The snapshot reads one slice per cycle and decides in its last cycle
+  // The snapshot reads one slice per cycle and decides in its last cycle.
   localparam int unsigned SNAP_CYCLES = NUM_SLICES + 2;
   localparam int unsigned SNAP_STEP_W = $clog2(SNAP_CYCLES);
   localparam logic [SNAP_STEP_W-1:0] SNAP_LAST = SNAP_STEP_W'(SNAP_CYCLES - 1);
@@ -109,12 +109,17 @@ module bbp_sched
     end
   end
 
-  // Check the slot again as the restore ends. A restore can last long enough for the writer to
-  // enter the slot and overwrite its first words before the replay reads them.
+  // Decide in the last snapshot cycle
   assign decide = (state == ST_SNAP) && (snap_step == SNAP_LAST);
+
+  // Check the slot again as the restore ends
+  // A restore can last long enough for the writer to enter the slot and overwrite its first
+  // words before the replay reads them.
   assign restore_done = (state == ST_RESTORE) && (&(ready_seen | round.ready));
   assign late_coast = restore_done && !coast_round && slot_overwritten;
   assign overrun_event = (decide && slot_overwritten) || late_coast;
+
+  // Detect the end of a round
   assign last_round = (round_index == ROUND_W'(ROUNDS - 1));
   assign round_done = (state == ST_WAIT) && (&(saved_seen | round.saved)) &&
       (coast_round || last_seen || (replay.valid && replay.last));

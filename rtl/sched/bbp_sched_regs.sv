@@ -218,7 +218,7 @@ module bbp_sched_regs
     end
   end
 
-  // Read a region or channel page register
+  // Pack a profile register word
   function automatic logic [REG_DATA_W-1:0] read_profile(input rep_profile_t profile,
                                                          input logic [1:0] word);
     logic [REG_DATA_W-1:0] value;
@@ -249,6 +249,7 @@ module bbp_sched_regs
     return value;
   endfunction
 
+  // Widen channel state
   assign running_all = MAX_CHANNELS'(running);
   assign start_wait_all = MAX_CHANNELS'(start_wait);
   assign stop_wait_all = MAX_CHANNELS'(stop_wait);
@@ -334,7 +335,7 @@ module bbp_sched_regs
         end
       end
 
-      // Serve configuration RAM accesses outside the snapshot
+      // Serve configuration RAM accesses
       if (cfg.issue) begin
         cfg_pending <= 1'b0;
         if (cfg.we) begin
@@ -350,8 +351,8 @@ module bbp_sched_regs
         rdata_q <= cfg.read_data;
       end
 
-      // Read a channel's state one cycle after the request, from a registered channel number,
-      // so the request address does not load the four channel multiplexers
+      // Read the channel state a cycle after the request from a registered channel number, so
+      // the request address does not load the four channel multiplexers.
       if (state_read_q) begin
         state_read_q <= 1'b0;
         ack_q <= 1'b1;
@@ -366,6 +367,7 @@ module bbp_sched_regs
     end
   end
 
+  // Issue RAM accesses outside the snapshot
   assign cfg.issue  = cfg_pending && !snapshot;
 
   assign regs.ack   = ack_q;

@@ -7,10 +7,11 @@ module bbp_sched_store_sva (
     input logic cfg_we
 );
 
-  // Host accesses leave the configuration RAM to the snapshot
+  // Check host accesses avoid the snapshot
   a_cfg_outside_snapshot :
   assert property (@(posedge clk) snap_read |-> !cfg_issue);
 
+  // Cover host reads and writes
   c_cfg_read :
   cover property (@(posedge clk) cfg_issue && !cfg_we);
   c_cfg_write :

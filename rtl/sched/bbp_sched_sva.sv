@@ -45,6 +45,7 @@ module bbp_sched_sva
     writer_block_q2 <= writer_block_q1;
   end
 
+  // Measure block distances
   assign writer_lead = writer_block_q2 - replay_block;
   assign complete_lead = blocks_complete - replay_block;
   assign block_step = block - last_block;
@@ -71,14 +72,14 @@ module bbp_sched_sva
     end
   end
 
-  // Rounds in order
+  // Check round order
   a_round_order :
   assert property (@(posedge clk) disable iff (!rst_n) restore && !$past(
       restore
   ) && seen_round |-> round_index == ROUND_W'(last_round + 1'b1) && (
       (round_index != '0) ? (block_step == '0) : (block_step != '0 && !block_step[BLOCK_NUM_W-1])));
 
-  // Controls stable through the restore
+  // Check controls hold through the restore
   a_restore_stable :
   assert property (@(posedge clk) disable iff (!rst_n) restore && $past(
       restore
@@ -96,11 +97,11 @@ module bbp_sched_sva
       coast
   ));
 
-  // Run only after every slice is ready
+  // Check run follows the restore
   a_run_after_ready :
   assert property (@(posedge clk) disable iff (!rst_n) restore |=> restore || run);
 
-  // Start and stop only with the right activity, and coast on every slice or none
+  // Check start, stop and coast
   a_start_active :
   assert property (@(posedge clk) disable iff (!rst_n) restore |-> (start & ~active) == '0);
   a_stop_inactive :
@@ -109,7 +110,7 @@ module bbp_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (restore || run) |-> (coast == '0) || (&coast));
 
-  // Replay only a complete block whose slot the writer had not entered two cycles earlier
+  // Check replay requests
   a_replay_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     replay_start |-> !writer_lead[BLOCK_NUM_W-1] && writer_lead < BLOCK_NUM_W'(RING_BLOCKS));
@@ -123,22 +124,23 @@ module bbp_sched_sva
   a_coast_without_replay :
   assert property (@(posedge clk) disable iff (!rst_n) run && !replay_start |-> &coast);
 
-  // Every round ends
+  // Check every round ends
   a_round_ends :
   assert property (@(posedge clk) disable iff (!rst_n) round_age < 16'(ROUND_LIMIT));
 
-  // One idle cycle after round 7 when the next block is complete
+  // Check one idle cycle between blocks
   a_idle_after_block :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       round_done && round_index == ROUND_W'(ROUNDS - 1)
   ) && enable && block_ready |=> in_round);
 
-  // Shadow writes held off only during the snapshot
+  // Check shadow hold-off
   a_shadow_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !shadow_ready && $past(
       rst_n
   ) |-> in_round && !restore);
 
+  // Cover coasting, starts and hold-off
   c_coast :
   cover property (@(posedge clk) disable iff (!rst_n) run && coast != '0);
   c_start :
