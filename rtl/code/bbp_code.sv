@@ -106,6 +106,7 @@ module bbp_code
     alive <= rst_n;
   end
 
+  // Pick the first requesting port
   always_comb begin
     grant_port = '0;
     for (int p = PORTS - 1; p >= 0; p--) begin
@@ -115,6 +116,7 @@ module bbp_code
     end
   end
 
+  // Decode the grant
   always_comb begin
     port_gnt = '0;
     port_gnt[grant_port] = grant_any;
@@ -122,6 +124,7 @@ module bbp_code
 
   assign fetch.gnt = port_gnt[NUM_REQ-1:0];
 
+  // Advance the round-robin pointer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_port <= '0;
@@ -148,7 +151,8 @@ module bbp_code
     access_wdata <= host_wdata;
   end
 
-  // Pack the used words of every slot: slot * 704 + word
+  // Pack the used words of every slot (slot * 704 + word)
+  // The three shifts add up to 704 and must change with CODE_USED_WORDS.
   assign store_addr = (STORE_ADDR_W'(access_addr[CODE_ADDR_W-1:SLOT_WORD_W]) << 9) +
       (STORE_ADDR_W'(access_addr[CODE_ADDR_W-1:SLOT_WORD_W]) << 7) +
       (STORE_ADDR_W'(access_addr[CODE_ADDR_W-1:SLOT_WORD_W]) << 6) +
@@ -156,6 +160,7 @@ module bbp_code
   assign access_bank = store_addr[STORE_ADDR_W-1:ROW_W];
   assign access_bad = !slot_word_valid(access_addr);
 
+  // Access the selected bank
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic select;
 

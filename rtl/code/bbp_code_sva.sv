@@ -35,32 +35,33 @@ module bbp_code_sva
     end
   end
 
-  // One grant per cycle, only to a requester
+  // Check one grant to a requester
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_gnt));
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (port_gnt & ~port_req) == '0);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    // Grant within the bound
+    // Check the grant wait bound
     a_wait_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_req[p] |-> waited[p] < 8'(WAIT_BOUND));
   end
 
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_requester
-    // Requests held until granted
+    // Check requests hold until granted
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n) req[r] && !gnt[r] |=> req[r] && $stable(
         addr[r]
     ));
 
-    // Data exactly CODE_RD_LAT cycles after the grant
+    // Check the read latency
     a_rvalid_after_gnt :
     assert property (@(posedge clk) disable iff (!rst_n) gnt[r] |-> ##CODE_RD_LAT rvalid[r]);
     a_rvalid_only_after_gnt :
     assert property (@(posedge clk) disable iff (!rst_n) rvalid[r] |-> $past(gnt[r], CODE_RD_LAT));
 
+    // Cover a waiting requester
     c_wait :
     cover property (@(posedge clk) disable iff (!rst_n) req[r] && waited[r] > 8'd2);
   end
