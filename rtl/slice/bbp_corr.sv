@@ -1,4 +1,4 @@
-// Correlator slice
+// Channel correlator
 
 module bbp_corr
   import bbp_pkg::*;
@@ -93,6 +93,7 @@ module bbp_corr
   logic signed [      JUMP_W-1:0]                jump_term;
   logic                                          jump_carry;
 
+  // Quantize the carrier at the middle of each of 64 phase steps
   function automatic trig_t trig_table(input logic [5:0] index);
     unique case (index)
       6'd0: return '{6'sd31, 6'sd2};
@@ -163,7 +164,7 @@ module bbp_corr
     endcase
   endfunction
 
-  // Stage 0: carrier phase, table and update
+  // Look up the carrier phase
   assign fcw_used = in_apply ? apply_fcw : state.carr_fcw;
   assign frac_sum = {1'b0, state.carr_frac} + {1'b0, fcw_used};
 
@@ -192,7 +193,7 @@ module bbp_corr
     end
   end
 
-  // Stage 1: wipe-off and carrier cycle count
+  // Wipe off the carrier
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c2_valid <= 1'b0;
@@ -215,7 +216,7 @@ module bbp_corr
     end
   end
 
-  // Stage 2: products
+  // Multiply by the replicas
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c3_valid <= 1'b0;
@@ -297,6 +298,7 @@ module bbp_corr
         end
 
         // Jump the carrier over a coasted block
+        // The two shifts form fcw * 4092 and must change with BLOCK_SAMPLES.
         unique case (jump_phase)
           2'd0: begin
             if (coast_jump) begin

@@ -166,6 +166,7 @@ module bbp_rep
   logic        [   NUM_TAPS-1:0][TAP_W-1:0] tap_delay;
   bundle_t     [   NUM_TAPS-1:0]            tap_read;
 
+  // Count one code epoch
   function automatic code_state_t count_epoch(
       input code_state_t current, input logic [INT_PERIODS_W:0] periods_limit,
       input logic [OVL_W-1:0] ovl_end, input logic ovl_none);
@@ -303,10 +304,11 @@ module bbp_rep
       data_next = data_set_index;
     end
 
+    // Shift the window at the end of each word
     word_shift = step & chip_step & (chip_at_last | (state.chip[4:0] == 5'd31));
   end
 
-  // Update the NCO and the slot division
+  // Update the NCO and the divisions
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       div_active <= 1'b0;
@@ -441,6 +443,7 @@ module bbp_rep
   assign mod_trial = {mod_rem, mod_dividend[OVL_W-1]};
   assign mod_next = (mod_trial >= data_len) ? OVL_W'(mod_trial - data_len) : mod_trial[OVL_W-1:0];
 
+  // Report the window ready
   assign window_ready = all_ok && !div_active && !mod_active && !data_load && !load;
 
   // Keep the code word window
@@ -485,7 +488,7 @@ module bbp_rep
     bundle.apply = state.apply;
   end
 
-  // Stage 1: bundle of step m
+  // Register the step bundle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -542,7 +545,7 @@ module bbp_rep
     end
   end
 
-  // Stage 2: tap bundles
+  // Register the tap bundles
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
@@ -559,7 +562,7 @@ module bbp_rep
     s2_pos  <= s1_pos;
   end
 
-  // Stage 3: replica values
+  // Form the replica values
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;

@@ -118,6 +118,7 @@ module bbp_rep_fetch
   assign pilot_ovl  = need_ovl[PILOT] & ovl_bit[PILOT][CUR];
   assign data_ovl   = need_ovl[DATA] & ovl_bit[DATA][CUR];
 
+  // Check the window is filled
   always_comb begin
     cur_ok = 1'b1;
     all_ok = 1'b1;
@@ -336,7 +337,8 @@ module bbp_rep_fetch
         end
       end
 
-      // Place the data entries once their indices are known. No data fetch is in flight then.
+      // Place the data entries once their indices are known
+      // No data fetch is in flight then.
       if (data_load) begin
         data_cur = data_first + data_load_ovl;
         data_set = data_first + data_set_ovl;

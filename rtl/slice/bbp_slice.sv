@@ -165,6 +165,7 @@ module bbp_slice
     shadow <= round.shadow[SLICE_INDEX];
   end
 
+  // Select the channel and its band
   assign channel = CHAN_W'({SLICE_INDEX[SLICE_W-1:0], round_q});
   assign band_sample = (int'(cfg.band) < NUM_BANDS) ? replay.sample[cfg.band] : '0;
 
@@ -185,6 +186,7 @@ module bbp_slice
     stream_disc   <= replay.discontinuity;
   end
 
+  // Report ready and saved
   assign round.ready[SLICE_INDEX] = ready_q;
   assign round.saved[SLICE_INDEX] = saved_q;
 
@@ -226,6 +228,7 @@ module bbp_slice
         end
 
         // Find the block's first sample and the latch position
+        // The two shifts form block * 4092 and must change with BLOCK_SAMPLES.
         ST_CALC: begin
           calc_step <= calc_step + 1'b1;
           unique case (calc_step)
@@ -299,7 +302,7 @@ module bbp_slice
           end
         end
 
-        // Coast: jump the code and carrier NCOs by one block
+        // Jump the NCOs over a coasted block
         ST_JUMP: begin
           if (rep_jump_done) begin
             coast_boundary <= coast_boundary | rep_jump_boundary;
@@ -358,6 +361,7 @@ module bbp_slice
     end
   end
 
+  // Load both NCOs
   assign rep_load  = loading;
   assign corr_load = loading;
 
@@ -370,10 +374,12 @@ module bbp_slice
     end
   end
 
-  // Priming repeats the decisions of the round that saved the context, and a start applies nothing
+  // Repeat the decisions of the saving round while priming
+  // A start applies nothing.
   assign replay_mode = slice_state == ST_PRIME;
 
-  // The first sample's carrier word was settled when the context was saved
+  // Apply carrier words after the first sample
+  // The carrier word of the first sample was settled when the context was saved.
   assign carrier_apply = rep_apply && rep_pos != '0;
 
   // Drive the replica steps
@@ -385,6 +391,7 @@ module bbp_slice
   assign corr_jump = slice_state == ST_JUMP && rep_jump_done;
   assign corr_end = slice_state == ST_CLOSE && runs_q;
 
+  // Generate the replicas
   bbp_rep #(
       .SLICE_INDEX(SLICE_INDEX)
   ) u_rep (
@@ -432,6 +439,7 @@ module bbp_slice
       .code            (code)
   );
 
+  // Correlate
   bbp_corr u_corr (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -546,6 +554,7 @@ module bbp_slice
       .snap_ready      (latch.ready[SLICE_INDEX])
   );
 
+  // Drive the dump and latch ports
   assign dump.valid[SLICE_INDEX]  = dump_valid;
   assign dump.dump[SLICE_INDEX]   = dump_data;
   assign latch.valid[SLICE_INDEX] = snap_valid;

@@ -155,11 +155,13 @@ module bbp_slice_context
       load_code.ovl_index = shadow.ovl_index;
       load_corr = '0;
       load_corr.carr_fcw = shadow.carr_fcw;
+      // Seed the noise sequence from the channel number
       load_corr.lfsr = 32'h5EED_0000 + LFSR_W'(channel);
       load_corr.flags.start = 1'b1;
     end
   end
 
+  // Keep the channel generation
   always_ff @(posedge clk) begin
     if (load) begin
       gen_q <= start ? shadow.gen : ctx_in.gen;
@@ -214,7 +216,7 @@ module bbp_slice_context
     end
   end
 
-  // Access the context RAM one word per cycle, eight channels of sixteen words
+  // Access the context RAM one word per cycle
   assign ram_en = read || save;
   assign ram_we = save;
   assign ram_addr = {round, word};
@@ -263,8 +265,8 @@ module bbp_slice_context
 
   assign read_pending = read_issued || read_data_valid;
 
-  // Keep the overlay index of a window apply and the data index beside the RAM, whose words are
-  // full
+  // Keep the window overlay and data indices beside the RAM
+  // The context words have no room left for them.
   always_ff @(posedge clk) begin
     if (save && word == '0) begin
       saved_ovl_set[round]   <= window_apply && window_ovl_set;

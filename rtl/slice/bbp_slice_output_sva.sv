@@ -16,14 +16,14 @@ module bbp_slice_output_sva
     input snapshot_t snap_data
 );
 
-  // No dump or snapshot is dropped
+  // Check no dump or snapshot is dropped
   a_dump_kept :
   assert property (@(posedge clk) disable iff (!rst_n) dump_push |-> dump_accept);
 
   a_snapshot_kept :
   assert property (@(posedge clk) disable iff (!rst_n) snap_push |-> !snap_valid || snap_ready);
 
-  // Handshakes hold until taken
+  // Check handshakes hold until taken
   a_dump_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     dump_valid && !dump_ready |=> dump_valid && $stable(

@@ -82,7 +82,7 @@ module bbp_slice_sva
     end
   end
 
-  // Samples arrive in order and the last one closes the block
+  // Check sample order
   a_pos_order :
   assert property (@(posedge clk) disable iff (!rst_n) take_sample |-> pos == next_pos[BLOCK_POS_W-1:0]);
 
@@ -90,7 +90,7 @@ module bbp_slice_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     take_sample && last |-> pos == BLOCK_POS_W'(BLOCK_SAMPLES - 1));
 
-  // Every sample of a streamed round is integrated exactly once
+  // Check every sample is integrated once
   a_integrate_all :
   assert property (@(posedge clk) disable iff (!rst_n)
     saved && runs && streamed |-> integrated_count == (BLOCK_POS_W + 1)'(BLOCK_SAMPLES));
@@ -99,27 +99,27 @@ module bbp_slice_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     saved && (!runs || coast) |-> integrated_count == '0);
 
-  // One snapshot per round whose block holds the latch
+  // Check one snapshot per latched round
   a_snapshot_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     saved |-> snap_count == (latch_hit ? 2'd1 : 2'd0));
 
-  // Code words are never late
+  // Check code words are never late
   a_code_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !late);
 
-  // The held remainder carry matches the state at every step
+  // Check the held remainder carry
   a_rem_carry :
   assert property (@(posedge clk) disable iff (!rst_n) code_step |-> carry_held == carry_exact);
 
-  // Code requests hold until granted
+  // Check code requests hold until granted
   a_code_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     code_req && !code_gnt |=> code_req && $stable(
       code_addr
   ));
 
-  // Round control pulses
+  // Check the round control pulses
   a_saved_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) saved |=> !saved);
 
@@ -129,7 +129,7 @@ module bbp_slice_sva
   a_saved_after_run :
   assert property (@(posedge clk) disable iff (!rst_n) saved |-> in_round);
 
-  // The overlay window follows the index counters, and a set finds its pair fetched
+  // Check the overlay window follows the indices
   a_overlay_window_tracks :
   assert property (@(posedge clk) disable iff (!rst_n)
     window_live |-> window_pilot_ovl == index_now &&
@@ -140,6 +140,7 @@ module bbp_slice_sva
     index_step && index_set |-> set_pending &&
       (!overlay_used[0] || &set_pilot_valid) && (!overlay_used[1] || &set_data_valid));
 
+  // Cover index sets, rollovers and a coasted latch
   c_index_set_stream :
   cover property (@(posedge clk) disable iff (!rst_n) index_step && index_set && !priming);
 
