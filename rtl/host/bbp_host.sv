@@ -77,6 +77,8 @@ module bbp_host
   localparam int unsigned PTR_W = 10;
   localparam int unsigned BEATS_W = 5;
   localparam int unsigned TIMER_W = $clog2(REGBUS_TIMEOUT + 1);
+  // Acquisition (producer 2) waits for room, and the other producers drop a record that does
+  // not fit.
   localparam logic [NUM_PROD-1:0] WAIT_PROD = (NUM_PROD > 2) ? NUM_PROD'(3'b100) : '0;
 
   // Register bus numbering
@@ -310,6 +312,7 @@ module bbp_host
   assign rb_code.wstrb = access_wstrb;
   assign rb_acq.wstrb = access_wstrb;
 
+  // Collect the bus answers
   assign bus_ack = {
     HAS_ACQ ? rb_acq.ack : 1'b0,
     rb_code.ack,
@@ -338,6 +341,7 @@ module bbp_host
     rb_fe.rdata
   };
 
+  // Select the answering bus
   always_comb begin
     sel_ack   = 1'b0;
     sel_err   = 1'b0;
@@ -484,6 +488,7 @@ module bbp_host
     end
   end
 
+  // Decode own register writes
   assign local_write = (state_q == S_ACCESS) && access_write && !local_err &&
                        (target == T_GLOBAL || target == T_DMA);
   assign merged = (local_rdata & ~strb_mask) | (access_wdata & strb_mask);
@@ -564,6 +569,7 @@ module bbp_host
     end
   end
 
+  // Buffer records
   bbp_host_recfifo #(
       .NUM_PROD (NUM_PROD),
       .WAIT_PROD(WAIT_PROD)
@@ -585,6 +591,7 @@ module bbp_host
       .level        (fifo_level)
   );
 
+  // Write records to memory
   bbp_host_dma u_dma (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -130,6 +130,7 @@ module bbp_host_dma
   logic                          restart;
   logic         [   BEATS_W-1:0] head_length;
 
+  // Clamp the record length
   assign head_length = (head_data[15:8] == 8'd0) ? BEATS_W'(1) :
                        (head_data[15:8] > 8'd16) ? BEATS_W'(16) : head_data[BEATS_W-1+8:8];
 
@@ -146,6 +147,7 @@ module bbp_host_dma
     end
   end
 
+  // Decode the channel handshakes
   assign aw_free = !awvalid_q || m_axi_awready;
   assign aw_load = (state_q == F_BURST) && aw_free;
   assign aw_take = m_axi_awvalid && m_axi_awready;
@@ -153,6 +155,8 @@ module bbp_host_dma
 
   // Ignore a response while no burst waits for one, as after a core reset
   assign b_take  = m_axi_bvalid && m_axi_bready && (outstanding_q != '0);
+
+  // Restart after an error clear
   assign restart = error_clear && stopped;
 
   // Walk records, plan bursts and send beats
@@ -277,6 +281,7 @@ module bbp_host_dma
     end
   end
 
+  // Drive the address channel
   assign m_axi_awvalid = awvalid_q;
   assign m_axi_awaddr = awaddr_q;
   assign m_axi_awlen = awlen_q;
@@ -331,6 +336,7 @@ module bbp_host_dma
     end
   end
 
+  // Drive the write channel
   assign m_axi_wvalid = w_out_valid_q;
   assign m_axi_wdata  = w_out_data_q;
   assign m_axi_wstrb  = '1;
@@ -347,6 +353,7 @@ module bbp_host_dma
 
   assign m_axi_bready = bready_q;
 
+  // Pop beats sent or dropped
   assign head_pop = w_send || ((state_q == F_DROP) && head_valid);
 
   // Queue records until their responses are in
@@ -414,7 +421,7 @@ module bbp_host_dma
     end
   end
 
-  // Report
+  // Report status and releases
   assign publish = retire && !rq_head.drop;
   assign release_valid = retire;
   assign release_beats = rq_head.beats;

@@ -81,6 +81,7 @@ module bbp_host_port
   assign ar_held = ar_full_q || ar_take;
   assign write_held = aw_held && w_held;
 
+  // Select held or incoming fields
   assign write_addr = aw_full_q ? aw_addr_q : {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
   assign write_data = w_full_q ? w_data_q : s_axil_wdata;
   assign write_strb = w_full_q ? w_strb_q : s_axil_wstrb;
@@ -121,6 +122,7 @@ module bbp_host_port
     end
   end
 
+  // Capture request fields
   always_ff @(posedge clk) begin
     if (aw_take) begin
       aw_addr_q <= {s_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
@@ -153,6 +155,7 @@ module bbp_host_port
     end
   end
 
+  // Drive the access and ready outputs
   assign access_start = write_start || read_start;
   assign access_write = access_write_q;
   assign access_addr = access_addr_q;

@@ -59,12 +59,12 @@ module bbp_host_port_sva
   logic [           3:0] w_strb_expect;
   logic [REG_ADDR_W-1:0] ar_expect;
 
-  // Fairness books
+  // Fairness tracking
   logic                  write_went_last_q;
   logic                  writes_passed_q;
   logic                  reads_passed_q;
 
-  // Ready and valid outputs low from the first edge in reset
+  // Check ready and valid low in reset
   assert property (@(posedge clk) !rst_n |=> !s_axil_awready && !s_axil_wready && !s_axil_arready);
   assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid);
 
@@ -107,12 +107,12 @@ module bbp_host_port_sva
     end
   end
 
-  // Accept only into an empty holding register, so no request is lost
+  // Check requests enter only empty registers
   assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> !aw_mirror_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n) w_take |-> !w_mirror_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !ar_mirror_valid_q);
 
-  // Start every accepted request once, with the values it was accepted with
+  // Check each request starts once, unchanged
   assert property (@(posedge clk) disable iff (!rst_n)
                    write_start |-> port_free && write_waiting && !read_start);
   assert property (@(posedge clk) disable iff (!rst_n) read_start |-> port_free && read_waiting);
@@ -121,7 +121,7 @@ module bbp_host_port_sva
                    write_strb == w_strb_expect);
   assert property (@(posedge clk) disable iff (!rst_n) read_start |-> read_addr == ar_expect);
 
-  // Load the started request into the access registers
+  // Check the access registers load
   assert property (@(posedge clk) disable iff (!rst_n) access_start == (write_start || read_start));
   assert property (@(posedge clk) disable iff (!rst_n)
                    write_start |=> access_write && access_addr == $past(
@@ -143,7 +143,7 @@ module bbp_host_port_sva
       access_start
   ));
 
-  // Never leave a free port idle while a whole request waits
+  // Check a free port never idles
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_free && (write_waiting || read_waiting) |-> write_start || read_start);
 
@@ -170,7 +170,7 @@ module bbp_host_port_sva
     end
   end
 
-  // Alternate when both kinds wait, so each waits for at most one access of the other
+  // Check reads and writes alternate
   assert property (@(posedge clk) disable iff (!rst_n)
                    write_start && read_waiting |-> !write_went_last_q);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -180,7 +180,7 @@ module bbp_host_port_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    read_start && write_waiting |-> !reads_passed_q);
 
-  // Present each response on its own channel and hold it until taken
+  // Check the response channels
   assert property (@(posedge clk) disable iff (!rst_n)
                    s_axil_bvalid == (resp_valid && access_write) &&
                    s_axil_rvalid == (resp_valid && !access_write));

@@ -110,6 +110,7 @@ module bbp_host_recfifo
     end
   end
 
+  // Grant the picked producer
   always_comb begin
     rec_ready = '0;
     if (rst_n) begin
@@ -121,6 +122,7 @@ module bbp_host_recfifo
     end
   end
 
+  // Decode the beat taken
   assign header_take = rst_n && !busy_q && pick_valid;
   assign beat_take = rst_n && busy_q && rec_valid[grant_q];
   assign beat_data = header_take ? rec_data[pick] : rec_data[grant_q];
@@ -150,11 +152,13 @@ module bbp_host_recfifo
     end
   end
 
+  // Drop a record that does not fit
   assign drop_valid = header_take && !fits[pick];
   assign drop_type  = rec_data[pick][7:0];
 
-  // Move pointers and free count. Beats are freed only when the DMA releases a record after its
-  // responses, so a failed record can be written again.
+  // Move pointers and free count
+  // Beats are freed only when the DMA releases a record after its responses, so a failed record
+  // can be written again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_q   <= '0;
@@ -212,6 +216,7 @@ module bbp_host_recfifo
     );
   end
 
+  // Advance the read pointer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_q         <= '0;
@@ -259,6 +264,7 @@ module bbp_host_recfifo
     end
   end
 
+  // Present the head and level
   assign head_valid = (pf_count_q != '0);
   assign head_data  = pf_data_q[pf_rd_q];
   assign level      = write_q - release_q;

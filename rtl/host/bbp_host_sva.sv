@@ -106,10 +106,10 @@ module bbp_host_sva
     end
   end
 
-  // Ready and valid outputs low from the first edge in reset
+  // Check valid low in reset
   assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
-  // Take write responses whenever out of reset
+  // Check responses are always taken
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
 
   // Follow beats through the write data buffer
@@ -143,14 +143,14 @@ module bbp_host_sva
     end
   end
 
-  // Hold at most two beats, send each once and in order
+  // Check the write data buffer
   assert property (@(posedge clk) disable iff (!rst_n) beat_count_q <= 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n) w_send |-> beat_count_q < 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid == (beat_count_q != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
                    beat_take |-> {m_axi_wlast, m_axi_wdata} == beat_mirror_q[0]);
 
-  // Hold master requests until taken
+  // Check requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_awvalid && !m_axi_awready |=>
                    m_axi_awvalid && $stable(
@@ -170,25 +170,25 @@ module bbp_host_sva
       m_axi_wlast
   ));
 
-  // Keep bursts short and inside one 4 KB page
+  // Check burst length and page
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_awvalid |-> m_axi_awlen <= 8'd15 &&
                    (13'(m_axi_awaddr[11:0]) + ((13'(m_axi_awlen) + 13'd1) << 4)) <= 13'd4096);
 
-  // Serve one register bus request at a time
+  // Check one bus request at a time
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bus_req));
   assert property (@(posedge clk) disable iff (!rst_n) (|bus_req) |-> !bus_pending_q);
 
-  // Units acknowledge within the timeout
+  // Check units answer in time
   for (genvar b = 0; b < NUM_BUS; b++) begin : g_bus
     assert property (@(posedge clk) disable iff (!rst_n)
                      bus_req[b] |-> ##[1:REGBUS_TIMEOUT-1] bus_ack[b]);
   end
 
-  // Never overfill the record FIFO
+  // Check the record FIFO level
   assert property (@(posedge clk) disable iff (!rst_n) fifo_level <= 10'd512);
 
-  // Grant one producer and finish its record
+  // Check producer grants and lengths
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rec_ready));
   for (genvar p = 0; p < NUM_PROD; p++) begin : g_prod
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,14 +200,14 @@ module bbp_host_sva
                      rec_valid[p] && rec_ready[p] && in_record_q |->
                      (rec_last[p] == (beats_left_q == 9'd1)));
 
-    // A surface record is taken only while 448 beats stay free after it
+    // Check the surface reserve
     assert property (@(posedge clk) disable iff (!rst_n)
                      rec_valid[p] && rec_ready[p] && !in_record_q &&
                      (rec_data[p][7:0] == REC_ACQ_SURFACE) |->
                      (11'(fifo_level) + 11'(rec_data[p][15:8]) + 11'd448 <= 11'd512));
   end
 
-  // Record FIFO without room for a correlation record, and drops of each tracking type
+  // Cover a full FIFO and drops
   c_record_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) fifo_level > 10'd506);
 
@@ -220,7 +220,7 @@ module bbp_host_sva
   c_drop_meas_channel :
   cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_type == REC_MEAS_CHANNEL);
 
-  // Publish only after good responses
+  // Check publishing follows good responses
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> !error_seen_q);
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> okay_total_q > published_total_q);
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
