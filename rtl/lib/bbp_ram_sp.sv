@@ -18,7 +18,7 @@ module bbp_ram_sp #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   // Read and write
-  // A write cycle also reads, so rdata shows the old contents of the written word.
+  // A write cycle also reads and returns the old contents of the written word.
   always_ff @(posedge clk) begin
     if (en) begin
       rdata <= mem[addr];

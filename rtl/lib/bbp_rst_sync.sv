@@ -11,8 +11,8 @@ module bbp_rst_sync #(
   logic [STAGES-1:0] chain;
 
   // Shift in the release
-  // Assert asynchronously, so the output is known from the first edge even when the clock starts
-  // after the reset (clk_sample comes from the RF chip). Every flop it drives uses it as a
+  // Assert asynchronously to make the output known from the first edge, even when the clock
+  // starts after the reset (clk_sample comes from the RF chip). Every flop it drives uses it as a
   // synchronous reset.
   always_ff @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
