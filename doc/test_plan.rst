@@ -2,10 +2,10 @@ Bobr-BBP test plan
 ==================
 
 Bobr-BBP is verified against one transaction-level C model, called over DPI from the top-level
-testbench and from the unit testbenches. Every expected record, sum and loop state comes from
-that model, and acquisition surfaces are also compared with NumPy's FFT. This plan maps each
-feature, target, invariant and corner case of the requirements to the tests that exercise it and
-to the cover points that show the case was reached.
+testbench and from the unit testbenches. Every expected record, sum and loop state comes from that
+model, and acquisition surfaces are also compared with NumPy's FFT. Each feature, target,
+invariant and corner case of the requirements is listed below with the tests that exercise it and
+the cover points that show the case was reached.
 
 Running the tests
 -----------------
@@ -22,17 +22,24 @@ closing line of the form ``N passed, M failed``.
      - the model self-test, every unit testbench in ``dv/units`` and the top-level cases of suite
        ``ci`` on the builds one, small and large
    * - ``make test-long``
-     - the long unit runs and the top-level cases of suite ``long``
+     - the long unit testbenches, and beside them the top-level cases of suite ``long`` on the
+       three builds side by side
    * - ``make formal``
      - the SymbiYosys proofs in ``dv/formal``
    * - ``make coverage``
      - line, branch and user coverage, reported by ``dv/scripts/coverage_report.py --covers``
+       against 90% of lines and of branches
    * - ``make mutants``
      - the mutant table against each unit's own testbench
 
 A top-level case is a file in ``dv/tests/cases`` with its seed, build, suite (``ci`` unless stated)
-and duration. To run one case by hand, build the harness with ``dv/run_top.sh`` and name the case
-after the file list, for example ``dv/run_top.sh build/top rtl/bbp_one.f dv/tests/cases/smoke.case``.
+and duration. To run one case by hand, give ``dv/run_top.sh`` a build folder, the file list of the
+case's build and the case, for example
+``dv/run_top.sh build/top rtl/bbp_one.f dv/tests/cases/smoke.case``. The script builds the harness
+and then runs the case.
+
+In the tables below a top-level case is followed by its build and, for the long suite, by
+``long``. A test without a build is a unit testbench.
 
 Cover points
 ------------
@@ -91,7 +98,7 @@ Signals and replicas
      - ``sig_mixed`` (large), ``sig_l2`` (large, long)
      - ``cg_signal_start.cp_signal.l2_other``, ``cg_signal_record.cp_signal.l2_other``
    * - BOC(6,1)-only prompt correlator
-     - ``sig_l1c_tmboc``, ``sig_e1_cboc`` (small), ``tb_slice``
+     - ``sig_l1c_tmboc`` and ``sig_e1_cboc`` (small), ``tb_slice``
      - ``cg_signal_record.cp_b61_prompt.boc61_above_noise``
    * - Noise correlator
      - every tracking case, ``tb_slice``, ``tb_lock``
@@ -141,15 +148,15 @@ the loop engine's dump and shadow ports.
 
 * ``cmd_random`` aims the commands of each kind in turn at the channel's own restore, at the
   restore of round 0 and at no place. When the scheduler accepts a stop entry, the case at once
-  writes a profile switch or a secondary-index command to that channel, which is rejected because
-  the channel is stopped, before the restore that delivers the stop.
+  writes a profile switch or a secondary-index command to that channel, before the restore that
+  delivers the stop. The command is rejected because the channel is stopped.
 * ``cmd_coast`` starts one L5 satellite on round 0 of every slice, so that their dumps arrive
   within a few cycles, and runs the sample clock 12.4% fast. It aims a secondary-index command at
   three dumps that arrive within 100 cycles. Once rounds coast, after about 6 ms, it aims one
   command of each kind at a coasted round of its own and then returns the clock to nominal. Every
   record and command status is compared with the model.
 
-A command is never aimed at a channel of the coasting round itself, because the round monitor
+A command is not aimed at a channel of the coasting round itself, because the round monitor
 takes a coast in the round's run cycle, after the write, and the model must know every coast of a
 channel before it is told of that channel's command. While rounds coast, ``cmd_coast`` also holds
 back the record checks and the update reports, which it passes to the model in order once the
@@ -184,7 +191,8 @@ Scheduling, queues and the memory port
      - ``cg_dma.cp_event.aw_backpressure``, ``cg_dma.cp_event.w_backpressure``,
        ``cg_dma.cp_event.b_delayed``, ``cg_dma.cp_event.error_response``
    * - Every record type
-     - ``acq_search`` (large, long), ``track_one`` (one), ``acq_surface`` (large, long)
+     - ``acq_search_small`` (small), ``acq_search`` (large, long), ``track_one`` (one),
+       ``acq_surface`` (large, long)
      - ``cg_record.cp_type.*``
    * - Shadow entries held in a snapshot, fetch waits, configuration accesses
      - ``tb_sched``, ``tb_code``, every top-level case
@@ -197,8 +205,8 @@ Resets
 
 Each clock domain can be reset alone. The covergroup ``cg_reset`` is sampled when a reset is
 asserted while records are flowing, which means that a record was read within the last two
-blocks. Its bins are ``core_mid_traffic``, ``sample_mid_traffic`` and ``core_burst_open``, the last
-for a core reset with a DMA burst open. ``cg_first_access`` counts a register access offered within
+blocks. Its bins are ``core_mid_traffic`` and ``sample_mid_traffic``, and ``core_burst_open`` for
+a core reset with a DMA burst open. ``cg_first_access`` counts a register access offered within
 two cycles of the release of each domain.
 
 The tests are ``resets``, ``reset_core``, ``reset_sample`` and ``reset_both`` (small),
@@ -229,6 +237,34 @@ Tracking, lock and measurements
 ``cg_sync`` reads the lock flags of successive measurement channel records of a channel, so it is
 reached only in the long cases that measure while synchronization is gained or lost.
 
+Targets and invariants
+----------------------
+
+The targets are measured, not covered. Each test below fails when its target is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target or invariant
+     - Test
+   * - Scheduler overhead at most 11% of slice cycles
+     - ``capacity`` (large)
+   * - Carrier phase within 10% of formula (13) at 45 dB-Hz, no slip at 27 dB-Hz
+     - ``long_loop_targets`` (long), and ``tb_loop_targets_quick`` within 25% over 3,000 epochs
+   * - DLL bias on CBOC with TM6(0.5) within 2 cm of the envelope
+     - ``long_loop_targets`` (long), and ``tb_loop_targets_quick`` at every third delay
+   * - E1 pilot search in at most 10 ms, 48 of 50 seeds at 40 dB-Hz
+     - ``tb_acq``, ``acq_search`` (large, long), ``long_acq`` (long)
+   * - Every active channel integrates every sample of its band exactly once
+     - every tracking case through the testbench's invariant checks (class ``invariants``),
+       ``tb_slice``
+   * - The accumulated delta range changes only by loop updates or with a slip flag
+     - every tracking case through the testbench's invariant checks
+   * - All channels latch on the same sample index
+     - ``review_latch_round`` (one), ``corner_rollover`` (small), ``tb_meas``
+
+``long_acq`` finds 47 of 50 seeds and is listed in ``dv/known_failures.txt``.
+
 Corner cases
 ------------
 
@@ -239,10 +275,10 @@ Corner cases
      - Tests
      - Cover points
    * - A code rollover on a secondary-code rollover and a dump
-     - ``corner_rollover`` (small), ``sig_l5``, ``tb_slice``
+     - ``corner_rollover`` and ``sig_l5`` (small), ``tb_slice``
      - ``c_rollover_secondary_dump``
    * - The same on the first sample of a block
-     - ``corner_rollover`` (small)
+     - ``corner_rollover`` (small) aims at it but does not reach the point
      - ``c_rollover_secondary_dump_block``
    * - Doppler crossing zero
      - ``corner_doppler_zero`` (small)
@@ -260,37 +296,13 @@ Corner cases
 The Doppler bin is sampled when the carrier word that a restore presents for a running channel
 changes the sign of its Doppler, read against the band's IF word.
 
-Targets and invariants
-----------------------
-
-The targets are measured, not covered. Each test below fails when its target is missed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target or invariant
-     - Test
-   * - Scheduler overhead at most 11% of slice cycles
-     - ``capacity`` (large)
-   * - Carrier phase within 10% of formula (13) at 45 dB-Hz, no slip at 27 dB-Hz
-     - ``long_loop_targets`` (long), ``tb_loop_targets_quick``
-   * - DLL bias on CBOC with TM6(0.5) within 2 cm of the envelope
-     - ``long_loop_targets`` (long)
-   * - E1 pilot search in at most 10 ms, 48 of 50 seeds at 40 dB-Hz
-     - ``tb_acq``, ``acq_search`` (large, long), ``long_acq`` (long)
-   * - Every active channel integrates every sample of its band exactly once
-     - every tracking case through ``tb_invariants``, ``tb_slice``
-   * - The accumulated delta range changes only by loop updates or with a slip flag
-     - every tracking case through ``tb_invariants``
-   * - All channels latch on the same sample index
-     - ``review_latch_round`` (one), ``corner_rollover`` (small), ``tb_meas``
-
 Points outside the CI suite
 ---------------------------
 
-Some points are reached only by cases of suite ``long``, and one by no top-level case. The report
-of the CI runs lists them as missed, and ``make coverage`` accepts each one only while it is listed
-with its reason in ``dv/coverage/known_misses.txt``. They stay in the list so that the gap shows.
+Some points are reached only by cases of suite ``long``, and some by no top-level case at all. The
+report of the CI runs lists them as missed, and ``make coverage`` accepts each one only while it is
+listed with its reason in ``dv/coverage/known_misses.txt``. They stay in the list so that the gap
+shows.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +313,18 @@ with its reason in ``dv/coverage/known_misses.txt``. They stay in the list so th
      - ``bit_sync`` and ``sym_sync``, the only cases that measure while synchronization is found
        and lost. The checker points ``c_bit_sync_found`` to ``c_sym_lock_lost`` are reached in CI by
        ``tb_lock``.
+   * - ``cg_record.cp_type.acq_surface``
+     - ``acq_surface`` only, because the CI cases search without the diagnostic mode
    * - ``cg_round.cp_event.coasted_block``
      - no top-level case, because it needs all eight rounds of one block coasted and below the
        sample rate limit only round 7 can coast. ``cmd_coast`` reaches
        ``cg_round.cp_event.coasted_round`` in CI, and ``c_coast`` is reached by ``tb_sched``.
+   * - ``cg_corr_flags.cp_flag.late_code``
+     - no case, because a late code word is a design error that cannot happen within the
+       specified fetch bound
+   * - ``cg_corr_flags.cp_flag.late_update``
+     - no top-level case, because no loop update can be late within the specified rates. The late
+       path is tested in ``tb_loop``.
+   * - ``c_rollover_secondary_dump_block``
+     - no CI case puts a code rollover, a secondary-code boundary and a dump on the first sample of
+       a block
