@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed before design work began. Concrete cases were worked through it and
-its budgets were recomputed, and every fault that could be shown is listed below with its fix. A
-second review of the architecture added cases S1 to S5. Cases S6 to S9 are design faults found
+The architecture was reviewed independently before design work began. Concrete cases were worked
+through it and its budgets were recomputed, and every fault that could be shown is listed below
+with its fix. A second review of the architecture added cases S1 to S5. Cases S6 to S9 are design faults found
 later by the top-level surface test, the band FIFO proof, the top-level reset cases and the
 gate-level run from unknown values.
 
