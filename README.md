@@ -1,12 +1,14 @@
 # Bobr-BBP
 
-Bobr-BBP is a multi-band GNSS acquisition and tracking engine in SystemVerilog. It takes 4-bit
+Bobr-BBP 1.0 is a multi-band GNSS acquisition and tracking engine in SystemVerilog. It takes 4-bit
 complex samples from up to three RF bands at 40.92 Msps, replays them through time-shared
 correlator slices at 368.28 MHz, closes the carrier and code loops in hardware, and writes
 correlation and measurement records to memory through an AXI4 master. Firmware programs it through
-an AXI4-Lite port. The interface specification is `doc/interface.rst`, `doc/design_review.rst`
-keeps the review of the architecture, and `doc/test_plan.rst` maps every requirement to its tests
-and cover points.
+an AXI4-Lite port.
+
+The ports, registers and records are specified in the Bobr-BBP interface specification. The design
+review lists the faults found in the architecture with their fixes and tests, and the Bobr-BBP test
+plan maps every requirement to its tests and cover points. All three are in `doc/`.
 
 ```
  rf_i/rf_q[band]                                      AXI4-Lite            AXI4 write
@@ -25,31 +27,34 @@ and cover points.
 
 ## Features
 
-- Three bands (L1/E1, L5/E5a, L2), 16 slices and 128 channels in the large build; two bands,
-  4 slices and 32 channels in the small build; one band and one slice for the first tests.
-- Per band: asynchronous FIFOs popped together on all bands, up to once every 8 core cycles, so a
-  sample clock up to 12.5% fast loses no sample; DC removal, pulse blanking, AGC power and
-  histogram statistics, two adaptive complex notch filters, requantization to 3 bits.
-- Sample rings of three 4,092-sample blocks per band with a break mark in every word, replayed in
-  eight rounds per block, with lossless context save and restore, registered per-round overrun
-  decisions and closed-form coasting. Scheduler shadow and configuration entries in RAM.
-- Per channel: 48-bit carrier NCO with a 32-bit cycle count, code NCO with exact code-carrier
-  aiding (q + r/D), BPSK, BOC(1,1), BOC(6,1), time-multiplexed (TMBOC, TM6(α)), CBOC and
-  half-chip-gated replicas, overlays with an index that firmware can set at a named epoch, and
-  eight complex correlators (very early, early, prompt, late, very late, data prompt, BOC(6,1)
-  prompt, noise).
+- Three builds. The large build has three bands (L1/E1, L5/E5a, L2), 16 slices and 128 channels,
+  and the small build two bands, 4 slices and 32 channels. The one-band build has one slice and
+  serves the first tests.
+- Asynchronous band FIFOs, popped together on all bands at most once every 8 core cycles, so a
+  sample clock up to 12.5% fast loses no sample. Each band has DC removal, pulse blanking, AGC
+  power and histogram statistics, two adaptive complex notch filters and requantization to 3 bits.
+- Sample rings of three 4,092-sample blocks per band with a break mark in every word. Each block
+  is replayed in eight rounds, with lossless context save and restore, an overrun decision
+  registered per round and closed-form coasting. The scheduler keeps its shadow and configuration
+  entries in RAM.
+- A 48-bit carrier NCO with a 32-bit cycle count per channel, and a code NCO with exact
+  code-carrier aiding (q + r/D). The replicas are BPSK, BOC(1,1), BOC(6,1), time-multiplexed
+  (TMBOC, TM6(α)), CBOC and half-chip-gated. Overlays have an index that firmware can set at a
+  named epoch. Each channel has eight complex correlators (very early, early, prompt, late, very
+  late, data prompt, BOC(6,1) prompt, noise).
 - A time-shared loop engine with a CORDIC, arctan, atan2 and coherent pilot discriminators, a
   CBOC-matched prompt selectable per loop profile, FLL-assisted second- and third-order carrier
-  filters, a carrier-aided DLL, generation-tagged commands that report the update serving them,
-  the secondary-index command, and a 32-entry dump queue with a registered grant. A lock engine
-  with C/N0, phase and code lock, slip flags, bit synchronization for 20 ms data bits and symbol
-  synchronization against overlays of up to 32 bits.
-- A 16,384-point radix-2^2 FFT acquisition engine with block floating point, one or two paths,
-  81 Doppler bins, noncoherent accumulation over five 4 ms blocks, a refined code phase and
-  Doppler in the result, and a diagnostic mode that writes every bin's surface through the DMA.
+  filters and a carrier-aided DLL. Its commands, the secondary-index command among them, are
+  tagged by generation and report the update that serves them. Dumps wait in a 32-entry queue with
+  a registered grant.
+- A lock engine with C/N0, phase and code lock, slip flags, bit synchronization for 20 ms data
+  bits and symbol synchronization against overlays of up to 32 bits.
+- A 16,384-point radix-2^2 FFT acquisition engine with block floating point and one or two paths.
+  It searches 81 Doppler bins with noncoherent accumulation over five 4 ms blocks and returns a
+  refined code phase and Doppler. A diagnostic mode writes every bin's surface through the DMA.
 - A 64-bit sample time base, a common measurement latch for every channel, PPS and time mark.
-- Whole-record DMA into a circular buffer, with tracking drops counted by type, a bounded share
-  for acquisition surfaces, and tracking never stalled.
+- Whole-record DMA into a circular buffer. Tracking is never stalled, its dropped records are
+  counted by type, and acquisition surfaces have a bounded share.
 
 ## Using it
 
@@ -58,29 +63,33 @@ and cover points.
 | `make lint` | Verilator `-Wall` and slang on the large, small and one-band builds, and a compile check of `include/bbp_regs.h` |
 | `make elab` | Yosys elaboration of every build, failing on latches, combinational loops and driver faults |
 | `make test` | the model's self-test, every unit testbench and the top-level cases of the CI suite on the one-band, small and large builds |
-| `make test-long` | the long unit runs (50 acquisition seeds, the 20,000-epoch loop targets) and the top-level cases marked `suite long` (`make test-top-long`) |
+| `make test-long` | the long top-level cases (`suite long`) of the three builds side by side, and beside them the long unit testbenches (50 acquisition seeds, the 20,000-epoch loop targets) |
 | `make cn0-track` | the C/N0 readings of the hand-off channel on the model alone, at the hand-off seed and ten others |
-| `make mutants` | the mutant table run against each unit's own testbench, after that testbench's own run |
+| `make mutants` | the mutant table, each mutant run against its unit's own testbench after that testbench's own run |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
 | `make coverage` | line and branch coverage of the unit testbenches and of the top level in the one-band CI cases, against 90% each, and every cover point of the test plan over every CI case on every build |
-| `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenSTA timing of the whole top at the slow corner (outside CI); with `SYNTH_REUSE=1` a unit whose elaborated RTL is unchanged keeps its netlist |
+| `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenSTA timing of the whole top at the slow corner (outside CI). With `SYNTH_REUSE=1`, a unit whose elaborated RTL is unchanged keeps its netlist. |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
-| `make gate` | the netlist from `make pnr` started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
+| `make gate` | the netlist from `make pnr` (or `NETLIST`) started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
 | `make layout UNIT=meas` | the OpenROAD flow on one unit of the large build to the final layout, timed at both corners (outside CI) |
 | `make layout-all` | the same for every unit in `LAYOUT_UNITS`, one at a time, smallest first |
 
-CI runs `.ci/run`, which installs the Debian packages it uses and then runs `make lint` and
-`make elab`, then `make formal test mutants coverage` in one make run. Verilator 5.052, slang,
-SymbiYosys and Yosys with `read_slang` are expected on the path. The register header for
-software is `include/bbp_regs.h`.
+CI runs `.ci/run`. Run as root, it installs the Debian packages it uses. It then runs `make lint`,
+`make elab` and `make formal test mutants coverage` in one make run. Verilator 5.052, slang,
+SymbiYosys and Yosys with `read_slang` must be on the path. The targets outside CI also need
+`FLOW_HOME` set to the `flow` folder of OpenROAD-flow-scripts. The register header for software is
+`include/bbp_regs.h`.
 
-Every build, testbench, top-level case, proof and mutant of one make run takes a slot from one
-pool of `JOBS` slots (`nproc` by default), Verilator's C++ compiles included. Each top-level
-harness is built once per run, with its cover points and, on the one-band build, line coverage
-of the top level alone (`dv/tb/bbp_tb_coverage.vlt`), because the unit testbenches measure the
-lines of every other RTL file. `make coverage` merges the data that the run's testbenches and
-cases wrote. Mutants reuse their testbench's C++ objects through ccache. You can run one
-top-level case by hand with `dv/run_top.sh build/top rtl/bbp_small.f sig_l5`.
+In one make run, every build, testbench, top-level case and mutant takes a slot from one pool of
+`JOBS` slots (`nproc` by default), Verilator's C++ compiles included. `make formal` runs its proofs
+one after another in one slot. `make test-long` is the exception. Each build's long cases and the
+long unit testbenches run with limits of their own taken from `JOBS`, so more than `JOBS`
+simulations can run at once. Each top-level harness is built once per run, with its cover points.
+Only the one-band build also measures line coverage, and only of the top level
+(`dv/tb/bbp_tb_coverage.vlt`), because the unit testbenches measure the lines of every other RTL
+file. `make coverage` merges the data that the run's testbenches and cases wrote. Mutants reuse
+their testbench's C++ objects through ccache. You can run one top-level case by hand with
+`dv/run_top.sh build/top rtl/bbp_small.f sig_l5`.
 
 The small build is too large to route in the 24 GB of the build machines, so `make layout` takes
 the large build through the flow one unit at a time. Each unit is cut from the elaborated large
@@ -107,10 +116,12 @@ nearest its unit's region.
 | `dv/model/` | the C reference model, called over DPI |
 | `dv/tb/`, `dv/tests/cases/` | the top-level testbench and its cases |
 | `dv/units/` | unit testbenches |
+| `dv/formal/` | the SymbiYosys proofs and their harnesses |
+| `dv/scripts/` | the runners of the unit testbenches, proofs, mutants and coverage |
 | `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) |
 | `dv/coverage/` | coverage exclusions and the cover points no CI run reaches yet, each with its reason |
 | `dv/gate/` | the gate-level runs of the small build's netlist |
-| `doc/` | the specification (`interface.rst`), the design review and the test plan |
+| `doc/` | the interface specification, the design review and the test plan |
 | `syn/` | synthesis and layout configuration |
 | `include/` | the register header |
 
