@@ -7,8 +7,9 @@ correlation and measurement records to memory through an AXI4 master. Firmware p
 an AXI4-Lite port.
 
 The ports, registers and records are specified in the Bobr-BBP interface specification. The design
-review lists the faults found in the architecture with their fixes and tests, and the Bobr-BBP test
-plan maps every requirement to its tests and cover points. All three are in `doc/`.
+review lists the faults found in the architecture and the design with their fixes and the tests
+that cover them, and the Bobr-BBP test plan maps every requirement to its tests and cover points.
+All three are in `doc/`.
 
 ```
  rf_i/rf_q[band]                                      AXI4-Lite            AXI4 write
