@@ -24,6 +24,7 @@ module bbp_loop
   if (PROD_INDEX >= NUM_PROD) begin : g_bad_producer
     $error("bbp_loop: PROD_INDEX must be below NUM_PROD");
   end
+
   localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned TAG_W = 4;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -54,7 +55,7 @@ module bbp_loop
 
   logic                                   queue_pop;
   logic                                   queue_not_empty;
-  // The queue's inflight flag served the old idle test and now only feeds its proof.
+  // Leave the inflight flag open, because only the formal harness of the queue reads it.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                   queue_inflight;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -153,6 +154,7 @@ module bbp_loop
       .done_block   (lock.done_block)
   );
 
+  // Decode the registers and commands
   bbp_loop_regs #(
       .NUM_SLICES(NUM_SLICES)
   ) u_regs (
@@ -182,6 +184,7 @@ module bbp_loop
       .irq_cmd_done(irq_cmd_done)
   );
 
+  // Queue the dumps
   bbp_loop_queue #(
       .NUM_SLICES(NUM_SLICES),
       .DEPTH     (QUEUE_DEPTH),
@@ -200,6 +203,7 @@ module bbp_loop
       .peak         (queue_peak)
   );
 
+  // Run the loop updates
   bbp_loop_engine #(
       .NUM_SLICES(NUM_SLICES),
       .TAG_W     (TAG_W)
@@ -273,6 +277,7 @@ module bbp_loop
       .irq_loop_late      (irq_loop_late)
   );
 
+  // Buffer the correlation records
   bbp_loop_record #(
       .PROD_INDEX(PROD_INDEX)
   ) u_record (

@@ -48,8 +48,8 @@ module bbp_loop_aid
   logic        [          AID_W-1:0] div_dividend;
   logic        [      DIVISOR_W-1:0] div_divisor;
   logic        [    DIV_COUNT_W-1:0] div_count;
-  // Quotient bits above 48 and remainder bits above 12 exist only for the DLL division or an
-  // unusable divider, so they are dropped by the modular arithmetic.
+  // Drop quotient bits above 48 and remainder bits above 12. Only the DLL division or an unusable
+  // divider sets them.
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [          AID_W-1:0] div_quotient;
   logic        [      DIVISOR_W-1:0] div_remainder;
@@ -88,6 +88,7 @@ module bbp_loop_aid
           rate_rem <= div_remainder[CODE_DIV_W-1:0];
         end
       end
+      // Scale the rate terms by the 4,092-sample block with two shifts
       E_BLOCK0: begin
         rate_int <= rate_q + dll_term;
         block_product <= {rate_rem, 12'd0} - {10'd0, rate_rem, 2'd0};

@@ -59,6 +59,7 @@ module bbp_loop_cboc
     end
   end
 
+  // Select the operands
   always_ff @(posedge clk) begin
     operand_term <= issue[1:0];
     unique case (issue[1:0])

@@ -41,7 +41,7 @@ module bbp_loop_command
   logic        [      EPOCH_W-1:0] landing;
   logic        [      EPOCH_W-1:0] distance;
   logic                            div_done;
-  // The quotient of the overlay reduction is not needed, only its remainder.
+  // Leave the quotient open, because the overlay reduction needs only the remainder.
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [   DISTANCE_W-1:0] div_quotient;
   /* verilator lint_on UNUSEDSIGNAL */

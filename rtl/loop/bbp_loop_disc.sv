@@ -40,7 +40,7 @@ module bbp_loop_disc
   logic                           cordic_done;
   logic        [             2:0] cordic_index;
   logic                           use_cboc;
-  // C is ready 8 cycles after start, long before P's vectoring ends, so only the checker reads done.
+  // Leave done to the checker. C is ready 8 cycles after start, long before P's vectoring ends.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           cboc_done;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -154,6 +154,7 @@ module bbp_loop_disc
   assign phase_prompt = prompt_pll ? phase_cboc : phase_pilot;
   assign mag_prompt   = prompt_cn0 ? mag_cboc : mag_pilot;
 
+  // Vector the selected sum
   bbp_loop_cordic u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),

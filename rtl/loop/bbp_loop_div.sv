@@ -28,7 +28,7 @@ module bbp_loop_div #(
   assign trial = {remainder, bits[DIVIDEND_W-1]};
   assign difference = trial - {1'b0, held_divisor};
 
-  // Sequence
+  // Count the steps
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;

@@ -112,6 +112,7 @@ module bbp_loop_done
           end
         end
         T_LIMIT: begin
+          // Multiply by the 4,092-sample block with two shifts
           limit   <= BOUND_W'((tracked_next << 12) - (tracked_next << 2));
           pending <= '1;
           state   <= T_WATCH;

@@ -37,6 +37,7 @@ module bbp_loop_done_sva
     end
   end
 
+  // Keep the last published block
   always_ff @(posedge clk) begin
     done_block_q <= done_block;
     done_valid_q <= done_valid;

@@ -393,6 +393,7 @@ module bbp_loop_engine
     end
   end
 
+  // Check the command arguments
   bbp_loop_command u_command (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -532,6 +533,7 @@ module bbp_loop_engine
       .events         (events)
   );
 
+  // Offer the shadow entry and pop the queue
   assign shadow_valid = (state == E_SHADOW) && !((job == JOB_DUMP) && late_now);
   assign shadow_channel = channel;
   assign queue_pop = (state == E_IDLE) && !imm_ok && queue_not_empty;

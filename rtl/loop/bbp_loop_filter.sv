@@ -73,6 +73,7 @@ module bbp_loop_filter
     scaled <= scale_term(product, product_shift);
   end
 
+  // Select the operands
   always_ff @(posedge clk) begin
     mul_a <= '0;
     mul_b <= '0;
@@ -152,6 +153,7 @@ module bbp_loop_filter
         if (dll_den == '0) begin
           dll_error <= '0;
         end else if (dll_abs >= dll_den) begin
+          // Saturate at full scale
           dll_error <= dll_neg ? -16'sd32767 : 16'sd32767;
         end
       end

@@ -57,7 +57,7 @@ module bbp_loop_queue
   logic                                    ram_write;
 
   // Pick the next slice after the last grant for the following cycle. The room check counts the
-  // grant now on ready rather than the transfer, to keep valid out of that path.
+  // grant now on ready rather than the transfer to keep valid out of that path.
   assign candidates = dump.valid & ~grant;
   assign room = ({1'b0, count} + (COUNT_W + 1)'(|grant)) < (COUNT_W + 1)'(DEPTH);
 
@@ -94,8 +94,8 @@ module bbp_loop_queue
     end
   end
 
-  // Keep one copy of the grant for every 64 bits of the dump. A single grant register loaded the
-  // whole 16-way dump multiplexer, about 7,800 inputs, which no buffer tree fits in one cycle.
+  // Keep one copy of the grant for every 64 bits of the dump. A single grant register would drive
+  // about 7,800 inputs of the 16-way dump multiplexer, more than a buffer tree fits in one cycle.
   (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,6 +213,7 @@ module bbp_loop_queue
       .rdata(read_entry)
   );
 
+  // Show the head entry
   assign not_empty = head_valid;
   assign inflight  = write_valid;
   assign head_dump = head_entry[$bits(dump_t)-1:0];

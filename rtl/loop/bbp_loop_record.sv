@@ -47,9 +47,7 @@ module bbp_loop_record
     if (!rst_n) begin
       full <= 1'b0;
       beat <= '0;
-
     end else begin
-
       if (take) begin
         if (beat == BEAT_W'(BEATS - 1)) begin
           full <= 1'b0;
@@ -65,6 +63,7 @@ module bbp_loop_record
     end
   end
 
+  // Capture the record
   always_ff @(posedge clk) begin
     if (push && !full) begin
       held_channel <= channel;
@@ -105,6 +104,7 @@ module bbp_loop_record
     end
   end
 
+  // Offer the beats
   assign records.valid[PROD_INDEX] = full;
   assign records.data[PROD_INDEX]  = beat_data;
   assign records.last[PROD_INDEX]  = full && (beat == BEAT_W'(BEATS - 1));

@@ -152,8 +152,8 @@ module bbp_loop_regs
   assign event_index = events.channel;
   assign profile_field = word_index[2:0];
 
-  // Decode the request as it arrives and keep one select per channel and table word. A decode
-  // from the latched address loaded every channel's logic from a few address bits.
+  // Decode the request as it arrives and keep one select per channel and table word. A decode of
+  // the latched address would load a few address bits with the logic of every channel.
   assign next_offset = regs.addr[11:2];
   assign next_page_offset = regs.addr[6:0];
   assign next_region_hit = (regs.addr[REG_ADDR_W-1:12] == REG_LOOP_BASE[REG_ADDR_W-1:12]);
@@ -239,7 +239,6 @@ module bbp_loop_regs
   end
 
   assign table_write = (bus_state == BUS_DECODE) && bus_we;
-
   assign strobe_mask = {{8{bus_wstrb[3]}}, {8{bus_wstrb[2]}}, {8{bus_wstrb[1]}}, {8{bus_wstrb[0]}}};
   assign command = bus_wdata[2:0];
 
@@ -325,7 +324,6 @@ module bbp_loop_regs
                 3'd0: bus_rdata <= update_count;
                 3'd1: bus_rdata <= stale_count;
                 3'd2: bus_rdata <= late_count;
-
                 3'd4: bus_rdata <= {cycles_max, cycles_last};
                 default: bus_rdata <= {26'd0, queue_peak};
               endcase
@@ -538,6 +536,7 @@ module bbp_loop_regs
     end
   end
 
+  // Store the served updates
   bbp_ram_1r1w #(
       .DEPTH(NUM_CH),
       .WIDTH(SERVED_W)
@@ -575,7 +574,6 @@ module bbp_loop_regs
       update_count <= '0;
       stale_count  <= '0;
       late_count   <= '0;
-
       cycles_last  <= '0;
       cycles_max   <= '0;
     end else begin
