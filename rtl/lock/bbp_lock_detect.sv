@@ -27,6 +27,7 @@ module bbp_lock_detect
   localparam int unsigned POWER_W = 2 * MUL_W;
   localparam int unsigned LOG_W = 16;
   localparam int unsigned EXP_W = 6;
+  // Scale the noise mean to RMS by sqrt(4/pi) in Q14, and octaves to decibels by 3.01 in Q8
   localparam logic [MUL_W-1:0] NOISE_RMS_Q14 = 18'd18487;
   localparam logic [MUL_W-1:0] DB_PER_OCTAVE = 18'd771;
 
@@ -152,6 +153,7 @@ module bbp_lock_detect
     product <= mul_x * mul_y;
   end
 
+  // Select the operands
   always_ff @(posedge clk) begin
     mul_x <= '0;
     mul_y <= '0;
@@ -176,6 +178,7 @@ module bbp_lock_detect
     endcase
   end
 
+  // Take the phase magnitudes
   assign abs_phase = in_phase[LOOP_PHASE_W-1] ? (LOOP_PHASE_W + 1)'(-in_phase) :
       (LOOP_PHASE_W + 1)'(in_phase);
   assign abs_dphase = in_dphase[LOOP_PHASE_W-1] ? (LOOP_PHASE_W + 1)'(-in_dphase) :

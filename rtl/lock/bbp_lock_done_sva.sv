@@ -17,12 +17,12 @@ module bbp_lock_done_sva
   localparam int unsigned UPDATE_CYCLES = 24;
 
   logic [            7:0] held_cycles;
-
   logic [BLOCK_NUM_W-1:0] done_block_q;
   logic [BLOCK_NUM_W-1:0] done_step;
   logic                   done_valid_q;
   logic                   rst_n_q;
 
+  // Keep the last output
   always_ff @(posedge clk) begin
     done_block_q <= done_block;
     done_valid_q <= done_valid;

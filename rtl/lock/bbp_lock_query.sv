@@ -52,6 +52,7 @@ module bbp_lock_query
   lock_state_t                 pick_state;
   logic         [         7:0] pick_slips;
 
+  // Keep the newest and the previous result of every channel
   bbp_ram_1r1w #(
       .DEPTH(NUM_CH),
       .WIDTH(PAIR_W)
@@ -148,6 +149,7 @@ module bbp_lock_query
     end
   end
 
+  // Answer the query
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       query_load <= 1'b0;

@@ -222,6 +222,7 @@ module bbp_lock_regs
     bus_word |= bus_pick[W_SYM_THRESH] ? {5'd0, cfg.sym_margin, 5'd0, cfg.sym_min} : '0;
   end
 
+  // Latch the request
   always_ff @(posedge clk) begin
     if ((bus_state == B_IDLE) && regs.req) begin
       bus_addr  <= regs.addr[REG_ADDR_W-1:2];
@@ -231,6 +232,7 @@ module bbp_lock_regs
     end
   end
 
+  // Sequence the bus access
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bus_state <= B_IDLE;

@@ -163,6 +163,7 @@ module bbp_lock_update
     pair_wdata.older = (state == L_CLEAR) ? '0 : tally.newest;
   end
 
+  // Read on accept and write once the update is done
   assign state_en = (accept && !lock.clear) || (state == L_WRITE) || (state == L_CLEAR);
   assign state_we = (state == L_WRITE) || (state == L_CLEAR);
   assign pair_we  = state_we;
