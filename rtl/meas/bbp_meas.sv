@@ -237,6 +237,7 @@ module bbp_meas
       pps_enable_q    <= 1'b0;
       fine_q          <= '0;
       pps_start_q     <= '0;
+      // Default to one pulse per second, 100 ms wide
       pps_period_q    <= 32'd40_920_000;
       pps_width_q     <= 32'd4_092_000;
     end else begin
@@ -277,6 +278,7 @@ module bbp_meas
         strb_mask[ST_BITS-1:0] : '0;
   end
 
+  // Update the status and the set counters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_q    <= '0;
@@ -293,6 +295,7 @@ module bbp_meas
     end
   end
 
+  // Latch and assemble measurement sets
   bbp_meas_set #(
       .NUM_SLICES(NUM_SLICES),
       .PROD_INDEX(PROD_INDEX),
@@ -415,6 +418,7 @@ module bbp_meas
 
   assign mark_edge = mark_sync && !mark_prev_q;
 
+  // Time-stamp the first mark after each status clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mark_prev_q  <= 1'b0;

@@ -125,11 +125,12 @@ module bbp_meas_set
     end else if (period_ms == '0) begin
       period_blocks_q <= PERIOD_BLOCKS_W'(10);
     end else begin
+      // Multiply by 10 blocks per millisecond with two shifts
       period_blocks_q <= (PERIOD_BLOCKS_W'(period_ms) << 3) + (PERIOD_BLOCKS_W'(period_ms) << 1);
     end
   end
 
-  // Restoring division step of the block distance by the period
+  // Shift the next dividend bit into the remainder
   assign rem_shift  = {rem_q[REM_W-2:0], dividend_q[BLOCK_W-1]};
 
   // Pick the next slice after the last grant for the following cycle. The room check counts the
@@ -153,6 +154,7 @@ module bbp_meas_set
     end
   end
 
+  // Grant only while armed
   always_comb begin
     grant_next = '0;
     if ((state_q == M_ARMED) && pick_valid && grant_room) begin
@@ -173,8 +175,8 @@ module bbp_meas_set
     end
   end
 
-  // Keep one copy of the grant for every 64 snapshot bits. A grant index register loaded the
-  // whole 16-way snapshot multiplexer and missed the clock on its own load.
+  // Keep one copy of the grant for every 64 snapshot bits. A single grant index register would
+  // drive the whole 16-way snapshot multiplexer, more load than one cycle allows.
   (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -302,6 +304,7 @@ module bbp_meas_set
           state_q       <= M_TIME_SHIFT;
         end
         M_TIME_SHIFT: begin
+          // Multiply by the 4,092-sample block with two shifts
           time_scaled_q <= (TIME_W'(latch_block_q) << 12) - (TIME_W'(latch_block_q) << 2);
           expected_block_q <= latch_block_q + BLOCK_W'(period_blocks_q);
           set_late_q <= set_late_q || (have_prev_q && (latch_block_q != expected_block_q));
@@ -406,7 +409,7 @@ module bbp_meas_set
       .rdata(ram_rdata)
   );
 
-  // Build records
+  // Build the header beat
   always_comb begin
     header_beat = '0;
     header_beat[7:0] = REC_MEAS_HEADER;
@@ -419,6 +422,7 @@ module bbp_meas_set
     header_beat[127:64] = latch_time_q;
   end
 
+  // Build the channel beats
   always_comb begin
     channel_beats = '0;
     channel_beats[0][7:0] = REC_MEAS_CHANNEL;
@@ -446,7 +450,7 @@ module bbp_meas_set
     channel_beats[2][127:96] = snap_q.epoch;
   end
 
-  // The lock result's own boundary time and the active bit are not carried in the record.
+  // Leave the boundary time of the lock result and the active bit out of the record
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   assign unused_fields = ^{query.state.boundary_time, snap_q.active};
