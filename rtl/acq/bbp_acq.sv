@@ -167,6 +167,7 @@ module bbp_acq
     $error("PROD_INDEX must be below NUM_PROD");
   end
 
+  // Decode the registers
   bbp_acq_regs #(
       .NUM_BANDS(NUM_BANDS)
   ) u_regs (
@@ -211,6 +212,7 @@ module bbp_acq
       .irq_acq_done          (irq_acq_done)
   );
 
+  // Mix and resample the input
   bbp_acq_front #(
       .NUM_BANDS(NUM_BANDS)
   ) u_front (
@@ -230,6 +232,7 @@ module bbp_acq
       .out_im       (front_im)
   );
 
+  // Capture the snapshot
   bbp_acq_capture #(
       .PATHS(FFT_PATHS)
   ) u_capture (
@@ -248,6 +251,7 @@ module bbp_acq
       .feed_im       (capture_im)
   );
 
+  // Generate the replica
   bbp_acq_replica #(
       .PATHS(FFT_PATHS)
   ) u_replica (
@@ -272,9 +276,11 @@ module bbp_acq
       .feed_re      (replica_re),
       .feed_im      (replica_im)
   );
+
   assign code.req[REQ_INDEX]  = fetch_req;
   assign code.addr[REQ_INDEX] = fetch_addr;
 
+  // Multiply the stored spectra
   bbp_acq_spectra #(
       .PATHS(FFT_PATHS)
   ) u_spectra (
@@ -322,6 +328,7 @@ module bbp_acq
     endcase
   end
 
+  // Transform
   bbp_acq_fft #(
       .PATHS (FFT_PATHS),
       .IN_W  (IN_W),
@@ -339,8 +346,10 @@ module bbp_acq
       .out_re      (fft_out_re),
       .out_im      (fft_out_im)
   );
+
   assign fft_frame_out = fft_out_tag[0] && (fft_out_position == POS_W'(FRAME - 1));
 
+  // Reorder and requantize the spectra
   bbp_acq_reorder #(
       .PATHS (FFT_PATHS),
       .DATA_W(DATA_W)
@@ -359,6 +368,7 @@ module bbp_acq
       .exponent   (copy_exponent)
   );
 
+  // Accumulate the surface
   bbp_acq_accum #(
       .PATHS (FFT_PATHS),
       .DATA_W(DATA_W)
@@ -392,6 +402,7 @@ module bbp_acq
       .saturated   (saturated)
   );
 
+  // Sequence captures and searches
   bbp_acq_ctrl #(
       .PATHS(FFT_PATHS)
   ) u_ctrl (
@@ -498,6 +509,7 @@ module bbp_acq
     result_before
   };
 
+  // Emit the surface records
   bbp_acq_surface u_surface (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -527,7 +539,7 @@ module bbp_acq
     end
   end
 
-  // Surface records and the result record never overlap
+  // Share the record port, because surface records and the result record never overlap
   assign records.valid[PROD_INDEX] = result_valid || surface_valid;
   assign records.data[PROD_INDEX] = surface_valid ? surface_data : record_beats[beat];
   assign records.last[PROD_INDEX] = surface_valid ? surface_last : (beat == 2'(RECORD_BEATS - 1));

@@ -1,9 +1,5 @@
 // Noncoherent accumulator and surface statistics
 
-// The surface is kept in FFT output order (slot t holds code phase n = bitrev(t)), so the
-// read-modify-write runs sequentially: 8 entries a word, one read when entry 0 arrives and
-// one write three cycles after entry 7, which never meet on the one port while entries arrive
-// every cycle.
 module bbp_acq_accum #(
     parameter int unsigned PATHS = 2,
     parameter int unsigned DATA_W = 18,
@@ -107,6 +103,7 @@ module bbp_acq_accum #(
     power_position[1] <= power_position[0];
   end
 
+  // Add the squares, saturating
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATHS; p++) begin
       logic [SQUARE_W:0] both;
@@ -115,6 +112,7 @@ module bbp_acq_accum #(
     end
   end
 
+  // Delay the tags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       power_tag <= '0;
@@ -161,6 +159,9 @@ module bbp_acq_accum #(
     end
   end
 
+  // Read each word when entry 0 arrives and write it three cycles after entry 7. The surface is
+  // kept in FFT output order (slot t holds code phase n = bitrev(t)), so the eight entries of a
+  // word arrive in consecutive cycles and the read and the write never meet on the one port.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic read_en;
     logic write_en;
@@ -201,10 +202,12 @@ module bbp_acq_accum #(
         .wdata(new_word),
         .rdata(rdata)
     );
+
     assign bank_rdata[b] = rdata;
     assign port_read[b]  = read_en || surface_read;
     assign port_write[b] = write_en;
 
+    // Pipeline the entries
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         d1_valid <= 1'b0;
@@ -228,6 +231,7 @@ module bbp_acq_accum #(
       d2_old   <= old_value;
       d3_word  <= d2_slot[BANK_SLOT_W-1:ENTRY_W];
     end
+
     assign write_en = d3_write;
 
     // Select the old entry, from the macro output for entry 0 and from the held word after it
@@ -257,6 +261,7 @@ module bbp_acq_accum #(
       total_slot[b] <= d2_slot;
     end
 
+    // Note saturation
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         bank_saturated[b] <= 1'b0;
@@ -272,6 +277,7 @@ module bbp_acq_accum #(
   always_ff @(posedge clk) begin
     if (read_req) read_bank_q <= read_bank;
   end
+
   assign read_data = bank_rdata[read_bank_q];
 
   // Compare the banks on the last block of a bin
@@ -286,6 +292,7 @@ module bbp_acq_accum #(
     end
   end
 
+  // Pick the larger bank, also outside the probe chip
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
@@ -364,6 +371,7 @@ module bbp_acq_accum #(
 
   // Signal the end of a bin once the statistics have settled
   assign frame_end = total_valid[1] && total_last[1] && (total_slot[1] == '1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_line <= '0;
@@ -371,6 +379,7 @@ module bbp_acq_accum #(
       done_line <= {done_line[DONE_DELAY-2:0], frame_end};
     end
   end
+
   assign bin_done = done_line[DONE_DELAY-1];
 
 endmodule

@@ -1,8 +1,5 @@
 // Snapshot capture buffer
 
-// One block of 16,384 resampled samples lives in two one-port banks (low and high half), 32
-// samples a word. The next block is written while the FFT reads the current one, because the
-// read runs at least nine times faster than the writer and starts as soon as a block is complete.
 module bbp_acq_capture #(
     parameter  int unsigned PATHS  = 2,
     localparam int unsigned POS_W  = 14,
@@ -89,8 +86,12 @@ module bbp_acq_capture #(
   end else begin : g_read_two
     assign read_bank = feed_active && (position[LANE_W-1:0] == '0) ? 2'b11 : 2'b00;
   end
+
   assign write_blocked = read_bank[pending_bank];
 
+  // Keep the 16,384 samples of a block in two one-port banks (low and high half), 32 samples a
+  // word. The next block can be written while the FFT reads the current one, because the read
+  // starts once a block is complete and runs at least nine times faster than the writer.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic [WORD_W-1:0] bank_wdata;
 
@@ -126,6 +127,7 @@ module bbp_acq_capture #(
 
   for (genvar b = 0; b < 2; b++) begin : g_hold
     assign word_now[b] = (s1_position[LANE_W-1:0] == '0) ? bank_rdata[b] : held[b];
+
     always_ff @(posedge clk) begin
       if (s1_position[LANE_W-1:0] == '0) begin
         held[b] <= bank_rdata[b];
@@ -133,6 +135,7 @@ module bbp_acq_capture #(
     end
   end
 
+  // Pick the sample of each path
   if (PATHS == 1) begin : g_pick_one
     assign picked[0] = word_now[s1_position[POS_W-1]][s1_position[LANE_W-1:0]*8+:8];
   end else begin : g_pick_two

@@ -199,6 +199,7 @@ module bbp_acq_ctrl
     end
   end
 
+  // Store the command
   always_ff @(posedge clk) begin
     if (search_push && !queue_full) begin
       queue[queue_tail] <= {
@@ -222,6 +223,7 @@ module bbp_acq_ctrl
 
   // Count frames in and out of the FFT
   assign drained = (frames_fed == frames_out) && !frame_active;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frames_out <= '0;
@@ -273,6 +275,7 @@ module bbp_acq_ctrl
       end
     end
   end
+
   assign frame_shift = block_shift[frame_block];
 
   // Sequence capture and search
@@ -556,6 +559,7 @@ module bbp_acq_ctrl
     end
   end
 
+  // Refine the peak phase and Doppler
   bbp_acq_refine u_refine (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -574,7 +578,7 @@ module bbp_acq_ctrl
       .refined_doppler(result_refined_doppler)
   );
 
-  // Hold the result fields
+  // Drive the result fields
   assign result_moved = (chosen != 2'd1);
   assign flip_below = POS_W'(0) - best_phase;
   assign result_bin = first_bin + 8'(best_index) + 8'(chosen) - 8'sd1;

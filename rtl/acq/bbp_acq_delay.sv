@@ -1,15 +1,10 @@
 // Fixed delay line
 
-// Long lines sit in a one-port RAM that holds two entries a word, so a read and a write take
-// alternate cycles. The read-first RAM updates rdata on the write cycle too, so the second
-// entry of a read word is held in its own register. The line ends in a register, which keeps
-// the macro and the read select away from the logic after it, and the RAM part takes an odd
-// length, with one more register at the input where needed.
 module bbp_acq_delay #(
     parameter int unsigned LENGTH = 127,
     parameter int unsigned WIDTH  = 39
 ) (
-    // A zero-length line is a wire and leaves the clock and reset unused.
+    // Leave clock and reset unused in a zero-length line
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic             clk,
     input  logic             rst_n,
@@ -22,7 +17,6 @@ module bbp_acq_delay #(
 
   if (LENGTH == 0) begin : g_wire
     assign dout = din;
-
   end else if ((LENGTH * WIDTH <= FLOP_BITS) || (LENGTH < 5)) begin : g_flops
     logic [LENGTH-1:0][WIDTH-1:0] line;
 
@@ -34,8 +28,9 @@ module bbp_acq_delay #(
       end
     end
     assign dout = line[LENGTH-1];
-
   end else begin : g_ram
+    // Keep two entries in each word of a one-port RAM, so a read and a write take alternate cycles.
+    // The RAM part takes an odd length, with one more register at the input where needed.
     localparam int unsigned CORE_LENGTH = LENGTH - 1;
     localparam int unsigned RAM_LENGTH = (CORE_LENGTH % 2 == 1) ? CORE_LENGTH : CORE_LENGTH - 1;
     localparam int unsigned SPAN = (RAM_LENGTH - 1) / 2;
@@ -78,9 +73,11 @@ module bbp_acq_delay #(
         end
       end
     end
+
     assign read_addr = write_addr - ADDR_W'(SPAN);
 
-    // Pair the entries
+    // Pair the entries. Hold the second entry of a read word in its own register, because the
+    // read-first RAM updates rdata on the write cycle too.
     always_ff @(posedge clk) begin
       if (read_phase) begin
         low_hold <= ram_din;
@@ -104,7 +101,7 @@ module bbp_acq_delay #(
         .rdata(ram_rdata)
     );
 
-    // Register the output
+    // Register the output to keep the macro and the read select away from the logic after it
     always_ff @(posedge clk) begin
       dout <= read_phase ? high_hold : ram_rdata[WIDTH-1:0];
     end

@@ -1,7 +1,5 @@
 // 16,384-point radix-2^2 delay feedback FFT
 
-// Frames are aligned to in_position, which the feeder advances by one every cycle whether or not
-// a frame is present. Invalid slots run through the pipeline and come out with tag bit 0 low.
 module bbp_acq_fft #(
     parameter  int unsigned PATHS  = 2,
     parameter  int unsigned IN_W   = 16,
@@ -30,7 +28,7 @@ module bbp_acq_fft #(
   logic signed [PATHS-1:0][DATA_W-1:0] first_im;
   logic [PATHS-1:0][TAG_W-1:0] first_tag;
   logic [PATHS-1:0][POS_W-1:0] first_position;
-  // Every path carries the same tag and its own position, so only path 0 is read.
+  // Read only path 0. Every path carries the same tag, and the positions differ in the path bit.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PATHS-1:0][TAG_W-1:0] path_tag;
   logic [PATHS-1:0][POS_W-1:0] path_position;
@@ -51,8 +49,11 @@ module bbp_acq_fft #(
       warm_count <= warm_count + 1'b1;
     end
   end
+
   assign ready = warm_count[WARM_W-1];
 
+  // Align frames to in_position. The feeder advances it by one every cycle whether or not a frame
+  // is present, and invalid slots run through the pipeline with tag bit 0 low.
   if (PATHS == 1) begin : g_one
     // First stage as a delay feedback butterfly over x[t - 8192] and x[t]
     bbp_acq_fft_bf #(
@@ -73,9 +74,8 @@ module bbp_acq_fft #(
         .out_tag     (first_tag[0]),
         .out_position(first_position[0])
     );
-
   end else begin : g_two
-    // The rounding bit of each sum is dropped by design.
+    // Drop the rounding bit of each sum
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [SUM_W-1:0] sum_re;
     logic signed [SUM_W-1:0] sum_im;
@@ -86,7 +86,7 @@ module bbp_acq_fft #(
     logic [1:0] low_sum_im;
     logic [1:0] low_diff_re;
     logic [1:0] low_diff_im;
-    // Path 1 position bit 13 always repeats path 0, and two paths ignore in_position[13].
+    // Leave in_position[13] unused, because each path sets its own bit 13
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_position;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -101,6 +101,7 @@ module bbp_acq_fft #(
     assign sum_im = SUM_W'($signed(in_im[0])) + SUM_W'($signed(in_im[1])) + SUM_W'(&low_sum_im);
     assign diff_re = SUM_W'($signed(in_re[0])) - SUM_W'($signed(in_re[1])) + SUM_W'(&low_diff_re);
     assign diff_im = SUM_W'($signed(in_im[0])) - SUM_W'($signed(in_im[1])) + SUM_W'(&low_diff_im);
+
     always_ff @(posedge clk) begin
       first_re[0] <= DATA_W'(sum_re[SUM_W-1:1]);
       first_im[0] <= DATA_W'(sum_im[SUM_W-1:1]);

@@ -38,7 +38,7 @@ module bbp_acq_fft_bf #(
   logic [1:0] low_sum_im;
   logic [1:0] low_diff_re;
   logic [1:0] low_diff_im;
-  // Bit 0 of each rounded sum is dropped by design.
+  // Drop bit 0 of each rounded sum
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
@@ -48,6 +48,7 @@ module bbp_acq_fft_bf #(
 
   // Decode the frame position
   assign butterfly = in_position[SPAN_BIT];
+
   if (ROTATE) begin : g_rotate
     assign minus_j = in_position[SPAN_BIT+1];
   end else begin : g_plain
@@ -58,8 +59,8 @@ module bbp_acq_fft_bf #(
   assign b_re = minus_j ? SUM_W'(in_im) : SUM_W'(in_re);
   assign b_im = minus_j ? -SUM_W'(in_re) : SUM_W'(in_im);
 
-  // Halve with round half to even
-  // The carry in is taken from the two low bits alone, so the rounding adds no second adder.
+  // Halve with round half to even, taking the carry in from the two low bits alone to avoid a
+  // second adder
   assign low_sum_re = held_re[1:0] + b_re[1:0];
   assign low_sum_im = held_im[1:0] + b_im[1:0];
   assign low_diff_re = held_re[1:0] - b_re[1:0];

@@ -25,6 +25,7 @@ module bbp_acq_fft_path #(
   logic [STAGES-1:0][TAG_W-1:0] stage_tag;
   logic [STAGES-1:0][POS_W-1:0] stage_position;
 
+  // Feed the first stage
   assign stage_re[0] = in_re;
   assign stage_im[0] = in_im;
   assign stage_tag[0] = in_tag;
@@ -77,6 +78,7 @@ module bbp_acq_fft_path #(
           .out_tag     (stage_tag[s]),
           .out_position(stage_position[s])
       );
+
       assign stage_re[s] = rot_re;
       assign stage_im[s] = rot_im;
     end else begin : g_direct
@@ -87,6 +89,7 @@ module bbp_acq_fft_path #(
     end
   end
 
+  // Take the last stage
   assign out_re = stage_re[STAGES-1];
   assign out_im = stage_im[STAGES-1];
   assign out_tag = stage_tag[STAGES-1];

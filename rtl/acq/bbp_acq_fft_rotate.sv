@@ -51,7 +51,7 @@ module bbp_acq_fft_rotate #(
   logic signed [PRODUCT_W-1:0] product_ir;
   logic signed [ACC_W-1:0] acc_re;
   logic signed [ACC_W-1:0] acc_im;
-  // The fraction and the guard bits above the bounded result are dropped by design.
+  // Drop the fraction and the guard bits above the bounded result
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ACC_W-1:0] round_re;
   logic signed [ACC_W-1:0] round_im;
@@ -63,6 +63,7 @@ module bbp_acq_fft_rotate #(
   assign n3 = in_position[SUB_BITS-1:0];
   assign k1 = in_position[SUB_BITS+1];
   assign k2 = in_position[SUB_BITS];
+
   always_ff @(posedge clk) begin
     exponent <= ((POS_W'(n3) & {POS_W{k1}}) + ((POS_W'(n3) << 1) & {POS_W{k2}})) << (2 * PAIR);
   end
@@ -82,6 +83,8 @@ module bbp_acq_fft_rotate #(
       .cosine(rom_cosine),
       .sine  (rom_sine)
   );
+
+  // Delay the fold to the table output
   always_ff @(posedge clk) begin
     quadrant_read <= quadrant;
     mirror_read   <= mirror;
@@ -90,6 +93,7 @@ module bbp_acq_fft_rotate #(
   // Unfold to W = cos - j sin, times (-j) per quadrant
   assign cosine = mirror_read ? TWIDDLE_W'(rom_sine) : TWIDDLE_W'(rom_cosine);
   assign sine   = mirror_read ? TWIDDLE_W'(rom_cosine) : TWIDDLE_W'(rom_sine);
+
   always_ff @(posedge clk) begin
     unique case (quadrant_read)
       2'd0: begin
@@ -138,6 +142,7 @@ module bbp_acq_fft_rotate #(
   // Round half to even and drop the fraction
   assign round_re = acc_re + ACC_W'((1 << (FRACTION - 1)) - 1) + ACC_W'(acc_re[FRACTION]);
   assign round_im = acc_im + ACC_W'((1 << (FRACTION - 1)) - 1) + ACC_W'(acc_im[FRACTION]);
+
   always_ff @(posedge clk) begin
     out_re <= round_re[FRACTION+:DATA_W];
     out_im <= round_im[FRACTION+:DATA_W];
@@ -152,6 +157,7 @@ module bbp_acq_fft_rotate #(
       position_line[i] <= position_line[i-1];
     end
   end
+
   assign out_tag = tag_line[LATENCY-1];
   assign out_position = position_line[LATENCY-1];
 

@@ -137,6 +137,7 @@ module bbp_acq_front
       .sine  (sine)
   );
 
+  // Delay the flags to the product
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -165,6 +166,7 @@ module bbp_acq_front
     product_is <= s1_i * sine;
   end
 
+  // Add the cross products
   always_ff @(posedge clk) begin
     mixed_re <= MIX_W'(product_ic) + MIX_W'(product_qs);
     mixed_im <= MIX_W'(product_qc) - MIX_W'(product_is);
@@ -173,6 +175,7 @@ module bbp_acq_front
   // Integrate and dump
   assign next_re = (fresh ? '0 : acc_re) + ACCUM_W'(mixed_re);
   assign next_im = (fresh ? '0 : acc_im) + ACCUM_W'(mixed_im);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fresh <= 1'b1;
@@ -211,6 +214,7 @@ module bbp_acq_front
 
   assign rounded_re = (scaled_re + ROUNDED_W'(1)) >>> 1;
   assign rounded_im = (scaled_im + ROUNDED_W'(1)) >>> 1;
+
   always_ff @(posedge clk) begin
     out_re <= rounded_re > ROUNDED_W'(LEVEL_MAX) ? 4'(LEVEL_MAX) :
         rounded_re < -ROUNDED_W'(LEVEL_MAX) ? -4'(LEVEL_MAX) : 4'(rounded_re);

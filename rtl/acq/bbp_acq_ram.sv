@@ -1,7 +1,5 @@
 // Acquisition RAM tiled from macro shapes
 
-// Every tile is one bbp_ram_sp of MACRO_DEPTH x MACRO_WIDTH, so each instance over 4,096 bits
-// matches an ASAP7 fakeram shape. Rows split the depth and columns split the width.
 module bbp_acq_ram #(
     parameter  int unsigned DEPTH       = 1024,
     parameter  int unsigned WIDTH       = 256,
@@ -38,7 +36,8 @@ module bbp_acq_ram #(
   assign tile_addr = TILE_ADDR_W'(addr);
   assign padded_wdata = PADDED_W'(wdata);
 
-  // Place the tiles
+  // Place MACRO_DEPTH x MACRO_WIDTH tiles, so every instance over 4,096 bits matches an ASAP7
+  // fakeram shape. Rows split the depth and columns split the width.
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     for (genvar col = 0; col < COLS; col++) begin : g_col
       bbp_ram_sp #(
@@ -61,6 +60,7 @@ module bbp_acq_ram #(
       read_row <= row_sel;
     end
   end
+
   assign rdata = WIDTH'(row_rdata[read_row]);
 
 endmodule

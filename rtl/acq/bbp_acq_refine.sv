@@ -1,7 +1,5 @@
 // Acquisition peak refinement
 
-// Square roots and quotients are formed one bit a cycle. The unit runs once per search, after
-// the overlay rerun, so its 55 cycles hardly add to the search time.
 module bbp_acq_refine #(
     localparam int unsigned POS_W    = 14,
     localparam int unsigned VALUE_W  = 32,
@@ -84,7 +82,8 @@ module bbp_acq_refine #(
     slope = DIVISOR_W'(peak_value - lower_side);
   end
 
-  // Step the root and quotient one bit
+  // Step the root and quotient one bit a cycle. The unit runs once per search, after the overlay
+  // rerun, so its 55 cycles hardly add to the search time.
   assign root_shifted = {root_rem, radicand[RADICAND_W-1-:2]};
   assign root_trial = REM_W'({root, 2'b01});
   assign divisor_shifted = DIVIDEND_W'(divisor) << step;
@@ -187,6 +186,7 @@ module bbp_acq_refine #(
     end
   end
 
+  // Round the phase quotient and note the larger side
   always_ff @(posedge clk) begin
     if (state == ST_DIVIDE_PHASE && step == '0) begin
       phase_offset <= ((divisor != '0) && (dividend >= divisor_shifted)) ?

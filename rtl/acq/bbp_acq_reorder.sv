@@ -1,8 +1,5 @@
 // Bit-reversal reorder and spectrum requantizer
 
-// Slot t of a frame holds bin bitrev(t), so it is written to bank bitrev4(t[13:10]) at address
-// bitrev10(t[9:0]). Every bank then takes one unbroken run of 1,024 slots, and one address read
-// from all 16 banks gives 16 consecutive bins.
 module bbp_acq_reorder #(
     parameter  int unsigned PATHS  = 2,
     parameter  int unsigned DATA_W = 18,
@@ -75,7 +72,9 @@ module bbp_acq_reorder #(
     return rounded[MANTISSA-1:0];
   endfunction
 
-  // Place each slot in its bank
+  // Write slot t, which holds bin bitrev(t), to bank bitrev4(t[13:10]) at address bitrev10(t[9:0]).
+  // Every bank then takes one unbroken run of 1,024 slots, and one address read from all 16 banks
+  // gives 16 consecutive bins.
   always_comb begin
     for (int p = 0; p < PATHS; p++) begin
       slot[p] = (PATHS == 1) ? in_position : {1'(p), in_position[POS_W-2:0]};
@@ -95,6 +94,7 @@ module bbp_acq_reorder #(
     end
   end
 
+  // Enable the written banks
   always_comb begin
     write_bank = '0;
     for (int p = 0; p < PATHS; p++) begin
@@ -125,6 +125,7 @@ module bbp_acq_reorder #(
     end
   end
 
+  // Take the larger path
   always_comb begin
     lane_max = magnitude[0];
     for (int p = 1; p < PATHS; p++) begin
@@ -180,6 +181,7 @@ module bbp_acq_reorder #(
     copy_addr  <= scale_addr;
   end
 
+  // Keep one bank per lane
   for (genvar j = 0; j < LANES; j++) begin : g_bank
     bbp_acq_ram #(
         .DEPTH      (1 << ADDR_W),

@@ -1,8 +1,5 @@
 // Local replica from the code store
 
-// Sample s of the 4 ms replica sits in half-chip floor(s * 1023 / 2048), which is exact at
-// 4.096 Msps for 1.023 Mcps. The whole code (up to 4,096 chips) is fetched first into a
-// 4,096-bit register file, so the replica runs at one sample per cycle per path.
 module bbp_acq_replica
   import bbp_pkg::*;
 #(
@@ -60,7 +57,9 @@ module bbp_acq_replica
   logic [LATENCY-1:0] active_line;
   logic [LATENCY-1:0][POS_W-1:0] position_line;
 
-  // Fetch the code words in order, one request outstanding per grant
+  // Fetch the code words in order, one request outstanding per grant. The whole code (up to 4,096
+  // chips) is fetched into a register file first, so the replica runs at one sample per cycle per
+  // path.
   assign word_total = short_code ? (WORD_INDEX_W + 1)'(SHORT_WORDS) : (WORD_INDEX_W + 1)'(WORDS);
   assign code_req   = fetching && (request_count < word_total);
   assign code_addr  = {slot, SLOT_WORD_W'(CODE_PILOT_BASE) + SLOT_WORD_W'(request_count)};
@@ -78,6 +77,7 @@ module bbp_acq_replica
     return_word <= code_rdata;
   end
 
+  // Count requests and responses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetching <= 1'b0;
@@ -103,13 +103,15 @@ module bbp_acq_replica
     end
   end
 
+  // Store the returned words
   always_ff @(posedge clk) begin
     if (return_valid) begin
       code[response_count[WORD_INDEX_W-1:0]] <= return_word;
     end
   end
 
-  // Locate the half-chip of each path's sample
+  // Locate the half-chip floor(s * 1023 / 2048) of sample s on each path, which is exact at
+  // 4.096 Msps for 1.023 Mcps
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATHS; p++) begin
       product[p] <= ({PRODUCT_W'(p * (1 << (POS_W - 1)) * (PATHS - 1)) + PRODUCT_W'(position)}
@@ -166,6 +168,7 @@ module bbp_acq_replica
     end
   end
 
+  // Drive the replica samples
   always_comb begin
     for (int p = 0; p < PATHS; p++) begin
       feed_re[p] = negative[p] ? -AMPLITUDE : AMPLITUDE;
@@ -182,6 +185,7 @@ module bbp_acq_replica
     end
     position_line <= {position_line[LATENCY-2:0], position};
   end
+
   assign feed_tag = {2'b00, active_line[LATENCY-1]};
   assign feed_position = position_line[LATENCY-1];
 

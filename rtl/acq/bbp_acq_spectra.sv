@@ -1,8 +1,5 @@
 // Stored spectra and the correlation product
 
-// Bins k and k + 8,192 always fall in different halves, so with the halves in separate one-port
-// RAMs each path reads its own word every cycle. The Doppler rotation is applied to the replica
-// (bin k - b) rather than the snapshot, which leaves every |IFFT|^2 unchanged.
 module bbp_acq_spectra #(
     parameter  int unsigned PATHS  = 2,
     localparam int unsigned POS_W  = 14,
@@ -91,7 +88,8 @@ module bbp_acq_spectra #(
     return |(value & mask);
   endfunction
 
-  // Index bins k and k - b for each path
+  // Index bins k and k - b for each path. Rotating the replica rather than the snapshot leaves
+  // every |IFFT|^2 unchanged.
   always_comb begin
     for (int p = 0; p < PATHS; p++) begin
       bin_index[p] = (PATHS == 1) ? position : {1'(p), position[POS_W-2:0]};
@@ -126,6 +124,8 @@ module bbp_acq_spectra #(
     end
   end
 
+  // Keep each half in its own one-port RAMs. Bins k and k + 8,192 always fall in different halves,
+  // so each path reads its own word every cycle.
   for (genvar h = 0; h < 2; h++) begin : g_half
     bbp_acq_ram #(
         .DEPTH      (SNAP_WORDS),
@@ -196,6 +196,7 @@ module bbp_acq_spectra #(
     end
   end
 
+  // Add the cross products
   always_ff @(posedge clk) begin
     for (int p = 0; p < PATHS; p++) begin
       z_re[p] <= SUM_W'($signed(product_rr[p])) + SUM_W'($signed(product_ii[p]));
@@ -247,6 +248,7 @@ module bbp_acq_spectra #(
     position_line <= {position_line[LATENCY-2:0], position};
     shift_line <= {shift_line[SHIFT_STAGES-2:0], shift};
   end
+
   assign feed_tag = tag_line[LATENCY-1];
   assign feed_position = position_line[LATENCY-1];
 

@@ -1,7 +1,5 @@
 // Acquisition surface records
 
-// A record's four accumulator words are read into a buffer before its header is offered,
-// because the record FIFO takes every beat after the header in consecutive cycles.
 module bbp_acq_surface
   import bbp_pkg::*;
 #(
@@ -52,7 +50,8 @@ module bbp_acq_surface
   logic [REC_W-1:0] header;
   logic [2:0] data_beat;
 
-  // Issue the four word reads of a record, then offer its beats
+  // Issue the four word reads of a record, then offer its beats. The words are buffered before
+  // the header is offered, because the record FIFO takes every later beat in consecutive cycles.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -111,10 +110,12 @@ module bbp_acq_surface
     end
   end
 
+  // Address the accumulator words
   assign read_req  = (state == ST_READ) && (issued != 3'(WORDS_PER_RECORD));
   assign read_bank = record[RECORD_W-1];
   assign read_word = {record[RECORD_W-2:0], issued[1:0]};
 
+  // Buffer the returned words
   always_ff @(posedge clk) begin
     if (read_pending) begin
       words[returned[1:0]] <= read_data;
