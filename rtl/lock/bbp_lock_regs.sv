@@ -81,7 +81,7 @@ module bbp_lock_regs
   logic                        bus_in_group;
   logic       [           3:0] bus_word_index;
   logic                        bus_hit;
-  // Offsets 0x66 and 0x67 read as zero, so their select bits are never read.
+  // Leave the selects of offsets 0x66 and 0x67 unread, because those offsets read as zero
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [          15:0] bus_pick;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -217,7 +217,8 @@ module bbp_lock_regs
       bit_en[bus_index]
     } : '0;
     bus_word |= bus_pick[W_PATTERN] ? cfg.pattern : '0;
-    bus_word |= bus_pick[W_BIT] ? {1'b0, cfg.bit_margin, 1'b0, cfg.bit_min, 5'd0, cfg.bit_window} : '0;
+    bus_word |= bus_pick[W_BIT] ?
+        {1'b0, cfg.bit_margin, 1'b0, cfg.bit_min, 5'd0, cfg.bit_window} : '0;
     bus_word |= bus_pick[W_SYM_WINDOW] ? 32'(cfg.sym_window) : '0;
     bus_word |= bus_pick[W_SYM_THRESH] ? {5'd0, cfg.sym_margin, 5'd0, cfg.sym_min} : '0;
   end

@@ -187,7 +187,8 @@ module bbp_lock_sync
     end
   end
 
-  assign magnitude = current.sums[end_offset][SYM_SUM_W-1] ? -current.sums[end_offset] : current.sums[end_offset];
+  assign magnitude = current.sums[end_offset][SYM_SUM_W-1] ? -current.sums[end_offset] :
+      current.sums[end_offset];
   assign score = (SYM_SCORE_W + 1)'(current.scores[end_offset]) + (SYM_SCORE_W + 1)'(magnitude);
 
   // Update the histogram, the period sums and the scores
@@ -199,10 +200,12 @@ module bbp_lock_sync
     // Count the sign change and correlate every offset
     if (step[2]) begin
       bit_end <= bit_en_q && consecutive &&
-          (32'(current.bit_count) + 1 >= ((cfg_q.bit_window == '0) ? 32'd1 : 32'(cfg_q.bit_window)));
+          (32'(current.bit_count) + 1 >=
+           ((cfg_q.bit_window == '0) ? 32'd1 : 32'(cfg_q.bit_window)));
       if (bit_en_q && consecutive) begin
         current.bit_count <= current.bit_count + 1'b1;
-        if ((bit_sign != current.prev_sign) && (current.histogram[bin_index] != BIT_BIN_W'(BIN_MAX))) begin
+        if ((bit_sign != current.prev_sign) &&
+            (current.histogram[bin_index] != BIT_BIN_W'(BIN_MAX))) begin
           current.histogram[bin_index] <= current.histogram[bin_index] + 1'b1;
         end
       end
@@ -211,7 +214,8 @@ module bbp_lock_sync
       current.prev_epoch <= epoch_q;
 
       sym_end <= sym_en_q &&
-          (32'(current.sym_count) + 1 >= ((cfg_q.sym_window == '0) ? 32'd1 : 32'(cfg_q.sym_window)));
+          (32'(current.sym_count) + 1 >=
+           ((cfg_q.sym_window == '0) ? 32'd1 : 32'(cfg_q.sym_window)));
       if (sym_en_q) begin
         current.sym_count <= current.sym_count + 1'b1;
       end
@@ -323,8 +327,8 @@ module bbp_lock_sync
         sym_lock <= sym_pass;
         sym_offset <= sym_rank.index;
         sym_epoch <= epoch_q;
-        sym_index <= (index_sum >= (OVL_W + 1)'(length)) ? OVL_W'(index_sum - (OVL_W + 1)'(length)) :
-            OVL_W'(index_sum);
+        sym_index <= (index_sum >= (OVL_W + 1)'(length)) ?
+            OVL_W'(index_sum - (OVL_W + 1)'(length)) : OVL_W'(index_sum);
       end
     end
   end

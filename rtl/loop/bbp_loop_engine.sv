@@ -101,7 +101,7 @@ module bbp_loop_engine
   logic          [        CHAN_W-1:0] channel;
   logic          [      CH_IDX_W-1:0] channel_index;
   logic          [      CH_IDX_W-1:0] imm_index;
-  // The dump is held whole, but its channel copy goes unused.
+  // Hold the whole dump, although its channel copy goes unused
   /* verilator lint_off UNUSEDSIGNAL */
   dump_t                              dump;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -147,79 +147,104 @@ module bbp_loop_sva
 
   // Command writes by where they land
   c_start_own_restore :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_START && landing[0]);
 
   c_start_dump_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_START && landing[1]);
 
   c_start_block_boundary :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[2]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_START && landing[2]);
 
   c_start_coasted_round :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[3]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_START && landing[3]);
 
   c_start_stop_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_START && landing[4]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_START && landing[4]);
 
   c_stop_own_restore :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_STOP && landing[0]);
 
   c_stop_dump_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_STOP && landing[1]);
 
   c_stop_block_boundary :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[2]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_STOP && landing[2]);
 
   c_stop_coasted_round :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[3]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_STOP && landing[3]);
 
   c_stop_stop_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_STOP && landing[4]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_STOP && landing[4]);
 
   c_retune_own_restore :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_RETUNE && landing[0]);
 
   c_retune_dump_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_RETUNE && landing[1]);
 
   c_retune_block_boundary :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[2]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_RETUNE && landing[2]);
 
   c_retune_coasted_round :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[3]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_RETUNE && landing[3]);
 
   c_retune_stop_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_RETUNE && landing[4]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_RETUNE && landing[4]);
 
   c_secondary_own_restore :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_SECONDARY && landing[0]);
 
   c_secondary_dump_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_SECONDARY && landing[1]);
 
   c_secondary_block_boundary :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[2]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_SECONDARY && landing[2]);
 
   c_secondary_coasted_round :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[3]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_SECONDARY && landing[3]);
 
   c_secondary_stop_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_SECONDARY && landing[4]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_SECONDARY && landing[4]);
 
   c_profile_own_restore :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_PROFILE && landing[0]);
 
   c_profile_dump_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[1]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_PROFILE && landing[1]);
 
   c_profile_block_boundary :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[2]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_PROFILE && landing[2]);
 
   c_profile_coasted_round :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[3]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_PROFILE && landing[3]);
 
   c_profile_stop_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_op == OP_PROFILE && landing[4]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_op == OP_PROFILE && landing[4]);
 
 endmodule
 

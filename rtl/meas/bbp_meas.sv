@@ -201,7 +201,9 @@ module bbp_meas
     endcase
   end
 
-  assign reg_err = unmapped || (regs.addr[REG_ADDR_W-1:12] != REG_TIME_BASE[REG_ADDR_W-1:12]) || (regs.we && read_only) ||
+  assign reg_err = unmapped ||
+                   (regs.addr[REG_ADDR_W-1:12] != REG_TIME_BASE[REG_ADDR_W-1:12]) ||
+                   (regs.we && read_only) ||
                    (regs.we && locked && (meas_enable_q || set_busy)) ||
                    (regs.we && (offset == 12'h018) && (merged[11:0] > 12'(BLOCK_SAMPLES - 1))) ||
                    (regs.we && (offset == 12'h030) && (merged[11:8] > 4'(FINE_MAX)));
