@@ -328,7 +328,7 @@ module bbp_acq
     endcase
   end
 
-  // Transform
+  // Transform the frames
   bbp_acq_fft #(
       .PATHS (FFT_PATHS),
       .IN_W  (IN_W),

@@ -55,7 +55,7 @@ module bbp_acq_fft #(
   // Align frames to in_position. The feeder advances it by one every cycle whether or not a frame
   // is present, and invalid slots run through the pipeline with tag bit 0 low.
   if (PATHS == 1) begin : g_one
-    // First stage as a delay feedback butterfly over x[t - 8192] and x[t]
+    // Run the first stage as a delay feedback butterfly over x[t - 8192] and x[t]
     bbp_acq_fft_bf #(
         .DELAY (HALF),
         .ROTATE(1'b0),
@@ -92,7 +92,7 @@ module bbp_acq_fft #(
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_position = in_position[POS_W-1];
 
-    // First stage feed forward over x[t] and x[t + 8192], halved with round half to even
+    // Run the first stage feed forward over x[t] and x[t + 8192], halved with round half to even
     assign low_sum_re = in_re[0][1:0] + in_re[1][1:0];
     assign low_sum_im = in_im[0][1:0] + in_im[1][1:0];
     assign low_diff_re = in_re[0][1:0] - in_re[1][1:0];
@@ -136,7 +136,7 @@ module bbp_acq_fft #(
     );
   end
 
-  // Report slot t of path 0, slot t + 8192 comes out on path 1 in the same cycle
+  // Report slot t from path 0. Slot t + 8192 comes out on path 1 in the same cycle.
   assign out_tag = ready ? path_tag[0] : '0;
   assign out_position = path_position[0];
 

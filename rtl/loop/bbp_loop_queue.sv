@@ -198,7 +198,7 @@ module bbp_loop_queue
     end
   end
 
-  // Entries in the RAM
+  // Store the entries
   bbp_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(ENTRY_W)
