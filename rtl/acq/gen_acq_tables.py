@@ -36,6 +36,7 @@ def mixer_table(out):
         "  // verilog_format: off",
         "  localparam logic [11:0] TABLE[64] = '{",
     ]
+    # Round the 64 mixer phases to 6-bit two's complement
     words = []
     for p in range(MIXER_PHASES):
         angle = 2.0 * math.pi * p / MIXER_PHASES
@@ -68,6 +69,7 @@ def mixer_table(out):
 def main():
     folder = sys.argv[1] if len(sys.argv) > 1 else "."
     out = os.path.join(folder, "bbp_acq_twiddle_rom.sv")
+    # Round the first-octant twiddles to 16 bits
     words = []
     for i in range(ENTRIES):
         angle = 2.0 * math.pi * i / POINTS
