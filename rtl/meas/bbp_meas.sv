@@ -201,7 +201,9 @@ module bbp_meas
     endcase
   end
 
-  assign reg_err = unmapped || (regs.addr[REG_ADDR_W-1:12] != REG_TIME_BASE[REG_ADDR_W-1:12]) || (regs.we && read_only) ||
+  assign reg_err = unmapped ||
+                   (regs.addr[REG_ADDR_W-1:12] != REG_TIME_BASE[REG_ADDR_W-1:12]) ||
+                   (regs.we && read_only) ||
                    (regs.we && locked && (meas_enable_q || set_busy)) ||
                    (regs.we && (offset == 12'h018) && (merged[11:0] > 12'(BLOCK_SAMPLES - 1))) ||
                    (regs.we && (offset == 12'h030) && (merged[11:8] > 4'(FINE_MAX)));
@@ -237,6 +239,7 @@ module bbp_meas
       pps_enable_q    <= 1'b0;
       fine_q          <= '0;
       pps_start_q     <= '0;
+      // Default to one pulse per second, 100 ms wide
       pps_period_q    <= 32'd40_920_000;
       pps_width_q     <= 32'd4_092_000;
     end else begin
@@ -277,6 +280,7 @@ module bbp_meas
         strb_mask[ST_BITS-1:0] : '0;
   end
 
+  // Update the status and the set counters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_q    <= '0;
@@ -293,6 +297,7 @@ module bbp_meas
     end
   end
 
+  // Latch and assemble measurement sets
   bbp_meas_set #(
       .NUM_SLICES(NUM_SLICES),
       .PROD_INDEX(PROD_INDEX),
@@ -415,6 +420,7 @@ module bbp_meas
 
   assign mark_edge = mark_sync && !mark_prev_q;
 
+  // Time-stamp the first mark after each status clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mark_prev_q  <= 1'b0;
