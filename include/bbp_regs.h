@@ -250,7 +250,7 @@
 #define BBP_SCHED_COASTED_BLOCKS (BBP_SCHED_BASE + 0x028u)
 #define BBP_SCHED_MAX_OVERHEAD (BBP_SCHED_BASE + 0x02Cu)
 
-/* Replica profiles */
+/* Replica profiles (EL is the early-late group, MASK32 is bit 32 of tm_mask) */
 #define BBP_REP_PROFILE_PAGE(p) (BBP_SCHED_BASE + 0x100u + 0x10u * (unsigned)(p))
 #define BBP_PROFILE_MODE(p) (BBP_REP_PROFILE_PAGE(p) + 0x0u)
 #define BBP_PROFILE_MODE_EL_MODE_SHIFT 0
