@@ -89,7 +89,8 @@ Ports
    * - ``rf_i``, ``rf_q``
      - in
      - ``NUM_BANDS`` x 4
-     - two's complement I and Q per band, sampled on the rising edge of ``clk_sample``
+     - two's complement I and Q per band (band *b* in bits 4\ *b*\ +3 to 4\ *b*), sampled on
+       the rising edge of ``clk_sample``
    * - ``s_axil_*``
      - in/out
      - 20-bit address, 32-bit data
@@ -101,7 +102,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level interrupt
+     - level interrupt, active high
    * - ``pps_out``
      - out
      - 1
@@ -113,8 +114,10 @@ Ports
 
 Both resets are asserted asynchronously and released synchronously by a synchronizer inside the
 block. Each reset may be asserted alone. What a reset of each domain does is given in each unit's
-section. From the first clock edge at which the logic behind a port is in reset until that reset
-ends, the port accepts no transfer.
+section. Only the front end's capture logic and the write side of the band FIFOs run in
+the ``clk_sample`` domain, so every other unit sees a sample-domain reset only as a break in the
+sample stream (see `Breaks in the sample stream`_). From the first clock edge at which the logic
+behind a port is in reset until that reset ends, the port accepts no transfer.
 
 Register space
 --------------
@@ -384,8 +387,9 @@ the histogram and a blanked sample adds to bin 0. At the last sample of a window
 copied to ``BAND_AGC_POWER`` and ``BAND_AGC_HIST0`` to ``BAND_AGC_HIST3``, ``BAND_AGC_WINDOWS``
 counts up, and a new window starts. A window ends at the first sample at which it holds at least
 2\ :sup:`m` samples, so a smaller *m* written during a window ends that window at its next
-sample. The copies change together in one cycle. To read a consistent set, read
-``BAND_AGC_WINDOWS`` before and after the other registers and repeat if it changed.
+sample. A disabled band holds its open window, which continues when the band is enabled again.
+The copies change together in one cycle. To read a consistent set, read ``BAND_AGC_WINDOWS``
+before and after the other registers and repeat if it changed.
 
 Configuration changes
 ---------------------
@@ -531,10 +535,12 @@ Registers
 ---------
 
 The front end answers the register region at ``REG_BAND_BASE``. Band *b* has a page at offset
-0x100·\ *b*, and the sample-path page is at offset 0xF00. The register bus is acknowledged one
-cycle after the request. An offset that is not listed, or a page of a band that is not built,
-answers with an error. Writes to read-only registers are ignored and answered without error.
-Byte strobes apply to every writable field.
+0x100·\ *b*, and the sample-path page is at offset 0xF00. The register bus is acknowledged one cycle
+after the request. An offset that is not listed, or a page of a band that is not built, answers
+SLVERR. Writes to read-only registers are ignored and answered without error. Byte strobes apply to
+every writable field. The reset values below are those of a core reset. A sample-domain reset alone
+resets only ``SP_RESTART_SAMPLE``, and the status and counters record it as a break when the next
+sample is delivered.
 
 .. list-table::
    :header-rows: 1
@@ -636,8 +642,9 @@ Byte strobes apply to every writable field.
      - ``SP_RESTART_SAMPLE``
      - RO
      - 0
-     - Sample number of the first sample delivered after the last break or core reset. Read it
-       after the flag or the first sample has been delivered.
+     - Sample number of the first sample delivered after the last break or core reset, modulo
+       2\ :sup:`32`. Read it after the flag or the first sample has been delivered. It reads 0
+       while a sample-domain reset is held and until the first sample after it is written.
    * - 0xF18
      - ``SP_RESTART_INDEX``
      - RO
@@ -903,7 +910,8 @@ difference ``d = k - start_block`` on 32 bits:
      - the start keeps waiting
    * - start waiting, ``d`` positive
      - the start is refused: the channel's start-late bit and ``STATUS.start_late`` are set,
-       ``irq_start_late`` pulses, and the channel keeps its previous state
+       ``irq_start_late`` pulses, and the channel keeps its previous state, except that a waiting
+       stop still stops it
    * - stop waiting, channel running, no start now
      - ``stop`` is asserted, ``active`` is low and the channel stops
    * - otherwise
@@ -1000,7 +1008,8 @@ have no reset value.
      - ``CTRL``
      - RW
      - [0] ``enable``; [1] ``clear``, write 1 to clear every counter and ``MAX_OVERHEAD``
-       (reads 0)
+       (reads 0). Every write also sets ``enable`` from bit 0, so write 0x3 to clear the
+       counters of a running scheduler.
    * - 0x004
      - ``STATUS``
      - RW1C, RO
@@ -1097,7 +1106,9 @@ Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offs
      - [0] running; [1] start waiting; [2] stop waiting; [3] start late, write 1 to clear
 
 A refused start in the cycle of a write that clears the channel's start-late bit wins, so the bit
-stays set. A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR.
+stays set. A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR and changes
+nothing. A ``slot`` of 48 to 63 is accepted, and the channel's code fetches then return zero and
+set the code store's ``STATUS.address_error``.
 
 Verification
 ------------
@@ -1243,7 +1254,8 @@ Registers
    * - 0x000
      - ``STATUS``
      - RW1C, RO
-     - [0] ``address_error``, sticky; [15:8] ``NUM_REQ`` (RO); [23:16] slots, 48 (RO)
+     - [0] ``address_error``, sticky; [15:8] ``NUM_REQ``, which is ``NUM_SLICES`` + 1 (RO);
+       [23:16] slots, 48 (RO)
    * - 0x004
      - ``GRANTS``
      - RW
@@ -1943,7 +1955,7 @@ Each signal below with a slice index is read or driven at the bit of the slice's
 
 #. The scheduler raises ``restore`` and holds it until every slice has raised ``ready``. The
    fields ``round``, ``block``, ``active``, ``start``, ``stop``, ``cfg``, ``profile`` and
-   ``shadow`` are stable from the rise of ``restore`` until the next round's ``restore``. The slice
+   ``shadow`` are stable from the rise of ``restore`` until the round ends. The slice
    samples ``latch.armed`` and ``latch.time_index`` when it sees ``restore``.
 #. A slice whose channel runs reads its context (or builds it from the start entry), fetches its
    code words and primes its tap line up to the block start. Then it raises ``ready`` and holds it
