@@ -879,10 +879,45 @@ and pulse ``saved``.
 Starting and stopping channels
 ------------------------------
 
-Only the loop engine writes shadow entries, and the kind of each accepted entry updates the
-channel's own state as shown below. At a restore, the shadow entry in the RAM is passed to the
-slice in every case. The slice applies it at the channel's next boundary when its sequence number
-differs from the last applied one.
+Only the loop engine writes shadow entries. It offers ``channel`` and ``entry`` on
+``bbp_shadow_if`` with ``valid`` and holds them until the cycle in which ``ready`` is high. An
+entry for a channel beyond the build is accepted and dropped. `Tracking slice`_ gives the units
+of each field.
+
+.. list-table:: Shadow entry
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``kind``
+     - 2
+     - ``SH_NONE`` 0, ``SH_START`` 1, ``SH_UPDATE`` 2, ``SH_STOP`` 3
+   * - ``seq``, ``gen``
+     - 8, 4
+     - sequence number and channel generation
+   * - ``start_block``
+     - 32
+     - block in which a start takes effect
+   * - ``code_chip``, ``code_frac``
+     - 14, 48
+     - prompt code phase at the start sample
+   * - ``ovl_set``, ``ovl_index``
+     - 1, 11
+     - overlay index to set
+   * - ``carr_fcw``
+     - 48, signed
+     - carrier word
+   * - ``code_rate_int``, ``code_rate_rem``
+     - 48, 12
+     - code rate ``q`` and ``r``
+   * - ``code_block_int``, ``code_block_rem``
+     - 60, 12
+     - code advance over one block
+
+The kind of each accepted entry updates the channel's own state as shown below. At a restore, the
+shadow entry in the RAM is passed to the slice in every case. The slice applies it at the
+channel's next boundary when its sequence number differs from the last applied one.
 
 .. list-table:: Effect of an accepted shadow entry
    :header-rows: 1
@@ -1239,7 +1274,8 @@ Reset
 ``rst_n`` clears the arbiter, the read pipeline, the counters and the status. No grant is given
 while the store is in reset or in the first cycle after it, and reads in flight when reset is
 asserted return no ``rvalid``. The RAM keeps its contents, so you do not need to reload the codes
-after a core reset.
+after a core reset. Its contents are undefined at power-up, so load every slot before a channel or
+a search uses it.
 
 Registers
 ---------
@@ -1994,8 +2030,9 @@ Each slice holds a two-entry dump buffer toward ``bbp_dump_if`` and one snapshot
 register in the loop engine and may be high in a cycle in which ``valid`` is low, in which case
 nothing is transferred (see `Dump queue`_). A channel makes at most one dump per round
 and at most one overrun dump per coast, so the buffer overflows only if the loop stops taking
-dumps for two rounds. A dump or snapshot that finds its buffer full is dropped and counted inside
-the slice (the count is not visible to firmware), and an assertion in the bound checker fails.
+dumps for two rounds. A new entry is taken when the buffer has room or an entry leaves in the same
+cycle. Otherwise it is dropped and counted inside the slice (the count is not visible to
+firmware), and an assertion in the bound checker fails.
 
 Reset
 -----
