@@ -940,7 +940,8 @@ difference ``d = k - start_block`` on 32 bits:
    * - Condition
      - Outcome
    * - start waiting, ``d = 0``
-     - ``start`` and ``active`` are asserted and the channel runs from this block on
+     - ``start`` and ``active`` are asserted and the channel runs from this block on, and a
+       waiting stop is dropped
    * - start waiting, ``d`` negative
      - the start keeps waiting
    * - start waiting, ``d`` positive
