@@ -408,11 +408,11 @@ Breaks in the sample stream
 ---------------------------
 
 A break is any loss of samples between two delivered samples. The first sample delivered after a
-break carries ``fe_out.discontinuity``. In the cycle after that strobe ``irq_disc`` is high for
-one cycle, the ``DISCONTINUITY`` status bit is set, ``SP_DISCONTINUITIES`` counts up and
-``SP_RESTART_INDEX`` takes the time index of the flagged sample. ``SP_RESTART_SAMPLE`` holds its
-sample number. The time base does not jump at a break. It keeps counting delivered samples, and
-the lost samples are simply not counted.
+break carries ``fe_out.discontinuity``. In the cycle after that strobe ``irq_disc`` is high for one
+cycle (interrupt cause ``IRQ_SAMPLE_DISC``, see `Interrupts`_), the ``DISCONTINUITY`` status bit is
+set, ``SP_DISCONTINUITIES`` counts up and ``SP_RESTART_INDEX`` takes the time index of the flagged
+sample. ``SP_RESTART_SAMPLE`` holds its sample number. The time base does not jump at a break. It
+keeps counting delivered samples, and the lost samples are simply not counted.
 
 A break has one of three causes.
 
@@ -953,10 +953,10 @@ difference ``d = k - start_block`` on 32 bits:
    * - otherwise
      - ``active`` shows whether the channel runs
 
-``irq_start_late`` pulses once per round in which at least one start is refused. A stop that
-meets a channel that is not running is dropped. A start that becomes due in a coasted round is
-asserted together with ``coast``. If you want to start a running channel again, stop it first,
-because a refused start leaves the old channel running.
+``irq_start_late`` (interrupt cause ``IRQ_START_LATE``) pulses once per round in which at least one
+start is refused. A stop that meets a channel that is not running is dropped. A start that becomes
+due in a coasted round is asserted together with ``coast``. If you want to start a running channel
+again, stop it first, because a refused start leaves the old channel running.
 
 Shadow entries that meet a restore
 ----------------------------------
@@ -986,11 +986,11 @@ slot, and the replay reads that word within 5 cycles of its start.
 * When the writer enters the slot in the last two cycles before ``run``, the round replays the
   block. The replay stays ahead of the writer.
 
-In both cases the round coasts, so its slices advance their channels over the block without
-samples, ``irq_overrun`` pulses for one cycle and ``STATUS.overrun`` is set. Rounds of the same
-block that have already run keep their results. A coasted round takes only the slices' restore
-and save time, so the scheduler catches up with the writer after a few rounds. A sample clock
-more than about 7.9% fast makes rounds coast regularly (see `Sample rate`_).
+In both cases the round coasts, so its slices advance their channels over the block without samples,
+``irq_overrun`` (interrupt cause ``IRQ_RING_OVERRUN``) pulses for one cycle and ``STATUS.overrun``
+is set. Rounds of the same block that have already run keep their results. A coasted round takes
+only the slices' restore and save time, so the scheduler catches up with the writer after a few
+rounds. A sample clock more than about 7.9% fast makes rounds coast regularly (see `Sample rate`_).
 
 Configuration changes
 ---------------------
