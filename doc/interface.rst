@@ -372,9 +372,9 @@ Blanking acts on the raw input of an enabled band. A sample is a hit when ``BLAN
 zero and the magnitude of its I or Q input is at least ``BLANK_THRESH``. A hit sample and the
 ``BLANK_HOLD`` samples that follow it are blanked, and a new hit inside the hold restarts it. A
 blanked sample is delivered as 0 for I and Q and keeps its place in the stream, so every channel
-still integrates it exactly once. It leaves the DC estimate and both notch filters unchanged
-and counts up ``BAND_BLANKED``. The hold count is cleared by a core reset and does not advance while the band
-is disabled.
+still integrates it exactly once. It leaves the DC estimate and both notch filters unchanged and
+counts up ``BAND_BLANKED``. The hold count is cleared by a core reset and does not advance while the
+band is disabled.
 
 AGC statistics
 --------------
@@ -417,10 +417,10 @@ keeps counting delivered samples, and the lost samples are simply not counted.
 A break has one of three causes.
 
 Overflow
-   When the FIFOs are full at a ``clk_sample`` edge, the captured sample is dropped on every
-   band. This happens only when the sample clock runs faster than one eighth of ``clk``. The next sample written carries an overflow mark. When it is popped, the ``OVERFLOW``
-   status bit is set and ``SP_OVERFLOWS`` counts up. It is then delivered with the discontinuity
-   flag as above.
+   When the FIFOs are full at a ``clk_sample`` edge, the captured sample is dropped on every band.
+   This happens only when the sample clock runs faster than one eighth of ``clk``. The next sample
+   written carries an overflow mark. When it is popped, the ``OVERFLOW`` status bit is set and
+   ``SP_OVERFLOWS`` counts up. It is then delivered with the discontinuity flag as above.
 
 Sample-domain reset
    While ``rst_sample_n`` is low no sample is written. The reset empties every band FIFO,
@@ -517,12 +517,13 @@ to *S* + 4,096, one per cycle with no gap, on every band in the same cycle. ``re
 from 0 to 4,091 and ``replay.last`` is high with position 4,091. ``busy`` falls in cycle
 *S* + 4,097, and a new start in that cycle is accepted.
 
-The replay of block *k* returns block *k* only if *k* is less than ``blocks_complete`` in the
-start cycle and ``writer_block`` - *k* is at most 2 two cycles before it. A writer that has just
-entered the slot needs six more samples before it writes the slot's first word, so the start may
-lag the check by those two cycles. The ring does not check this, so the scheduler must. Once such a replay has started it stays ahead of the writer, even if the writer
-enters the block's slot during it. A replay started later would return samples of a newer block,
-and the bound checker flags the start as an error.
+The replay of block *k* returns block *k* only if *k* is less than ``blocks_complete`` in the start
+cycle and ``writer_block`` - *k* is at most 2 two cycles before it. A writer that has just entered
+the slot needs six more samples before it writes the slot's first word, so the start may lag the
+check by those two cycles. The ring does not check this, so the scheduler must. Once such a replay
+has started it stays ahead of the writer, even if the writer enters the block's slot during it. A
+replay started later would return samples of a newer block, and the bound checker flags the start as
+an error.
 
 A replay raises ``replay.discontinuity`` on the samples that each word's break mark names, in
 the cycle in which it streams them.
@@ -846,9 +847,10 @@ Each round runs through these steps:
    pulse is counted from the cycle after ``run``.
 
 The snapshot of the next round starts in the cycle after the round ends, so its restore rises
-``NUM_SLICES`` + 3 cycles after that end. After round 7 the scheduler spends exactly one idle
-cycle and then starts the snapshot of the next block's round 0, if the scheduler is enabled and
-that block is complete. Otherwise it stays idle until both hold. ``replay.block`` carries the round's block from the snapshot on.
+``NUM_SLICES`` + 3 cycles after that end. After round 7 the scheduler spends exactly one idle cycle
+and then starts the snapshot of the next block's round 0, if the scheduler is enabled and that block
+is complete. Otherwise it stays idle until both hold. ``replay.block`` carries the round's block
+from the snapshot on.
 
 .. list-table:: Round interface as the scheduler drives it
    :header-rows: 1
@@ -998,9 +1000,9 @@ Configuration changes
 The channel configuration and the replica profiles are read in the snapshot. A register write
 acknowledged before the cycle in which ``round.restore`` rises is seen at that restore, and one
 acknowledged later is seen at the channel's next restore. Host accesses to the configuration RAM
-wait while a snapshot reads it, for at most ``NUM_SLICES`` + 2 cycles. You should change a channel's configuration
-only while it is stopped, and a profile only while no running channel names it, because the slice
-takes both at every restore.
+wait while a snapshot reads it, for at most ``NUM_SLICES`` + 2 cycles. You should change a channel's
+configuration only while it is stopped, and a profile only while no running channel names it,
+because the slice takes both at every restore.
 
 Counters
 --------
@@ -1020,17 +1022,18 @@ Reset
 
 ``rst_n`` clears the sequencer, the counters, the profiles and the state of every channel, so no
 channel runs after a core reset until it is started again. The configuration and shadow RAMs keep
-their contents and have no reset value, so a channel's configuration reads back undefined until
-you write it. Write every configuration register of a channel before you start it. ``shadow.ready`` is low while the scheduler is in reset and in the first cycle
-after it, and the register bus is not acknowledged during reset.
+their contents and have no reset value, so a channel's configuration reads back undefined until you
+write it. Write every configuration register of a channel before you start it. ``shadow.ready`` is
+low while the scheduler is in reset and in the first cycle after it, and the register bus is not
+acknowledged during reset.
 
 Registers
 ---------
 
-Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as
-does any offset not listed below. A write to a read-only register is ignored and answered
-without error. Apart from ``BUILD``, the registers of the scheduler region and ``CHAN_STATE``
-read 0 after reset. The ``CFG_*`` registers are held in the configuration RAM, which a reset does not clear, so they
+Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as does
+any offset not listed below. A write to a read-only register is ignored and answered without error.
+Apart from ``BUILD``, the registers of the scheduler region and ``CHAN_STATE`` read 0 after reset.
+The ``CFG_*`` registers are held in the configuration RAM, which a reset does not clear, so they
 have no reset value.
 
 .. list-table:: Scheduler region (``REG_SCHED_BASE`` = 0x03000)
@@ -1336,14 +1339,14 @@ middle of traffic.
 Tracking slice
 ==============
 
-A tracking slice integrates one channel per replay round, one sample per core cycle. It contains
-the round sequencer (``bbp_slice``), the replica generator (``bbp_rep``), one correlator slice
+A tracking slice integrates one channel per replay round, one sample per core cycle. It contains the
+round sequencer (``bbp_slice``), the replica generator (``bbp_rep``), one correlator slice
 (``bbp_corr``), the context store (``bbp_slice_context``) whose RAM holds the eight channels it
-serves, and the output stage (``bbp_slice_output``) that buffers dumps and snapshots. The arithmetic below is the whole definition of a channel's
-correlator sums, dumps and snapshots. It has no blocks, rounds or slices in it, so you can compute
-every channel continuously from its start sample, and the slice must give the same numbers bit for
-bit. Replay shows only in coasted blocks (see `Coasting`_) and in the choice of the shadow entry
-that counts at a boundary.
+serves, and the output stage (``bbp_slice_output``) that buffers dumps and snapshots. The arithmetic
+below is the whole definition of a channel's correlator sums, dumps and snapshots. It has no blocks,
+rounds or slices in it, so you can compute every channel continuously from its start sample, and the
+slice must give the same numbers bit for bit. Replay shows only in coasted blocks (see `Coasting`_)
+and in the choice of the shadow entry that counts at a boundary.
 
 .. list-table::
    :header-rows: 1
