@@ -1368,8 +1368,8 @@ and in the choice of the shadow entry that counts at a boundary.
    * - ``latch`` (``bbp_latch_if.slice``)
      - latch time in, snapshots out
 
-Sample index ``n`` is the 64-bit time base count of the band. Block ``k`` holds samples
-``4092 k`` to ``4092 k + 4091``. All fixed-point quantities are unsigned unless a table says
+Sample index ``n`` is the 64-bit time index of the sample, which all bands share. Block ``k``
+holds samples ``4092 k`` to ``4092 k + 4091``. All fixed-point quantities are unsigned unless a table says
 signed, and every addition wraps at the width of its result.
 
 Samples
