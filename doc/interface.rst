@@ -1061,7 +1061,8 @@ have no reset value.
    * - 0x00C
      - ``BUILD``
      - RO
-     - [7:0] ``NUM_SLICES``; [15:8] ``NUM_BANDS``
+     - [7:0] ``NUM_SLICES``; [15:8] ``NUM_BANDS`` (note the order, which is the reverse of the
+       global ``BUILD`` register)
    * - 0x010, 0x014
      - ``OVERHEAD_LO``, ``OVERHEAD_HI``
      - RO
