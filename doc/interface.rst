@@ -644,8 +644,9 @@ sample is delivered.
      - RO
      - 0
      - Sample number of the first sample delivered after the last break or core reset, modulo
-       2\ :sup:`32`. Read it after the flag or the first sample has been delivered. It reads 0
-       while a sample-domain reset is held and until the first sample after it is written.
+       2\ :sup:`32`. Read it after the flag or the first sample has been delivered. A
+       sample-domain reset sets it to 0 at the next ``clk_sample`` edge, and it stays 0 until the
+       first sample after the reset is written.
    * - 0xF18
      - ``SP_RESTART_INDEX``
      - RO
