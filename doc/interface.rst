@@ -89,7 +89,8 @@ Ports
    * - ``rf_i``, ``rf_q``
      - in
      - ``NUM_BANDS`` x 4
-     - two's complement I and Q per band, sampled on the rising edge of ``clk_sample``
+     - two's complement I and Q per band (band *b* in bits 4\ *b*\ +3 to 4\ *b*), sampled on
+       the rising edge of ``clk_sample``
    * - ``s_axil_*``
      - in/out
      - 20-bit address, 32-bit data
@@ -101,7 +102,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level interrupt
+     - level interrupt, active high
    * - ``pps_out``
      - out
      - 1
@@ -113,8 +114,10 @@ Ports
 
 Both resets are asserted asynchronously and released synchronously by a synchronizer inside the
 block. Each reset may be asserted alone. What a reset of each domain does is given in each unit's
-section. From the first clock edge at which the logic behind a port is in reset until that reset
-ends, the port accepts no transfer.
+section. Only the front end's capture logic and the write side of the band FIFOs run in
+the ``clk_sample`` domain, so every other unit sees a sample-domain reset only as a break in the
+sample stream (see `Breaks in the sample stream`_). From the first clock edge at which the logic
+behind a port is in reset until that reset ends, the port accepts no transfer.
 
 Register space
 --------------
@@ -369,9 +372,9 @@ Blanking acts on the raw input of an enabled band. A sample is a hit when ``BLAN
 zero and the magnitude of its I or Q input is at least ``BLANK_THRESH``. A hit sample and the
 ``BLANK_HOLD`` samples that follow it are blanked, and a new hit inside the hold restarts it. A
 blanked sample is delivered as 0 for I and Q and keeps its place in the stream, so every channel
-still integrates it exactly once. It leaves the DC estimate and both notch filters unchanged
-and counts up ``BAND_BLANKED``. The hold count is cleared by a core reset and does not advance while the band
-is disabled.
+still integrates it exactly once. It leaves the DC estimate and both notch filters unchanged and
+counts up ``BAND_BLANKED``. The hold count is cleared by a core reset and does not advance while the
+band is disabled.
 
 AGC statistics
 --------------
@@ -384,8 +387,9 @@ the histogram and a blanked sample adds to bin 0. At the last sample of a window
 copied to ``BAND_AGC_POWER`` and ``BAND_AGC_HIST0`` to ``BAND_AGC_HIST3``, ``BAND_AGC_WINDOWS``
 counts up, and a new window starts. A window ends at the first sample at which it holds at least
 2\ :sup:`m` samples, so a smaller *m* written during a window ends that window at its next
-sample. The copies change together in one cycle. To read a consistent set, read
-``BAND_AGC_WINDOWS`` before and after the other registers and repeat if it changed.
+sample. A disabled band holds its open window, which continues when the band is enabled again.
+The copies change together in one cycle. To read a consistent set, read ``BAND_AGC_WINDOWS``
+before and after the other registers and repeat if it changed.
 
 Configuration changes
 ---------------------
@@ -404,19 +408,19 @@ Breaks in the sample stream
 ---------------------------
 
 A break is any loss of samples between two delivered samples. The first sample delivered after a
-break carries ``fe_out.discontinuity``. In the cycle after that strobe ``irq_disc`` is high for
-one cycle, the ``DISCONTINUITY`` status bit is set, ``SP_DISCONTINUITIES`` counts up and
-``SP_RESTART_INDEX`` takes the time index of the flagged sample. ``SP_RESTART_SAMPLE`` holds its
-sample number. The time base does not jump at a break. It keeps counting delivered samples, and
-the lost samples are simply not counted.
+break carries ``fe_out.discontinuity``. In the cycle after that strobe ``irq_disc`` is high for one
+cycle (interrupt cause ``IRQ_SAMPLE_DISC``, see `Interrupts`_), the ``DISCONTINUITY`` status bit is
+set, ``SP_DISCONTINUITIES`` counts up and ``SP_RESTART_INDEX`` takes the time index of the flagged
+sample. ``SP_RESTART_SAMPLE`` holds its sample number. The time base does not jump at a break. It
+keeps counting delivered samples, and the lost samples are simply not counted.
 
 A break has one of three causes.
 
 Overflow
-   When the FIFOs are full at a ``clk_sample`` edge, the captured sample is dropped on every
-   band. This happens only when the sample clock runs faster than one eighth of ``clk``. The next sample written carries an overflow mark. When it is popped, the ``OVERFLOW``
-   status bit is set and ``SP_OVERFLOWS`` counts up. It is then delivered with the discontinuity
-   flag as above.
+   When the FIFOs are full at a ``clk_sample`` edge, the captured sample is dropped on every band.
+   This happens only when the sample clock runs faster than one eighth of ``clk``. The next sample
+   written carries an overflow mark. When it is popped, the ``OVERFLOW`` status bit is set and
+   ``SP_OVERFLOWS`` counts up. It is then delivered with the discontinuity flag as above.
 
 Sample-domain reset
    While ``rst_sample_n`` is low no sample is written. The reset empties every band FIFO,
@@ -513,12 +517,13 @@ to *S* + 4,096, one per cycle with no gap, on every band in the same cycle. ``re
 from 0 to 4,091 and ``replay.last`` is high with position 4,091. ``busy`` falls in cycle
 *S* + 4,097, and a new start in that cycle is accepted.
 
-The replay of block *k* returns block *k* only if *k* is less than ``blocks_complete`` in the
-start cycle and ``writer_block`` - *k* is at most 2 two cycles before it. A writer that has just
-entered the slot needs six more samples before it writes the slot's first word, so the start may
-lag the check by those two cycles. The ring does not check this, so the scheduler must. Once such a replay has started it stays ahead of the writer, even if the writer
-enters the block's slot during it. A replay started later would return samples of a newer block,
-and the bound checker flags the start as an error.
+The replay of block *k* returns block *k* only if *k* is less than ``blocks_complete`` in the start
+cycle and ``writer_block`` - *k* is at most 2 two cycles before it. A writer that has just entered
+the slot needs six more samples before it writes the slot's first word, so the start may lag the
+check by those two cycles. The ring does not check this, so the scheduler must. Once such a replay
+has started it stays ahead of the writer, even if the writer enters the block's slot during it. A
+replay started later would return samples of a newer block, and the bound checker flags the start as
+an error.
 
 A replay raises ``replay.discontinuity`` on the samples that each word's break mark names, in
 the cycle in which it streams them.
@@ -531,10 +536,12 @@ Registers
 ---------
 
 The front end answers the register region at ``REG_BAND_BASE``. Band *b* has a page at offset
-0x100·\ *b*, and the sample-path page is at offset 0xF00. The register bus is acknowledged one
-cycle after the request. An offset that is not listed, or a page of a band that is not built,
-answers with an error. Writes to read-only registers are ignored and answered without error.
-Byte strobes apply to every writable field.
+0x100·\ *b*, and the sample-path page is at offset 0xF00. The register bus is acknowledged one cycle
+after the request. An offset that is not listed, or a page of a band that is not built, answers
+SLVERR. Writes to read-only registers are ignored and answered without error. Byte strobes apply to
+every writable field. The reset values below are those of a core reset. A sample-domain reset alone
+resets only ``SP_RESTART_SAMPLE``, and the status and counters record it as a break when the next
+sample is delivered.
 
 .. list-table::
    :header-rows: 1
@@ -636,8 +643,10 @@ Byte strobes apply to every writable field.
      - ``SP_RESTART_SAMPLE``
      - RO
      - 0
-     - Sample number of the first sample delivered after the last break or core reset. Read it
-       after the flag or the first sample has been delivered.
+     - Sample number of the first sample delivered after the last break or core reset, modulo
+       2\ :sup:`32`. Read it after the flag or the first sample has been delivered. A
+       sample-domain reset sets it to 0 at the next ``clk_sample`` edge, and it stays 0 until the
+       first sample after the reset is written.
    * - 0xF18
      - ``SP_RESTART_INDEX``
      - RO
@@ -839,9 +848,10 @@ Each round runs through these steps:
    pulse is counted from the cycle after ``run``.
 
 The snapshot of the next round starts in the cycle after the round ends, so its restore rises
-``NUM_SLICES`` + 3 cycles after that end. After round 7 the scheduler spends exactly one idle
-cycle and then starts the snapshot of the next block's round 0, if the scheduler is enabled and
-that block is complete. Otherwise it stays idle until both hold. ``replay.block`` carries the round's block from the snapshot on.
+``NUM_SLICES`` + 3 cycles after that end. After round 7 the scheduler spends exactly one idle cycle
+and then starts the snapshot of the next block's round 0, if the scheduler is enabled and that block
+is complete. Otherwise it stays idle until both hold. ``replay.block`` carries the round's block
+from the snapshot on.
 
 .. list-table:: Round interface as the scheduler drives it
    :header-rows: 1
@@ -872,10 +882,45 @@ and pulse ``saved``.
 Starting and stopping channels
 ------------------------------
 
-Only the loop engine writes shadow entries, and the kind of each accepted entry updates the
-channel's own state as shown below. At a restore, the shadow entry in the RAM is passed to the
-slice in every case. The slice applies it at the channel's next boundary when its sequence number
-differs from the last applied one.
+Only the loop engine writes shadow entries. It offers ``channel`` and ``entry`` on
+``bbp_shadow_if`` with ``valid`` and holds them until the cycle in which ``ready`` is high. An
+entry for a channel beyond the build is accepted and dropped. `Tracking slice`_ gives the units
+of each field.
+
+.. list-table:: Shadow entry
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``kind``
+     - 2
+     - ``SH_NONE`` 0, ``SH_START`` 1, ``SH_UPDATE`` 2, ``SH_STOP`` 3
+   * - ``seq``, ``gen``
+     - 8, 4
+     - sequence number and channel generation
+   * - ``start_block``
+     - 32
+     - block in which a start takes effect
+   * - ``code_chip``, ``code_frac``
+     - 14, 48
+     - prompt code phase at the start sample
+   * - ``ovl_set``, ``ovl_index``
+     - 1, 11
+     - overlay index to set
+   * - ``carr_fcw``
+     - 48, signed
+     - carrier word
+   * - ``code_rate_int``, ``code_rate_rem``
+     - 48, 12
+     - code rate ``q`` and ``r``
+   * - ``code_block_int``, ``code_block_rem``
+     - 60, 12
+     - code advance over one block
+
+The kind of each accepted entry updates the channel's own state as shown below. At a restore, the
+shadow entry in the RAM is passed to the slice in every case. The slice applies it at the
+channel's next boundary when its sequence number differs from the last applied one.
 
 .. list-table:: Effect of an accepted shadow entry
    :header-rows: 1
@@ -898,21 +943,23 @@ difference ``d = k - start_block`` on 32 bits:
    * - Condition
      - Outcome
    * - start waiting, ``d = 0``
-     - ``start`` and ``active`` are asserted and the channel runs from this block on
+     - ``start`` and ``active`` are asserted and the channel runs from this block on, and a
+       waiting stop is dropped
    * - start waiting, ``d`` negative
      - the start keeps waiting
    * - start waiting, ``d`` positive
      - the start is refused: the channel's start-late bit and ``STATUS.start_late`` are set,
-       ``irq_start_late`` pulses, and the channel keeps its previous state
+       ``irq_start_late`` pulses, and the channel keeps its previous state, except that a waiting
+       stop still stops it
    * - stop waiting, channel running, no start now
      - ``stop`` is asserted, ``active`` is low and the channel stops
    * - otherwise
      - ``active`` shows whether the channel runs
 
-``irq_start_late`` pulses once per round in which at least one start is refused. A stop that
-meets a channel that is not running is dropped. A start that becomes due in a coasted round is
-asserted together with ``coast``. If you want to start a running channel again, stop it first,
-because a refused start leaves the old channel running.
+``irq_start_late`` (interrupt cause ``IRQ_START_LATE``) pulses once per round in which at least one
+start is refused. A stop that meets a channel that is not running is dropped. A start that becomes
+due in a coasted round is asserted together with ``coast``. If you want to start a running channel
+again, stop it first, because a refused start leaves the old channel running.
 
 Shadow entries that meet a restore
 ----------------------------------
@@ -942,11 +989,11 @@ slot, and the replay reads that word within 5 cycles of its start.
 * When the writer enters the slot in the last two cycles before ``run``, the round replays the
   block. The replay stays ahead of the writer.
 
-In both cases the round coasts, so its slices advance their channels over the block without
-samples, ``irq_overrun`` pulses for one cycle and ``STATUS.overrun`` is set. Rounds of the same
-block that have already run keep their results. A coasted round takes only the slices' restore
-and save time, so the scheduler catches up with the writer after a few rounds. A sample clock
-more than about 7.9% fast makes rounds coast regularly (see `Sample rate`_).
+In both cases the round coasts, so its slices advance their channels over the block without samples,
+``irq_overrun`` (interrupt cause ``IRQ_RING_OVERRUN``) pulses for one cycle and ``STATUS.overrun``
+is set. Rounds of the same block that have already run keep their results. A coasted round takes
+only the slices' restore and save time, so the scheduler catches up with the writer after a few
+rounds. A sample clock more than about 7.9% fast makes rounds coast regularly (see `Sample rate`_).
 
 Configuration changes
 ---------------------
@@ -954,9 +1001,9 @@ Configuration changes
 The channel configuration and the replica profiles are read in the snapshot. A register write
 acknowledged before the cycle in which ``round.restore`` rises is seen at that restore, and one
 acknowledged later is seen at the channel's next restore. Host accesses to the configuration RAM
-wait while a snapshot reads it, for at most ``NUM_SLICES`` + 2 cycles. You should change a channel's configuration
-only while it is stopped, and a profile only while no running channel names it, because the slice
-takes both at every restore.
+wait while a snapshot reads it, for at most ``NUM_SLICES`` + 2 cycles. You should change a channel's
+configuration only while it is stopped, and a profile only while no running channel names it,
+because the slice takes both at every restore.
 
 Counters
 --------
@@ -976,17 +1023,18 @@ Reset
 
 ``rst_n`` clears the sequencer, the counters, the profiles and the state of every channel, so no
 channel runs after a core reset until it is started again. The configuration and shadow RAMs keep
-their contents and have no reset value, so a channel's configuration reads back undefined until
-you write it. Write every configuration register of a channel before you start it. ``shadow.ready`` is low while the scheduler is in reset and in the first cycle
-after it, and the register bus is not acknowledged during reset.
+their contents and have no reset value, so a channel's configuration reads back undefined until you
+write it. Write every configuration register of a channel before you start it. ``shadow.ready`` is
+low while the scheduler is in reset and in the first cycle after it, and the register bus is not
+acknowledged during reset.
 
 Registers
 ---------
 
-Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as
-does any offset not listed below. A write to a read-only register is ignored and answered
-without error. Apart from ``BUILD``, the registers of the scheduler region and ``CHAN_STATE``
-read 0 after reset. The ``CFG_*`` registers are held in the configuration RAM, which a reset does not clear, so they
+Writes must carry all four byte strobes. A partial write answers SLVERR and changes nothing, as does
+any offset not listed below. A write to a read-only register is ignored and answered without error.
+Apart from ``BUILD``, the registers of the scheduler region and ``CHAN_STATE`` read 0 after reset.
+The ``CFG_*`` registers are held in the configuration RAM, which a reset does not clear, so they
 have no reset value.
 
 .. list-table:: Scheduler region (``REG_SCHED_BASE`` = 0x03000)
@@ -1000,7 +1048,8 @@ have no reset value.
      - ``CTRL``
      - RW
      - [0] ``enable``; [1] ``clear``, write 1 to clear every counter and ``MAX_OVERHEAD``
-       (reads 0)
+       (reads 0). Every write also sets ``enable`` from bit 0, so write 0x3 to clear the
+       counters of a running scheduler.
    * - 0x004
      - ``STATUS``
      - RW1C, RO
@@ -1013,7 +1062,8 @@ have no reset value.
    * - 0x00C
      - ``BUILD``
      - RO
-     - [7:0] ``NUM_SLICES``; [15:8] ``NUM_BANDS``
+     - [7:0] ``NUM_SLICES``; [15:8] ``NUM_BANDS`` (note the order, which is the reverse of the
+       global ``BUILD`` register)
    * - 0x010, 0x014
      - ``OVERHEAD_LO``, ``OVERHEAD_HI``
      - RO
@@ -1097,7 +1147,9 @@ Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offs
      - [0] running; [1] start waiting; [2] stop waiting; [3] start late, write 1 to clear
 
 A refused start in the cycle of a write that clears the channel's start-late bit wins, so the bit
-stays set. A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR.
+stays set. A write to ``CFG_SIGNAL`` with a ``band`` outside the build answers SLVERR and changes
+nothing. A ``slot`` of 48 to 63 is accepted, and the channel's code fetches then return zero and
+set the code store's ``STATUS.address_error``.
 
 Verification
 ------------
@@ -1228,7 +1280,8 @@ Reset
 ``rst_n`` clears the arbiter, the read pipeline, the counters and the status. No grant is given
 while the store is in reset or in the first cycle after it, and reads in flight when reset is
 asserted return no ``rvalid``. The RAM keeps its contents, so you do not need to reload the codes
-after a core reset.
+after a core reset. Its contents are undefined at power-up, so load every slot before a channel or
+a search uses it.
 
 Registers
 ---------
@@ -1243,7 +1296,8 @@ Registers
    * - 0x000
      - ``STATUS``
      - RW1C, RO
-     - [0] ``address_error``, sticky; [15:8] ``NUM_REQ`` (RO); [23:16] slots, 48 (RO)
+     - [0] ``address_error``, sticky; [15:8] ``NUM_REQ``, which is ``NUM_SLICES`` + 1 (RO);
+       [23:16] slots, 48 (RO)
    * - 0x004
      - ``GRANTS``
      - RW
@@ -1287,14 +1341,14 @@ middle of traffic.
 Tracking slice
 ==============
 
-A tracking slice integrates one channel per replay round, one sample per core cycle. It contains
-the round sequencer (``bbp_slice``), the replica generator (``bbp_rep``), one correlator slice
+A tracking slice integrates one channel per replay round, one sample per core cycle. It contains the
+round sequencer (``bbp_slice``), the replica generator (``bbp_rep``), one correlator slice
 (``bbp_corr``), the context store (``bbp_slice_context``) whose RAM holds the eight channels it
-serves, and the output stage (``bbp_slice_output``) that buffers dumps and snapshots. The arithmetic below is the whole definition of a channel's
-correlator sums, dumps and snapshots. It has no blocks, rounds or slices in it, so you can compute
-every channel continuously from its start sample, and the slice must give the same numbers bit for
-bit. Replay shows only in coasted blocks (see `Coasting`_) and in the choice of the shadow entry
-that counts at a boundary.
+serves, and the output stage (``bbp_slice_output``) that buffers dumps and snapshots. The arithmetic
+below is the whole definition of a channel's correlator sums, dumps and snapshots. It has no blocks,
+rounds or slices in it, so you can compute every channel continuously from its start sample, and the
+slice must give the same numbers bit for bit. Replay shows only in coasted blocks (see `Coasting`_)
+and in the choice of the shadow entry that counts at a boundary.
 
 .. list-table::
    :header-rows: 1
@@ -1316,8 +1370,8 @@ that counts at a boundary.
    * - ``latch`` (``bbp_latch_if.slice``)
      - latch time in, snapshots out
 
-Sample index ``n`` is the 64-bit time base count of the band. Block ``k`` holds samples
-``4092 k`` to ``4092 k + 4091``. All fixed-point quantities are unsigned unless a table says
+Sample index ``n`` is the 64-bit time index of the sample, which all bands share. Block ``k``
+holds samples ``4092 k`` to ``4092 k + 4091``. All fixed-point quantities are unsigned unless a table says
 signed, and every addition wraps at the width of its result.
 
 Samples
@@ -1943,7 +1997,7 @@ Each signal below with a slice index is read or driven at the bit of the slice's
 
 #. The scheduler raises ``restore`` and holds it until every slice has raised ``ready``. The
    fields ``round``, ``block``, ``active``, ``start``, ``stop``, ``cfg``, ``profile`` and
-   ``shadow`` are stable from the rise of ``restore`` until the next round's ``restore``. The slice
+   ``shadow`` are stable from the rise of ``restore`` until the round ends. The slice
    samples ``latch.armed`` and ``latch.time_index`` when it sees ``restore``.
 #. A slice whose channel runs reads its context (or builds it from the start entry), fetches its
    code words and primes its tap line up to the block start. Then it raises ``ready`` and holds it
@@ -1982,8 +2036,9 @@ Each slice holds a two-entry dump buffer toward ``bbp_dump_if`` and one snapshot
 register in the loop engine and may be high in a cycle in which ``valid`` is low, in which case
 nothing is transferred (see `Dump queue`_). A channel makes at most one dump per round
 and at most one overrun dump per coast, so the buffer overflows only if the loop stops taking
-dumps for two rounds. A dump or snapshot that finds its buffer full is dropped and counted inside
-the slice (the count is not visible to firmware), and an assertion in the bound checker fails.
+dumps for two rounds. A new entry is taken when the buffer has room or an entry leaves in the same
+cycle. Otherwise it is dropped and counted inside the slice (the count is not visible to
+firmware), and an assertion in the bound checker fails.
 
 Reset
 -----
