@@ -2008,6 +2008,33 @@ The lock engine (``bbp_lock``) keeps the C/N0 estimate, the phase and code lock 
 cycle-slip flag of every channel, answers the measurement unit's lock queries and serves the
 channel status registers.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``NUM_SLICES``
+     - slices served, eight channels each
+   * - ``PROD_INDEX``, ``NUM_PROD``
+     - record producer number of the loop engine (0) and the number of producers
+   * - ``regs`` (``bbp_regbus_if.unit``), both engines
+     - register bus from the host, see `Register port`_
+   * - ``dump`` (``bbp_dump_if.loop``)
+     - dumps of every slice, see `Dump queue`_
+   * - ``shadow`` (``bbp_shadow_if.loop``)
+     - shadow entries to the scheduler
+   * - ``round`` (``bbp_round_if.monitor``)
+     - restores and block ends of the scheduler, used for late updates, start checks and
+       ``done_block``
+   * - ``lock`` (``bbp_lock_if``)
+     - updates from the loop engine to the lock engine, and the drained block
+   * - ``records`` (``bbp_record_if.producer``)
+     - correlation records
+   * - ``query`` (``bbp_lockq_if.lock``)
+     - lock queries and ``done_block`` toward the measurement unit
+   * - ``irq_cmd_done``, ``irq_loop_late``
+     - interrupt events of the loop engine, one cycle each
+
 In this section, ``floor`` rounds toward minus infinity, ``>>>`` is an arithmetic right shift
 (which equals ``floor`` of a division by a power of two), and every quantity called signed is two's
 complement. ``S[n]`` denotes a value taken modulo 2^n and read as an n-bit signed number.
@@ -2335,12 +2362,14 @@ command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c`
      - 31:0 epoch count of the dump whose update completed the last command
 
 The argument registers keep their values after a command. They are not reset, so a read before the
-first write returns an undefined value. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
+first write returns an undefined value. Every bit of an argument register is stored and read back,
+including the bits outside its fields, which the engine ignores. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
 (nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
 ``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a secondary-index
 command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes the
 channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values there
-as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time. It is
+as in the channel configuration. ``CHAN_CTRL`` resets to 0, reads 0 in bits 31:1 and can be written
+at any time. It is
 the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are written.
 The engine reads it when it offers a dump's record, at the end of the dump's processing, so a write
 can already apply to the dump in progress. A write to ``CMD_STATUS`` or ``CMD_EPOCH`` answers
@@ -2376,10 +2405,14 @@ SLVERR.
 
 Write strobes are honoured byte by byte. A write to ``CMD`` without byte 0 or with opcode 0, 6
 or 7, and any write to ``CMD`` or to an argument register while the channel has a command
-pending, answers SLVERR and changes nothing. Otherwise the write
-is acknowledged and the command becomes pending. A command other than start to a stopped channel
-completes at once with result rejected. When a command completes, its result is written to
-``CMD_STATUS``, the pending bit clears and ``irq_cmd_done`` pulses for one cycle.
+pending, answers SLVERR and changes nothing. The pending bit counts as the unit sees it when it
+decodes the write, so a write decoded in the cycle in which the command completes is still refused.
+Otherwise the write is acknowledged and the command becomes pending. A command other than start to
+a stopped channel completes at once with result rejected. When a command completes, its result is
+written to ``CMD_STATUS``, the pending bit clears and ``irq_cmd_done`` pulses for one cycle. A
+command rejected at its write and a command of another channel completed by the engine in the same
+cycle give a single pulse. A read of ``CMD_STATUS`` or ``CMD_EPOCH`` shows every field as it stood
+in one cycle, either before or after a completion.
 
 .. list-table::
    :header-rows: 1
@@ -2409,7 +2442,8 @@ Start
 
 A start is served by the engine before it takes the next dump from the queue. The start is refused
 (result 3, nothing else changes) if ``D`` is 0, if the band is 3, or if a restore has been seen
-since reset and ``ARG_START_BLOCK`` is less than the block of the latest restore plus 2. A band that
+since reset and ``ARG_START_BLOCK`` is less than the block of the latest restore plus 2. That
+comparison takes the difference modulo 2^32 as a signed number. A band that
 the build does not have is not checked by the loop engine, because the scheduler refuses it in the
 channel configuration. Otherwise the engine:
 
@@ -2598,7 +2632,57 @@ that the profile selects for C/N0 (``P`` or ``C``), and ``phase`` the ``ph`` of 
 for the PLL. For bit and symbol synchronization it also passes the dump's ``epoch`` and
 ``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
 ``sign_dp`` (1 for a negative sum). A start passes a clear, which zeroes every field below, the
-synchronization state and both results. It does not change the synchronization settings.
+synchronization state, both results and the channel's ``COUNTS``. It does not change the
+synchronization settings.
+
+The update is held on ``bbp_lock_if`` with ``valid`` until ``ready``. ``ready`` is high while the
+lock engine is idle, is low while ``rst_n`` is low and never depends on ``valid`` in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``, ``ready``
+     - 1 each
+     - handshake of one update or clear
+   * - ``clear``
+     - 1
+     - the clear of a start, only ``channel`` is used
+   * - ``channel``
+     - 7
+     - channel number
+   * - ``boundary_time``
+     - 64
+     - boundary time of the dump
+   * - ``phase``
+     - 16, signed
+     - ``ph`` in 2^-16 cycle
+   * - ``dphase``, ``dphase_valid``
+     - 16 signed, 1
+     - ``dph`` and its validity
+   * - ``mag_prompt``, ``mag_noise``
+     - 36 each
+     - CORDIC magnitudes ``mag_p`` and ``mag_n``
+   * - ``late``
+     - 1
+     - the update was late
+   * - ``epoch``, ``ovl_index``
+     - 32, 11
+     - epoch count and overlay index of the dump
+   * - ``sign_p``, ``sign_dp``
+     - 1 each
+     - sign bits of the I sums of P and DP
+   * - ``avg_shift``, ``cn0_offset``
+     - 4, 16 signed
+     - ``k`` and ``cn0_offset`` of the profile
+   * - ``cn0_threshold``, ``pli_threshold``, ``slip_threshold``
+     - 16 each
+     - thresholds of the profile, unsigned
+   * - ``done_valid``, ``done_block``
+     - 1, 32
+     - drained block, see `Results and queries`_
 
 C/N0
 ~~~~
@@ -2672,11 +2756,6 @@ answered count in the same way and does not change it.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
-
-For bit and symbol synchronization the loop engine also passes the dump's ``epoch`` and
-``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
-``sign_dp`` (1 for a negative sum). The clear of a start zeroes the synchronization state, but it
-does not change the synchronization settings.
 
 Bit synchronization finds the 20 ms data bit edges of a signal with 1 ms code periods (GPS L1
 C/A). It needs ``int_periods`` = 1 and a phase-locked Costas loop (mode 1) on the prompt that
@@ -2930,7 +3009,9 @@ which leaves the loops open. Unused offsets answer SLVERR.
 
 ``UPDATE_COUNT``, ``STALE_COUNT`` and ``LATE_COUNT`` are 32 bits and wrap. Profile p runs from 0
 to 7. Writes to the profiles and to ``FCW_IF`` are honoured byte by byte, and a write to a
-read-only register answers SLVERR and changes nothing.
+read-only register answers SLVERR and changes nothing. Bits outside the listed fields read as 0.
+``cn0_offset`` and ``cn0_threshold`` are in 1/256 dB-Hz like ``cn0``. ``pli_threshold`` and
+``slip_threshold`` are unsigned and in 2^-16 cycle, like ``pli`` and ``|dph|``.
 
 Each update takes a copy of its channel's loop profile when it starts and reads ``FCW_IF`` once,
 when it computes the code rate, so a profile write never takes effect in the middle of an update.
@@ -2964,7 +3045,7 @@ and repeat if it changed.
      - 15:0 ``pli`` of the newest result
    * - 0x18C
      - ``COUNTS``
-     - 15:0 updates, 23:16 late updates, 31:24 slips (each wraps)
+     - 15:0 updates, 23:16 late updates, 31:24 slips (each wraps, and a start clears them)
    * - 0x190, 0x194
      - ``BOUNDARY_LO``, ``BOUNDARY_HI``
      - boundary time of the newest result, bits 31:0 and 63:32
@@ -2981,8 +3062,11 @@ and repeat if it changed.
 
 The synchronization settings are read and written in the same page. Writes must carry all four
 byte strobes, and a partial write answers SLVERR and changes nothing. ``BIT_EN`` and ``SYM_EN``
-reset to 0. The other fields have no reset value, so write them before you set an enable. A write
-applies from the first update that the engine takes after the write is acknowledged.
+reset to 0. The other fields have no reset value, so write them before you set an enable. An update
+uses either the old or the new settings in full. It uses the new ones when the engine takes it in
+or after the cycle in which the unit acknowledges the write on the register bus (one cycle before
+``BVALID``), and it can already use them when taken in the cycle before. Bits outside the listed
+fields read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -3013,7 +3097,9 @@ Special cases
 Core reset clears every channel to stopped, every pending command, the queue, the lock results
 and every counter. While ``rst_n`` is low, no dump, lock update or register access is accepted.
 The loop and lock state RAMs are not cleared, because a start clears the channel's own state
-before use. A command written while the block is in reset is lost.
+before use. A command written while the block is in reset is lost. A reset of the sample domain
+alone resets neither engine. The break it causes reaches them as dumps with the ``discontinuity``
+flag, which give no update (see `Breaks in the sample stream`_ and `Discontinuities`_).
 
 The queue grants one slice per cycle, in round-robin order, while it has room. A slice whose
 dump is not granted keeps offering it, so no dump is lost. Sixteen slices can dump in one round
