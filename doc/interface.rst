@@ -3186,6 +3186,30 @@ The measurement unit (``bbp_meas``) keeps the sample time base, schedules the co
 latch, joins the channel snapshots with the lock state into measurement sets, and generates the PPS
 output and the time-mark capture.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``NUM_SLICES``
+     - slices that deliver snapshots, eight channels each
+   * - ``PROD_INDEX``, ``NUM_PROD``
+     - record producer number of the unit (1) and the number of producers
+   * - ``regs`` (``bbp_regbus_if.unit``)
+     - register bus from the host
+   * - ``fe_in`` (``bbp_fe_if.sink``)
+     - sample strobe and discontinuity flag from the front end, the samples are not used
+   * - ``latch`` (``bbp_latch_if.meas``)
+     - latch time out, snapshots in
+   * - ``query`` (``bbp_lockq_if.meas``)
+     - lock queries and ``done_block``
+   * - ``records`` (``bbp_record_if.producer``)
+     - measurement records
+   * - ``pps_out``, ``time_mark_in``
+     - the block's ports of the same name
+   * - ``irq_meas_set``, ``irq_pps``, ``irq_time_mark``
+     - interrupt events, one cycle each
+
 Time base
 ---------
 
@@ -3404,7 +3428,9 @@ that sees the input high. In cycle d the unit captures:
 
 The capture sets ``STATUS.MARK_VALID`` and ``irq_time_mark`` pulses for one cycle. The mark
 registers then hold their value until firmware clears ``MARK_VALID``. A mark that arrives while
-``MARK_VALID`` is set is not captured and sets ``STATUS.MARK_MISSED``.
+``MARK_VALID`` is set is not captured and sets ``STATUS.MARK_MISSED``. This includes a mark in the
+cycle in which a write clears ``MARK_VALID``, so that write leaves ``MARK_VALID`` clear,
+``MARK_MISSED`` set and the previous mark in the registers.
 
 Reset
 -----
@@ -3416,11 +3442,16 @@ emitted in full are dropped without a record, and the set sequence number starts
 time-mark synchronizer is cleared too, so a ``time_mark_in`` that is high when the reset ends is
 captured as a mark. The unit does not answer the register bus while it is in reset.
 
+A reset of the sample domain alone does not reset the unit. No sample arrives while it lasts, so
+the time base stands still and PPS edges and latches wait for their samples. The first sample after
+it sets ``STATUS.DISC`` and the discontinuity flag of the next set header (see `Breaks in the sample
+stream`_).
+
 Registers
 ---------
 
 Offsets are from 0x02000. Other offsets answer SLVERR, and so does a write to a register marked RO,
-which changes nothing. Write strobes are honoured byte by byte, and the range checks below apply to
+which changes nothing. Bits not listed read as 0. Write strobes are honoured byte by byte, and the range checks below apply to
 the value after the strobes have merged it with the current contents. An event in the same cycle as
 a write that clears its status bit wins, so the bit stays set.
 
@@ -3477,12 +3508,12 @@ a write that clears its status bit wins, so the bit stays set.
      - ``SETS``
      - RO
      - 0
-     - sets emitted since reset
+     - sets emitted since reset, 32 bits, wraps
    * - 0x028
      - ``LATE_ARMS``
      - RO
      - 0
-     - arms that skipped grid latches
+     - arms that skipped grid latches, 32 bits, wraps
    * - 0x030
      - ``PPS_CTRL``
      - RW
