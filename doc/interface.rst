@@ -3568,6 +3568,27 @@ internal register bus, one access at a time. Records from the tracking loop, the
 and the acquisition engine are gathered in a 512-beat record FIFO and written by the DMA, in order,
 into a circular buffer in memory.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``NUM_PROD``
+     - record producers, 3
+   * - ``NUM_BANDS``, ``NUM_SLICES``, ``FFT_PATHS``
+     - build sizes, reported in ``BUILD``
+   * - ``HAS_ACQ``
+     - 0 for a build without the acquisition engine
+   * - ``s_axil_*``, ``m_axi_*``, ``irq``
+     - the block's ports of the same name
+   * - ``rb_fe``, ``rb_time``, ``rb_sched``, ``rb_loop``, ``rb_lock``, ``rb_code``, ``rb_acq``
+       (``bbp_regbus_if.host``)
+     - register buses of the units
+   * - ``records`` (``bbp_record_if.host``)
+     - records of every producer
+   * - ``irq_event``
+     - one bit per interrupt cause, one-cycle events of the units (see `Interrupts`_)
+
 Register port
 -------------
 
@@ -3611,6 +3632,11 @@ address that no region decodes, an unused offset inside a region and any access 
 answer SLVERR. A read answered with SLVERR returns zero, and a write answered with SLVERR changes
 nothing.
 
+On the register bus (``bbp_regbus_if``, 20-bit ``addr``, 32-bit ``wdata`` and ``rdata``) the host
+raises ``req`` for one cycle and holds ``we``, ``addr``, ``wdata`` and ``wstrb`` from that cycle
+until its response. The unit raises ``ack`` for one cycle, with ``err`` and, for a read, ``rdata``
+valid in that cycle. The host starts no other access on any bus before that answer.
+
 From the first ``clk`` edge at which the core is in reset, every ready output (``AWREADY``,
 ``WREADY``, ``ARREADY``) is low and ``BVALID`` and ``RVALID`` are low. The core reset ends two
 ``clk`` edges after the ``rst_n`` pin rises, because the release passes a two-stage synchronizer,
@@ -3618,7 +3644,8 @@ and the ready outputs rise at the first edge after that. Counting the first risi
 after the pin rises as edge 1, an access that is offered from the pin release on is accepted in the
 cycle that begins at edge 3, the second cycle after reset ends. A transaction in progress when
 reset is asserted, including a request in a holding register, is lost and has no response. All
-registers of the host return to their reset values.
+registers of the host return to their reset values. A reset of the sample domain alone does not
+reach the host.
 
 Region map
 ----------
@@ -3762,7 +3789,8 @@ later counts from the next record on. ``DMA_WR_INDEX`` moves in one step from th
 end of a record, so every value you read is the end of a published record.
 
 Every burst has these fixed attributes: ``AWSIZE`` 4 (16 bytes), ``AWBURST`` INCR, ``WSTRB`` all
-ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL``. A record is written in one to three
+ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL`` as it stands when the burst's
+address is loaded, so a write to ``DMA_CTRL`` applies from the next burst. A record is written in one to three
 bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address boundary
 and at the end of the buffer. Several records can be outstanding, and ``AWVALID`` can lead, follow
 or coincide with ``WVALID``.
@@ -3831,7 +3859,8 @@ Offsets are from 0x06000.
      - W1C, RO
      - 0
      - bit 0 ``ERROR`` (W1C), bit 1 ``STOPPED``, bit 2 ``BUSY`` (a record is in flight or
-       waits to be published), bits 5:4 ``BRESP`` of the first failed response
+       waits to be published), bits 5:4 ``BRESP`` of the first failed response, kept until the
+       next error
    * - 0x008
      - ``DMA_BASE_LO``
      - RW
@@ -3871,12 +3900,12 @@ Offsets are from 0x06000.
      - ``DROP_FIFO[t]``
      - RO, write clears
      - 0
-     - records of type ``t`` (1 to 5) dropped at admission, saturates
+     - records of type ``t`` (1 to 5) dropped at admission, 32 bits, saturates
    * - 0x060 + 4(t-1)
      - ``DROP_BUFFER[t]``
      - RO, write clears
      - 0
-     - records of type ``t`` (1 to 5) dropped because the buffer was full, saturates
+     - records of type ``t`` (1 to 5) dropped because the buffer was full, 32 bits, saturates
    * - 0x080
      - ``IRQ_STATUS``
      - W1C
@@ -3896,10 +3925,11 @@ Offsets are from 0x06000.
      - ``IRQ_COAL_TIMEOUT``
      - RW
      - 0
-     - core cycles, 0 disables the timeout
+     - bits 31:0, core cycles, 0 disables the timeout
 
 Other offsets of the region answer SLVERR, and so does a write to a register marked RO, which
-changes nothing. A drop in the same cycle as a write that clears its counter is counted, so the
+changes nothing. Bits not listed read as 0. Any write to a drop counter clears it, whatever its data
+and strobes. A drop in the same cycle as a write that clears its counter is counted, so the
 counter then reads 1.
 
 Interrupts
@@ -3907,7 +3937,8 @@ Interrupts
 
 Each cause has a status bit that is set by its event and cleared by writing 1. An event in the same
 cycle as the clear wins, so the bit stays set. The ``irq`` output is high in every cycle in which
-any status bit and its enable bit are both set.
+any status bit and its enable bit are both set. A core reset clears every status and enable bit,
+so ``irq`` is low from the first ``clk`` edge of the reset.
 
 .. list-table::
    :header-rows: 1
@@ -3959,7 +3990,7 @@ Records are coalesced before they raise ``IRQ_RECORDS``. A pending count is incr
 published record. When it reaches ``IRQ_COAL_COUNT`` the cause is raised and the count returns to 0.
 If ``IRQ_COAL_TIMEOUT`` is T > 0 and the first pending record was published in cycle c, the cause is
 raised at the end of cycle c + T unless the count was reached first, and the count returns to 0 then
-too.
+too. A record published in that cycle is included in the event.
 
 Both settings are compared with the pending count and the time waited in every cycle. If you write
 an ``IRQ_COAL_COUNT`` at or below the pending count, the cause is raised by the next published
