@@ -4007,6 +4007,30 @@ correlates those spectra with the spectrum of a local replica over up to 81 Dopp
 250 Hz, adds the five blocks noncoherently and reports the strongest cell as a result record and
 in registers. Searches are queued and run against the held snapshot until you capture a new one.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``FFT_PATHS``
+     - 1 or 2 parallel FFT paths
+   * - ``NUM_BANDS``
+     - bands of ``fe_in``
+   * - ``PROD_INDEX``, ``NUM_PROD``
+     - record producer number of the engine (2) and the number of producers
+   * - ``NUM_REQ``
+     - requesters on ``bbp_code_if``, the engine being the last
+   * - ``regs`` (``bbp_regbus_if.unit``)
+     - register bus from the host
+   * - ``fe_in`` (``bbp_fe_if.sink``)
+     - front-end samples of every band
+   * - ``code`` (``bbp_code_if.requester``)
+     - code word fetches
+   * - ``records`` (``bbp_record_if.producer``)
+     - result and surface records
+   * - ``irq_acq_done``
+     - interrupt event, one cycle
+
 The engine is built around one 16,384-point FFT. The large build uses two parallel paths
 (``FFT_PATHS`` = 2) and the small build one path. Both forms give bit-identical spectra and
 surfaces, and only the search time differs.
@@ -4046,8 +4070,10 @@ samples, five blocks of 16,384. Each block is transformed as soon as it is compl
 next block is being written, and ``STATUS.snapshot`` is set when the fifth spectrum is stored.
 At 9 core cycles per input sample a capture takes about 20 ms.
 
-If ``fe_in.discontinuity`` is seen during the capture, ``STATUS.discontinuity`` is set and the
-result records of that snapshot carry flag bit 1.
+If ``fe_in.discontinuity`` is seen while ``STATUS.capturing`` is set, which includes the samples
+before the snapshot begins and after its last sample, ``STATUS.discontinuity`` is set and the result records of that snapshot carry flag bit 1. Arming
+the next capture clears it. A reset of the sample domain alone does not reset the engine, and the
+break it causes reaches a capture in progress as such a discontinuity.
 
 The FFT
 -------
@@ -4123,8 +4149,9 @@ Search
 ------
 
 A write to ``SEARCH`` queues one search (slot, replica options, first bin and bin count). The
-queue holds four searches besides the one that runs. A search starts when the snapshot is held
-and the engine is idle, and it proceeds as follows:
+queue holds four searches besides the one that runs. It counts as full until the cycle after a
+search has left it, so a write that meets the start of a search can still be refused. A search
+starts when the snapshot is held and the engine is idle, and it proceeds as follows:
 
 1. The pilot code words of the slot are fetched over ``bbp_code_if`` as requester
    ``NUM_REQ`` − 1, 128 words for a 4,092-chip code or 32 for a 1,023-chip code.
@@ -4483,9 +4510,11 @@ nothing.
      - R
      - bits 15:0 refined Doppler, two's complement, 1/256 bin
 
-``CONFIG`` resets to 0x60, and every other register reads 0 after reset. The completed-search
-count in ``STATUS`` wraps at 16 bits. ``CONTROL`` and ``SEARCH`` act on any write, whatever its
-strobes. A write to a register marked R and a read of ``SEARCH`` answer SLVERR.
+``CONFIG`` resets to 0x60, and every other register reads 0 after reset. Bits not listed read as
+0. The completed-search count in ``STATUS`` wraps at 16 bits. ``CONTROL`` and ``SEARCH`` act on any
+write, whatever its strobes, and a write to ``CONTROL`` with bit 0 clear is acknowledged and does
+nothing. ``CENTER`` honours the strobes byte by byte. A write to a register marked R and a read of
+``SEARCH`` answer SLVERR.
 
 Bin numbers are 8-bit two's complement, so the first bin plus the count less one should stay
 within −128 to 127. Beyond that the bins still advance by 250 Hz but their numbers wrap.
