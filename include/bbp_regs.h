@@ -327,6 +327,7 @@
 #define BBP_PROF_PLL_I(p) (BBP_LOOP_PROFILE_PAGE(p) + 0x08u)
 #define BBP_PROF_FLL(p) (BBP_LOOP_PROFILE_PAGE(p) + 0x0Cu)
 #define BBP_PROF_DLL(p) (BBP_LOOP_PROFILE_PAGE(p) + 0x10u)
+/* Coefficient and shift of PLL_P, PLL_I, FLL and DLL */
 #define BBP_PROF_C_SHIFT 0
 #define BBP_PROF_C_MASK 0x0000FFFFu
 #define BBP_PROF_S_SHIFT 16
@@ -367,6 +368,7 @@
 #define BBP_ACQ_STATUS_QUEUED_MASK 0x00000070u
 #define BBP_ACQ_STATUS_DISCONTINUITY_SHIFT 7
 #define BBP_ACQ_STATUS_DISCONTINUITY_MASK 0x00000080u
+/* Last search saturated */
 #define BBP_ACQ_STATUS_SATURATED_SHIFT 8
 #define BBP_ACQ_STATUS_SATURATED_MASK 0x00000100u
 #define BBP_ACQ_STATUS_COMPLETED_SHIFT 16
@@ -375,6 +377,7 @@
 #define BBP_ACQ_CONFIG_RESET 0x00000060u
 #define BBP_ACQ_CONFIG_BAND_SHIFT 0
 #define BBP_ACQ_CONFIG_BAND_MASK 0x00000003u
+/* Requantization shift */
 #define BBP_ACQ_CONFIG_REQUANT_SHIFT 4
 #define BBP_ACQ_CONFIG_REQUANT_MASK 0x000000F0u
 #define BBP_ACQ_CENTER (BBP_ACQ_BASE + 0x00Cu)
@@ -456,6 +459,7 @@
 #define BBP_FIFO_LEVEL_BEATS_SHIFT 0
 #define BBP_FIFO_LEVEL_BEATS_MASK 0x000003FFu
 #define BBP_RECORDS (BBP_DMA_BASE + 0x020u)
+/* Drop counters, t is the record type 1 to 5 */
 #define BBP_DROP_FIFO(t) (BBP_DMA_BASE + 0x040u + 4u * ((unsigned)(t) - 1u))
 #define BBP_DROP_BUFFER(t) (BBP_DMA_BASE + 0x060u + 4u * ((unsigned)(t) - 1u))
 
@@ -573,6 +577,7 @@
 #define BBP_ARG_CONFIG_LOOP_PROFILE_MASK 0x07000000u
 #define BBP_ARG_EPOCH(c) (BBP_CHAN_PAGE(c) + 0x11Cu)
 #define BBP_ARG_OVERLAY(c) (BBP_CHAN_PAGE(c) + 0x120u)
+/* Pilot overlay length L and integration periods N */
 #define BBP_ARG_OVERLAY_LEN_SHIFT 0
 #define BBP_ARG_OVERLAY_LEN_MASK 0x00000FFFu
 #define BBP_ARG_OVERLAY_PERIODS_SHIFT 16
@@ -593,8 +598,10 @@
 #define BBP_CMD_STATUS_GEN_MASK 0x000F0000u
 #define BBP_CMD_STATUS_STATE_SHIFT 20
 #define BBP_CMD_STATUS_STATE_MASK 0x00300000u
+/* Completed by a dump's update */
 #define BBP_CMD_STATUS_BY_UPDATE_SHIFT 22
 #define BBP_CMD_STATUS_BY_UPDATE_MASK 0x00400000u
+/* Shadow entry written at completion */
 #define BBP_CMD_STATUS_SEQ_SHIFT 24
 #define BBP_CMD_STATUS_SEQ_MASK 0xFF000000u
 #define BBP_CHAN_CTRL(c) (BBP_CHAN_PAGE(c) + 0x148u)
@@ -631,6 +638,7 @@
 #define BBP_CHAN_LOCK_CODE_LOCK_MASK 0x00000002u
 #define BBP_CHAN_LOCK_SLIP_SHIFT 2
 #define BBP_CHAN_LOCK_SLIP_MASK 0x00000004u
+/* A result exists */
 #define BBP_CHAN_LOCK_RESULT_SHIFT 3
 #define BBP_CHAN_LOCK_RESULT_MASK 0x00000008u
 #define BBP_CHAN_PLI(c) (BBP_CHAN_PAGE(c) + 0x188u)
@@ -739,24 +747,30 @@
 #define BBP_REC_CORR_SUM_I_LSB(k) (64u * ((unsigned)(k) % 2u))
 #define BBP_REC_CORR_SUM_Q_LSB(k) (64u * ((unsigned)(k) % 2u) + 32u)
 #define BBP_REC_CORR_SUM_WIDTH 32u
+/* Sequence number of the entry this update wrote */
 #define BBP_REC_CORR_ENTRY_SEQ_BEAT 5u
 #define BBP_REC_CORR_ENTRY_SEQ_LSB 0u
 #define BBP_REC_CORR_ENTRY_SEQ_WIDTH 8u
+/* Generation of the dump */
 #define BBP_REC_CORR_GEN_BEAT 5u
 #define BBP_REC_CORR_GEN_LSB 8u
 #define BBP_REC_CORR_GEN_WIDTH 4u
+/* Sequence number the dump carried */
 #define BBP_REC_CORR_DUMP_SEQ_BEAT 5u
 #define BBP_REC_CORR_DUMP_SEQ_LSB 16u
 #define BBP_REC_CORR_DUMP_SEQ_WIDTH 8u
+/* Command completed by this update */
 #define BBP_REC_CORR_CMD_OP_BEAT 5u
 #define BBP_REC_CORR_CMD_OP_LSB 24u
 #define BBP_REC_CORR_CMD_OP_WIDTH 3u
 #define BBP_REC_CORR_CMD_RESULT_BEAT 5u
 #define BBP_REC_CORR_CMD_RESULT_LSB 28u
 #define BBP_REC_CORR_CMD_RESULT_WIDTH 2u
+/* Overlay index of the dump */
 #define BBP_REC_CORR_OVL_INDEX_BEAT 5u
 #define BBP_REC_CORR_OVL_INDEX_LSB 32u
 #define BBP_REC_CORR_OVL_INDEX_WIDTH 11u
+/* CBOC-matched prompt */
 #define BBP_REC_CORR_CBOC_I_BEAT 5u
 #define BBP_REC_CORR_CBOC_I_LSB 64u
 #define BBP_REC_CORR_CBOC_I_WIDTH 32u
@@ -870,6 +884,7 @@
 #define BBP_REC_ACQ_RESULT_CYCLES_BEAT 2u
 #define BBP_REC_ACQ_RESULT_CYCLES_LSB 96u
 #define BBP_REC_ACQ_RESULT_CYCLES_WIDTH 32u
+/* Bin b* at n* - 1 and n* + 1 */
 #define BBP_REC_ACQ_RESULT_BEFORE_BEAT 3u
 #define BBP_REC_ACQ_RESULT_BEFORE_LSB 0u
 #define BBP_REC_ACQ_RESULT_BEFORE_WIDTH 32u
