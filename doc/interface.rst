@@ -2363,7 +2363,9 @@ command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c`
 
 The argument registers keep their values after a command. They are not reset, so a read before the
 first write returns an undefined value. Every bit of an argument register is stored and read back,
-including the bits outside its fields, which the engine ignores. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
+including the bits outside its fields, which the engine ignores. The argument store has one port,
+shared with the engine, which has priority while it reads a command's arguments, so an access to an
+argument register can answer up to 16 cycles later than usual. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
 (nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
 ``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a secondary-index
 command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes the
