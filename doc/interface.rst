@@ -2365,17 +2365,16 @@ The argument registers keep their values after a command. They are not reset, so
 first write returns an undefined value. Every bit of an argument register is stored and read back,
 including the bits outside its fields, which the engine ignores. The argument store has one port,
 shared with the engine, which has priority while it reads a command's arguments, so an access to an
-argument register can answer up to 16 cycles later than usual. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
-(nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
+argument register can answer up to 16 cycles later than usual. ``CMD_STATUS`` and ``CMD_EPOCH`` read
+0 after reset (nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
 ``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a secondary-index
 command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes the
 channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values there
 as in the channel configuration. ``CHAN_CTRL`` resets to 0, reads 0 in bits 31:1 and can be written
-at any time. It is
-the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are written.
-The engine reads it when it offers a dump's record, at the end of the dump's processing, so a write
-can already apply to the dump in progress. A write to ``CMD_STATUS`` or ``CMD_EPOCH`` answers
-SLVERR.
+at any time. It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation
+records are written. The engine reads it when it offers a dump's record, at the end of the dump's
+processing, so a write can already apply to the dump in progress. A write to ``CMD_STATUS`` or
+``CMD_EPOCH`` answers SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -3021,14 +3020,14 @@ The two halves of ``FCW_IF`` are separate writes, and an update between them use
 one old half. Change ``FCW_IF`` while no channel of the band is running when every update must
 see one value.
 
-The status registers are served by the lock engine. They are read-only, writes answer SLVERR,
-and every register reads 0 after reset and for a channel not started since reset. Offsets of the
-lock part that are not listed answer SLVERR. A read of
-``BOUNDARY_LO`` latches the high half of the same boundary time, which the next read of
-``BOUNDARY_HI`` returns, so read the low half first. One latch serves every channel.
-Every read shows the newest result at the time of that read, so a result written between two
-reads separates them. To read a consistent set, read ``BOUNDARY_LO`` before and after the others
-and repeat if it changed.
+The status registers are served by the lock engine. They are read-only, writes answer SLVERR, and
+every register reads 0 after reset and for a channel not started since reset. Offsets of the lock
+part that are not listed answer SLVERR. A read of ``BOUNDARY_LO`` latches the high half of the same
+boundary time, which the next read of ``BOUNDARY_HI`` returns, so read the low half first. One latch
+serves every channel, so ``BOUNDARY_HI`` returns the half latched by the last ``BOUNDARY_LO`` read
+of any channel, also on the page of a channel not started. Every read shows the newest result at the
+time of that read, so a result written between two reads separates them. To read a consistent set,
+read ``BOUNDARY_LO`` before and after the others and repeat if it changed.
 
 .. list-table::
    :header-rows: 1
@@ -3260,8 +3259,8 @@ Each channel must deliver exactly one snapshot per latch. ``armed`` falls in the
 last of the 8 x ``NUM_SLICES`` snapshots has been taken. ``ready`` is low while ``armed`` is low
 and in every cycle in which ``rst_n`` is low.
 
-Clearing ``ENABLE`` stops further arming. A latch that is already armed is completed and its set is
-emitted.
+Clearing ``ENABLE`` stops further arming. A latch that is already armed, or whose arithmetic has
+begun (``STATUS.BUSY`` is 1), is completed and its set is emitted.
 
 Set assembly
 ------------
@@ -3453,9 +3452,9 @@ Registers
 ---------
 
 Offsets are from 0x02000. Other offsets answer SLVERR, and so does a write to a register marked RO,
-which changes nothing. Bits not listed read as 0. Write strobes are honoured byte by byte, and the range checks below apply to
-the value after the strobes have merged it with the current contents. An event in the same cycle as
-a write that clears its status bit wins, so the bit stays set.
+which changes nothing. Bits not listed read as 0. Write strobes are honoured byte by byte, and the
+range checks below apply to the value after the strobes have merged it with the current contents. An
+event in the same cycle as a write that clears its status bit wins, so the bit stays set.
 
 .. list-table::
    :header-rows: 1
@@ -3791,11 +3790,11 @@ later counts from the next record on. ``DMA_WR_INDEX`` moves in one step from th
 end of a record, so every value you read is the end of a published record.
 
 Every burst has these fixed attributes: ``AWSIZE`` 4 (16 bytes), ``AWBURST`` INCR, ``WSTRB`` all
-ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL`` as it stands when the burst's
-address is loaded, so a write to ``DMA_CTRL`` applies from the next burst. A record is written in one to three
-bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address boundary
-and at the end of the buffer. Several records can be outstanding, and ``AWVALID`` can lead, follow
-or coincide with ``WVALID``.
+ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL`` as it stands when the burst's address
+is loaded, so a write to ``DMA_CTRL`` applies from the next burst. A record is written in one to
+three bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address
+boundary and at the end of the buffer. Several records can be outstanding, and ``AWVALID`` can lead,
+follow or coincide with ``WVALID``.
 
 The write data leaves through a two-entry skid buffer, so ``WVALID``, ``WDATA`` and ``WLAST`` are
 driven from registers and ``WREADY`` reaches nothing but that buffer. A beat reaches the port at
@@ -4073,9 +4072,10 @@ next block is being written, and ``STATUS.snapshot`` is set when the fifth spect
 At 9 core cycles per input sample a capture takes about 20 ms.
 
 If ``fe_in.discontinuity`` is seen while ``STATUS.capturing`` is set, which includes the samples
-before the snapshot begins and after its last sample, ``STATUS.discontinuity`` is set and the result records of that snapshot carry flag bit 1. Arming
-the next capture clears it. A reset of the sample domain alone does not reset the engine, and the
-break it causes reaches a capture in progress as such a discontinuity.
+before the snapshot begins and after its last sample, ``STATUS.discontinuity`` is set and the result
+records of that snapshot carry flag bit 1. Arming the next capture clears it. A reset of the sample
+domain alone does not reset the engine, and the break it causes reaches a capture in progress as
+such a discontinuity.
 
 The FFT
 -------
