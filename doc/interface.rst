@@ -2601,6 +2601,8 @@ wait in the queue. The loop engine itself never drops a record.
      - I and Q of the CBOC-matched prompt ``C`` when the profile selects it for either use and the
        dump gives an update (late or not), else 0
 
+Bits not listed are 0.
+
 .. list-table::
    :header-rows: 1
 
@@ -4361,6 +4363,8 @@ records, sent in slot order.
    * - 1 to 8
      - 32k + 31:32k
      - cell of slot t0 + 4 (beat − 1) + k, for k = 0 to 3
+
+Bits not listed are 0.
 
 After the last block of a bin the engine sends the bin's 512 records before it starts the next
 bin. It does not drop them. It waits whenever the record FIFO refuses a record, so the scan runs
