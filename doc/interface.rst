@@ -2364,17 +2364,17 @@ command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c`
 The argument registers keep their values after a command. They are not reset, so a read before the
 first write returns an undefined value. Every bit of an argument register is stored and read back,
 including the bits outside its fields, which the engine ignores. The argument store has one port,
-shared with the engine, which has priority while it reads a command's arguments, so an access to an
-argument register can answer up to 16 cycles later than usual. ``CMD_STATUS`` and ``CMD_EPOCH`` read
-0 after reset (nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
-``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a secondary-index
-command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes the
-channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values there
-as in the channel configuration. ``CHAN_CTRL`` resets to 0, reads 0 in bits 31:1 and can be written
-at any time. It is the loop engine's own copy of ``corr_rec_en`` and decides whether correlation
-records are written. The engine reads it when it offers a dump's record, at the end of the dump's
-processing, so a write can already apply to the dump in progress. A write to ``CMD_STATUS`` or
-``CMD_EPOCH`` answers SLVERR.
+shared with the engine, which has priority while it reads a command's arguments (eight cycles at a
+time), so an access to an argument register can answer later than other registers. ``CMD_STATUS``
+and ``CMD_EPOCH`` read 0 after reset (nothing pending, no result, generation 0, stopped).
+``ARG_OVERLAY`` must hold the ``ovl_pilot_len`` and ``int_periods`` of the channel configuration
+when you issue a secondary-index command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR.
+The loop engine takes the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must
+write the same values there as in the channel configuration. ``CHAN_CTRL`` resets to 0, reads 0 in
+bits 31:1 and can be written at any time. It is the loop engine's own copy of ``corr_rec_en`` and
+decides whether correlation records are written. The engine reads it when it offers a dump's record,
+at the end of the dump's processing, so a write can already apply to the dump in progress. A write
+to ``CMD_STATUS`` or ``CMD_EPOCH`` answers SLVERR.
 
 .. list-table::
    :header-rows: 1
