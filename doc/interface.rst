@@ -2063,6 +2063,33 @@ The lock engine (``bbp_lock``) keeps the C/N0 estimate, the phase and code lock 
 cycle-slip flag of every channel, answers the measurement unit's lock queries and serves the
 channel status registers.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``NUM_SLICES``
+     - slices served, eight channels each
+   * - ``PROD_INDEX``, ``NUM_PROD``
+     - record producer number of the loop engine (0) and the number of producers
+   * - ``regs`` (``bbp_regbus_if.unit``), both engines
+     - register bus from the host, see `Register port`_
+   * - ``dump`` (``bbp_dump_if.loop``)
+     - dumps of every slice, see `Dump queue`_
+   * - ``shadow`` (``bbp_shadow_if.loop``)
+     - shadow entries to the scheduler
+   * - ``round`` (``bbp_round_if.monitor``)
+     - restores and block ends of the scheduler, used for late updates, start checks and
+       ``done_block``
+   * - ``lock`` (``bbp_lock_if``)
+     - updates from the loop engine to the lock engine, and the drained block
+   * - ``records`` (``bbp_record_if.producer``)
+     - correlation records
+   * - ``query`` (``bbp_lockq_if.lock``)
+     - lock queries and ``done_block`` toward the measurement unit
+   * - ``irq_cmd_done``, ``irq_loop_late``
+     - interrupt events of the loop engine, one cycle each
+
 In this section, ``floor`` rounds toward minus infinity, ``>>>`` is an arithmetic right shift
 (which equals ``floor`` of a division by a power of two), and every quantity called signed is two's
 complement. ``S[n]`` denotes a value taken modulo 2^n and read as an n-bit signed number.
@@ -2390,16 +2417,19 @@ command, and a status register. Channel ``c`` has its page at ``0x10000 + 512 c`
      - 31:0 epoch count of the dump whose update completed the last command
 
 The argument registers keep their values after a command. They are not reset, so a read before the
-first write returns an undefined value. ``CMD_STATUS`` and ``CMD_EPOCH`` read 0 after reset
-(nothing pending, no result, generation 0, stopped). ``ARG_OVERLAY`` must hold the
-``ovl_pilot_len`` and ``int_periods`` of the channel configuration when you issue a secondary-index
-command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR. The loop engine takes the
-channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must write the same values there
-as in the channel configuration. ``CHAN_CTRL`` resets to 0 and can be written at any time. It is
-the loop engine's own copy of ``corr_rec_en`` and decides whether correlation records are written.
-The engine reads it when it offers a dump's record, at the end of the dump's processing, so a write
-can already apply to the dump in progress. A write to ``CMD_STATUS`` or ``CMD_EPOCH`` answers
-SLVERR.
+first write returns an undefined value. Every bit of an argument register is stored and read back,
+including the bits outside its fields, which the engine ignores. The argument store has one port,
+shared with the engine, which has priority while it reads a command's arguments (eight cycles at a
+time), so an access to an argument register can answer later than other registers. ``CMD_STATUS``
+and ``CMD_EPOCH`` read 0 after reset (nothing pending, no result, generation 0, stopped).
+``ARG_OVERLAY`` must hold the ``ovl_pilot_len`` and ``int_periods`` of the channel configuration
+when you issue a secondary-index command. Offsets 0x124 to 0x13C and 0x150 to 0x17C answer SLVERR.
+The loop engine takes the channel's band and ``D`` from ``ARG_CONFIG`` at the start, so you must
+write the same values there as in the channel configuration. ``CHAN_CTRL`` resets to 0, reads 0 in
+bits 31:1 and can be written at any time. It is the loop engine's own copy of ``corr_rec_en`` and
+decides whether correlation records are written. The engine reads it when it offers a dump's record,
+at the end of the dump's processing, so a write can already apply to the dump in progress. A write
+to ``CMD_STATUS`` or ``CMD_EPOCH`` answers SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -2431,10 +2461,14 @@ SLVERR.
 
 Write strobes are honoured byte by byte. A write to ``CMD`` without byte 0 or with opcode 0, 6
 or 7, and any write to ``CMD`` or to an argument register while the channel has a command
-pending, answers SLVERR and changes nothing. Otherwise the write
-is acknowledged and the command becomes pending. A command other than start to a stopped channel
-completes at once with result rejected. When a command completes, its result is written to
-``CMD_STATUS``, the pending bit clears and ``irq_cmd_done`` pulses for one cycle.
+pending, answers SLVERR and changes nothing. The pending bit counts as the unit sees it when it
+decodes the write, so a write decoded in the cycle in which the command completes is still refused.
+Otherwise the write is acknowledged and the command becomes pending. A command other than start to
+a stopped channel completes at once with result rejected. When a command completes, its result is
+written to ``CMD_STATUS``, the pending bit clears and ``irq_cmd_done`` pulses for one cycle. A
+command rejected at its write and a command of another channel completed by the engine in the same
+cycle give a single pulse. A read of ``CMD_STATUS`` or ``CMD_EPOCH`` shows every field as it stood
+in one cycle, either before or after a completion.
 
 .. list-table::
    :header-rows: 1
@@ -2464,7 +2498,8 @@ Start
 
 A start is served by the engine before it takes the next dump from the queue. The start is refused
 (result 3, nothing else changes) if ``D`` is 0, if the band is 3, or if a restore has been seen
-since reset and ``ARG_START_BLOCK`` is less than the block of the latest restore plus 2. A band that
+since reset and ``ARG_START_BLOCK`` is less than the block of the latest restore plus 2. That
+comparison takes the difference modulo 2^32 as a signed number. A band that
 the build does not have is not checked by the loop engine, because the scheduler refuses it in the
 channel configuration. Otherwise the engine:
 
@@ -2621,6 +2656,8 @@ wait in the queue. The loop engine itself never drops a record.
      - I and Q of the CBOC-matched prompt ``C`` when the profile selects it for either use and the
        dump gives an update (late or not), else 0
 
+Bits not listed are 0.
+
 .. list-table::
    :header-rows: 1
 
@@ -2653,7 +2690,57 @@ that the profile selects for C/N0 (``P`` or ``C``), and ``phase`` the ``ph`` of 
 for the PLL. For bit and symbol synchronization it also passes the dump's ``epoch`` and
 ``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
 ``sign_dp`` (1 for a negative sum). A start passes a clear, which zeroes every field below, the
-synchronization state and both results. It does not change the synchronization settings.
+synchronization state, both results and the channel's ``COUNTS``. It does not change the
+synchronization settings.
+
+The update is held on ``bbp_lock_if`` with ``valid`` until ``ready``. ``ready`` is high while the
+lock engine is idle, is low while ``rst_n`` is low and never depends on ``valid`` in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``, ``ready``
+     - 1 each
+     - handshake of one update or clear
+   * - ``clear``
+     - 1
+     - the clear of a start, only ``channel`` is used
+   * - ``channel``
+     - 7
+     - channel number
+   * - ``boundary_time``
+     - 64
+     - boundary time of the dump
+   * - ``phase``
+     - 16, signed
+     - ``ph`` in 2^-16 cycle
+   * - ``dphase``, ``dphase_valid``
+     - 16 signed, 1
+     - ``dph`` and its validity
+   * - ``mag_prompt``, ``mag_noise``
+     - 36 each
+     - CORDIC magnitudes ``mag_p`` and ``mag_n``
+   * - ``late``
+     - 1
+     - the update was late
+   * - ``epoch``, ``ovl_index``
+     - 32, 11
+     - epoch count and overlay index of the dump
+   * - ``sign_p``, ``sign_dp``
+     - 1 each
+     - sign bits of the I sums of P and DP
+   * - ``avg_shift``, ``cn0_offset``
+     - 4, 16 signed
+     - ``k`` and ``cn0_offset`` of the profile
+   * - ``cn0_threshold``, ``pli_threshold``, ``slip_threshold``
+     - 16 each
+     - thresholds of the profile, unsigned
+   * - ``done_valid``, ``done_block``
+     - 1, 32
+     - drained block, see `Results and queries`_
 
 C/N0
 ~~~~
@@ -2727,11 +2814,6 @@ answered count in the same way and does not change it.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
-
-For bit and symbol synchronization the loop engine also passes the dump's ``epoch`` and
-``ovl_index`` and the sign bits (bit 31) of the I sums of P and DP, called ``sign_p`` and
-``sign_dp`` (1 for a negative sum). The clear of a start zeroes the synchronization state, but it
-does not change the synchronization settings.
 
 Bit synchronization finds the 20 ms data bit edges of a signal with 1 ms code periods (GPS L1
 C/A). It needs ``int_periods`` = 1 and a phase-locked Costas loop (mode 1) on the prompt that
@@ -2985,7 +3067,9 @@ which leaves the loops open. Unused offsets answer SLVERR.
 
 ``UPDATE_COUNT``, ``STALE_COUNT`` and ``LATE_COUNT`` are 32 bits and wrap. Profile p runs from 0
 to 7. Writes to the profiles and to ``FCW_IF`` are honoured byte by byte, and a write to a
-read-only register answers SLVERR and changes nothing.
+read-only register answers SLVERR and changes nothing. Bits outside the listed fields read as 0.
+``cn0_offset`` and ``cn0_threshold`` are in 1/256 dB-Hz like ``cn0``. ``pli_threshold`` and
+``slip_threshold`` are unsigned and in 2^-16 cycle, like ``pli`` and ``|dph|``.
 
 Each update takes a copy of its channel's loop profile when it starts and reads ``FCW_IF`` once,
 when it computes the code rate, so a profile write never takes effect in the middle of an update.
@@ -2993,14 +3077,14 @@ The two halves of ``FCW_IF`` are separate writes, and an update between them use
 one old half. Change ``FCW_IF`` while no channel of the band is running when every update must
 see one value.
 
-The status registers are served by the lock engine. They are read-only, writes answer SLVERR,
-and every register reads 0 after reset and for a channel not started since reset. Offsets of the
-lock part that are not listed answer SLVERR. A read of
-``BOUNDARY_LO`` latches the high half of the same boundary time, which the next read of
-``BOUNDARY_HI`` returns, so read the low half first. One latch serves every channel.
-Every read shows the newest result at the time of that read, so a result written between two
-reads separates them. To read a consistent set, read ``BOUNDARY_LO`` before and after the others
-and repeat if it changed.
+The status registers are served by the lock engine. They are read-only, writes answer SLVERR, and
+every register reads 0 after reset and for a channel not started since reset. Offsets of the lock
+part that are not listed answer SLVERR. A read of ``BOUNDARY_LO`` latches the high half of the same
+boundary time, which the next read of ``BOUNDARY_HI`` returns, so read the low half first. One latch
+serves every channel, so ``BOUNDARY_HI`` returns the half latched by the last ``BOUNDARY_LO`` read
+of any channel, also on the page of a channel not started. Every read shows the newest result at the
+time of that read, so a result written between two reads separates them. To read a consistent set,
+read ``BOUNDARY_LO`` before and after the others and repeat if it changed.
 
 .. list-table::
    :header-rows: 1
@@ -3019,7 +3103,7 @@ and repeat if it changed.
      - 15:0 ``pli`` of the newest result
    * - 0x18C
      - ``COUNTS``
-     - 15:0 updates, 23:16 late updates, 31:24 slips (each wraps)
+     - 15:0 updates, 23:16 late updates, 31:24 slips (each wraps, and a start clears them)
    * - 0x190, 0x194
      - ``BOUNDARY_LO``, ``BOUNDARY_HI``
      - boundary time of the newest result, bits 31:0 and 63:32
@@ -3036,8 +3120,11 @@ and repeat if it changed.
 
 The synchronization settings are read and written in the same page. Writes must carry all four
 byte strobes, and a partial write answers SLVERR and changes nothing. ``BIT_EN`` and ``SYM_EN``
-reset to 0. The other fields have no reset value, so write them before you set an enable. A write
-applies from the first update that the engine takes after the write is acknowledged.
+reset to 0. The other fields have no reset value, so write them before you set an enable. An update
+uses either the old or the new settings in full. It uses the new ones when the engine takes it in
+or after the cycle in which the unit acknowledges the write on the register bus (one cycle before
+``BVALID``), and it can already use them when taken in the cycle before. Bits outside the listed
+fields read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -3068,7 +3155,9 @@ Special cases
 Core reset clears every channel to stopped, every pending command, the queue, the lock results
 and every counter. While ``rst_n`` is low, no dump, lock update or register access is accepted.
 The loop and lock state RAMs are not cleared, because a start clears the channel's own state
-before use. A command written while the block is in reset is lost.
+before use. A command written while the block is in reset is lost. A reset of the sample domain
+alone resets neither engine. The break it causes reaches them as dumps with the ``discontinuity``
+flag, which give no update (see `Breaks in the sample stream`_ and `Discontinuities`_).
 
 The queue grants one slice per cycle, in round-robin order, while it has room. A slice whose
 dump is not granted keeps offering it, so no dump is lost. Sixteen slices can dump in one round
@@ -3155,6 +3244,30 @@ The measurement unit (``bbp_meas``) keeps the sample time base, schedules the co
 latch, joins the channel snapshots with the lock state into measurement sets, and generates the PPS
 output and the time-mark capture.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``NUM_SLICES``
+     - slices that deliver snapshots, eight channels each
+   * - ``PROD_INDEX``, ``NUM_PROD``
+     - record producer number of the unit (1) and the number of producers
+   * - ``regs`` (``bbp_regbus_if.unit``)
+     - register bus from the host
+   * - ``fe_in`` (``bbp_fe_if.sink``)
+     - sample strobe and discontinuity flag from the front end, the samples are not used
+   * - ``latch`` (``bbp_latch_if.meas``)
+     - latch time out, snapshots in
+   * - ``query`` (``bbp_lockq_if.meas``)
+     - lock queries and ``done_block``
+   * - ``records`` (``bbp_record_if.producer``)
+     - measurement records
+   * - ``pps_out``, ``time_mark_in``
+     - the block's ports of the same name
+   * - ``irq_meas_set``, ``irq_pps``, ``irq_time_mark``
+     - interrupt events, one cycle each
+
 Time base
 ---------
 
@@ -3203,8 +3316,8 @@ Each channel must deliver exactly one snapshot per latch. ``armed`` falls in the
 last of the 8 x ``NUM_SLICES`` snapshots has been taken. ``ready`` is low while ``armed`` is low
 and in every cycle in which ``rst_n`` is low.
 
-Clearing ``ENABLE`` stops further arming. A latch that is already armed is completed and its set is
-emitted.
+Clearing ``ENABLE`` stops further arming. A latch that is already armed, or whose arithmetic has
+begun (``STATUS.BUSY`` is 1), is completed and its set is emitted.
 
 Set assembly
 ------------
@@ -3373,7 +3486,9 @@ that sees the input high. In cycle d the unit captures:
 
 The capture sets ``STATUS.MARK_VALID`` and ``irq_time_mark`` pulses for one cycle. The mark
 registers then hold their value until firmware clears ``MARK_VALID``. A mark that arrives while
-``MARK_VALID`` is set is not captured and sets ``STATUS.MARK_MISSED``.
+``MARK_VALID`` is set is not captured and sets ``STATUS.MARK_MISSED``. This includes a mark in the
+cycle in which a write clears ``MARK_VALID``, so that write leaves ``MARK_VALID`` clear,
+``MARK_MISSED`` set and the previous mark in the registers.
 
 Reset
 -----
@@ -3385,13 +3500,18 @@ emitted in full are dropped without a record, and the set sequence number starts
 time-mark synchronizer is cleared too, so a ``time_mark_in`` that is high when the reset ends is
 captured as a mark. The unit does not answer the register bus while it is in reset.
 
+A reset of the sample domain alone does not reset the unit. No sample arrives while it lasts, so
+the time base stands still and PPS edges and latches wait for their samples. The first sample after
+it sets ``STATUS.DISC`` and the discontinuity flag of the next set header (see `Breaks in the sample
+stream`_).
+
 Registers
 ---------
 
 Offsets are from 0x02000. Other offsets answer SLVERR, and so does a write to a register marked RO,
-which changes nothing. Write strobes are honoured byte by byte, and the range checks below apply to
-the value after the strobes have merged it with the current contents. An event in the same cycle as
-a write that clears its status bit wins, so the bit stays set.
+which changes nothing. Bits not listed read as 0. Write strobes are honoured byte by byte, and the
+range checks below apply to the value after the strobes have merged it with the current contents. An
+event in the same cycle as a write that clears its status bit wins, so the bit stays set.
 
 .. list-table::
    :header-rows: 1
@@ -3446,12 +3566,12 @@ a write that clears its status bit wins, so the bit stays set.
      - ``SETS``
      - RO
      - 0
-     - sets emitted since reset
+     - sets emitted since reset, 32 bits, wraps
    * - 0x028
      - ``LATE_ARMS``
      - RO
      - 0
-     - arms that skipped grid latches
+     - arms that skipped grid latches, 32 bits, wraps
    * - 0x030
      - ``PPS_CTRL``
      - RW
@@ -3506,6 +3626,27 @@ internal register bus, one access at a time. Records from the tracking loop, the
 and the acquisition engine are gathered in a 512-beat record FIFO and written by the DMA, in order,
 into a circular buffer in memory.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``NUM_PROD``
+     - record producers, 3
+   * - ``NUM_BANDS``, ``NUM_SLICES``, ``FFT_PATHS``
+     - build sizes, reported in ``BUILD``
+   * - ``HAS_ACQ``
+     - 0 for a build without the acquisition engine
+   * - ``s_axil_*``, ``m_axi_*``, ``irq``
+     - the block's ports of the same name
+   * - ``rb_fe``, ``rb_time``, ``rb_sched``, ``rb_loop``, ``rb_lock``, ``rb_code``, ``rb_acq``
+       (``bbp_regbus_if.host``)
+     - register buses of the units
+   * - ``records`` (``bbp_record_if.host``)
+     - records of every producer
+   * - ``irq_event``
+     - one bit per interrupt cause, one-cycle events of the units (see `Interrupts`_)
+
 Register port
 -------------
 
@@ -3549,6 +3690,11 @@ address that no region decodes, an unused offset inside a region and any access 
 answer SLVERR. A read answered with SLVERR returns zero, and a write answered with SLVERR changes
 nothing.
 
+On the register bus (``bbp_regbus_if``, 20-bit ``addr``, 32-bit ``wdata`` and ``rdata``) the host
+raises ``req`` for one cycle and holds ``we``, ``addr``, ``wdata`` and ``wstrb`` from that cycle
+until its response. The unit raises ``ack`` for one cycle, with ``err`` and, for a read, ``rdata``
+valid in that cycle. The host starts no other access on any bus before that answer.
+
 From the first ``clk`` edge at which the core is in reset, every ready output (``AWREADY``,
 ``WREADY``, ``ARREADY``) is low and ``BVALID`` and ``RVALID`` are low. The core reset ends two
 ``clk`` edges after the ``rst_n`` pin rises, because the release passes a two-stage synchronizer,
@@ -3556,7 +3702,8 @@ and the ready outputs rise at the first edge after that. Counting the first risi
 after the pin rises as edge 1, an access that is offered from the pin release on is accepted in the
 cycle that begins at edge 3, the second cycle after reset ends. A transaction in progress when
 reset is asserted, including a request in a holding register, is lost and has no response. All
-registers of the host return to their reset values.
+registers of the host return to their reset values. A reset of the sample domain alone does not
+reach the host.
 
 Region map
 ----------
@@ -3700,10 +3847,11 @@ later counts from the next record on. ``DMA_WR_INDEX`` moves in one step from th
 end of a record, so every value you read is the end of a published record.
 
 Every burst has these fixed attributes: ``AWSIZE`` 4 (16 bytes), ``AWBURST`` INCR, ``WSTRB`` all
-ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL``. A record is written in one to three
-bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address boundary
-and at the end of the buffer. Several records can be outstanding, and ``AWVALID`` can lead, follow
-or coincide with ``WVALID``.
+ones, no ID. ``AWCACHE`` and ``AWPROT`` come from ``DMA_CTRL`` as it stands when the burst's address
+is loaded, so a write to ``DMA_CTRL`` applies from the next burst. A record is written in one to
+three bursts of at most 16 beats. A burst ends at the end of the record, before a 4 KB address
+boundary and at the end of the buffer. Several records can be outstanding, and ``AWVALID`` can lead,
+follow or coincide with ``WVALID``.
 
 The write data leaves through a two-entry skid buffer, so ``WVALID``, ``WDATA`` and ``WLAST`` are
 driven from registers and ``WREADY`` reaches nothing but that buffer. A beat reaches the port at
@@ -3769,7 +3917,8 @@ Offsets are from 0x06000.
      - W1C, RO
      - 0
      - bit 0 ``ERROR`` (W1C), bit 1 ``STOPPED``, bit 2 ``BUSY`` (a record is in flight or
-       waits to be published), bits 5:4 ``BRESP`` of the first failed response
+       waits to be published), bits 5:4 ``BRESP`` of the first failed response, kept until the
+       next error
    * - 0x008
      - ``DMA_BASE_LO``
      - RW
@@ -3809,12 +3958,12 @@ Offsets are from 0x06000.
      - ``DROP_FIFO[t]``
      - RO, write clears
      - 0
-     - records of type ``t`` (1 to 5) dropped at admission, saturates
+     - records of type ``t`` (1 to 5) dropped at admission, 32 bits, saturates
    * - 0x060 + 4(t-1)
      - ``DROP_BUFFER[t]``
      - RO, write clears
      - 0
-     - records of type ``t`` (1 to 5) dropped because the buffer was full, saturates
+     - records of type ``t`` (1 to 5) dropped because the buffer was full, 32 bits, saturates
    * - 0x080
      - ``IRQ_STATUS``
      - W1C
@@ -3834,10 +3983,11 @@ Offsets are from 0x06000.
      - ``IRQ_COAL_TIMEOUT``
      - RW
      - 0
-     - core cycles, 0 disables the timeout
+     - bits 31:0, core cycles, 0 disables the timeout
 
 Other offsets of the region answer SLVERR, and so does a write to a register marked RO, which
-changes nothing. A drop in the same cycle as a write that clears its counter is counted, so the
+changes nothing. Bits not listed read as 0. Any write to a drop counter clears it, whatever its data
+and strobes. A drop in the same cycle as a write that clears its counter is counted, so the
 counter then reads 1.
 
 Interrupts
@@ -3845,7 +3995,8 @@ Interrupts
 
 Each cause has a status bit that is set by its event and cleared by writing 1. An event in the same
 cycle as the clear wins, so the bit stays set. The ``irq`` output is high in every cycle in which
-any status bit and its enable bit are both set.
+any status bit and its enable bit are both set. A core reset clears every status and enable bit,
+so ``irq`` is low from the first ``clk`` edge of the reset.
 
 .. list-table::
    :header-rows: 1
@@ -3897,7 +4048,7 @@ Records are coalesced before they raise ``IRQ_RECORDS``. A pending count is incr
 published record. When it reaches ``IRQ_COAL_COUNT`` the cause is raised and the count returns to 0.
 If ``IRQ_COAL_TIMEOUT`` is T > 0 and the first pending record was published in cycle c, the cause is
 raised at the end of cycle c + T unless the count was reached first, and the count returns to 0 then
-too.
+too. A record published in that cycle is included in the event.
 
 Both settings are compared with the pending count and the time waited in every cycle. If you write
 an ``IRQ_COAL_COUNT`` at or below the pending count, the cause is raised by the next published
@@ -3913,6 +4064,30 @@ period is 16,384 samples, and is held as the spectra of five 4 ms blocks. A sear
 correlates those spectra with the spectrum of a local replica over up to 81 Doppler bins of
 250 Hz, adds the five blocks noncoherently and reports the strongest cell as a result record and
 in registers. Searches are queued and run against the held snapshot until you capture a new one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Meaning
+   * - ``FFT_PATHS``
+     - 1 or 2 parallel FFT paths
+   * - ``NUM_BANDS``
+     - bands of ``fe_in``
+   * - ``PROD_INDEX``, ``NUM_PROD``
+     - record producer number of the engine (2) and the number of producers
+   * - ``NUM_REQ``
+     - requesters on ``bbp_code_if``, the engine being the last
+   * - ``regs`` (``bbp_regbus_if.unit``)
+     - register bus from the host
+   * - ``fe_in`` (``bbp_fe_if.sink``)
+     - front-end samples of every band
+   * - ``code`` (``bbp_code_if.requester``)
+     - code word fetches
+   * - ``records`` (``bbp_record_if.producer``)
+     - result and surface records
+   * - ``irq_acq_done``
+     - interrupt event, one cycle
 
 The engine is built around one 16,384-point FFT. The large build uses two parallel paths
 (``FFT_PATHS`` = 2) and the small build one path. Both forms give bit-identical spectra and
@@ -3953,8 +4128,11 @@ samples, five blocks of 16,384. Each block is transformed as soon as it is compl
 next block is being written, and ``STATUS.snapshot`` is set when the fifth spectrum is stored.
 At 9 core cycles per input sample a capture takes about 20 ms.
 
-If ``fe_in.discontinuity`` is seen during the capture, ``STATUS.discontinuity`` is set and the
-result records of that snapshot carry flag bit 1.
+If ``fe_in.discontinuity`` is seen while ``STATUS.capturing`` is set, which includes the samples
+before the snapshot begins and after its last sample, ``STATUS.discontinuity`` is set and the result
+records of that snapshot carry flag bit 1. Arming the next capture clears it. A reset of the sample
+domain alone does not reset the engine, and the break it causes reaches a capture in progress as
+such a discontinuity.
 
 The FFT
 -------
@@ -4030,8 +4208,9 @@ Search
 ------
 
 A write to ``SEARCH`` queues one search (slot, replica options, first bin and bin count). The
-queue holds four searches besides the one that runs. A search starts when the snapshot is held
-and the engine is idle, and it proceeds as follows:
+queue holds four searches besides the one that runs. It counts as full until the cycle after a
+search has left it, so a write that meets the start of a search can still be refused. A search
+starts when the snapshot is held and the engine is idle, and it proceeds as follows:
 
 1. The pilot code words of the slot are fetched over ``bbp_code_if`` as requester
    ``NUM_REQ`` − 1, 128 words for a 4,092-chip code or 32 for a 1,023-chip code.
@@ -4240,6 +4419,8 @@ records, sent in slot order.
      - 32k + 31:32k
      - cell of slot t0 + 4 (beat − 1) + k, for k = 0 to 3
 
+Bits not listed are 0.
+
 After the last block of a bin the engine sends the bin's 512 records before it starts the next
 bin. It does not drop them. It waits whenever the record FIFO refuses a record, so the scan runs
 at the pace of the DMA. The records of a search come in bin order and before its result record.
@@ -4390,9 +4571,11 @@ nothing.
      - R
      - bits 15:0 refined Doppler, two's complement, 1/256 bin
 
-``CONFIG`` resets to 0x60, and every other register reads 0 after reset. The completed-search
-count in ``STATUS`` wraps at 16 bits. ``CONTROL`` and ``SEARCH`` act on any write, whatever its
-strobes. A write to a register marked R and a read of ``SEARCH`` answer SLVERR.
+``CONFIG`` resets to 0x60, and every other register reads 0 after reset. Bits not listed read as
+0. The completed-search count in ``STATUS`` wraps at 16 bits. ``CONTROL`` and ``SEARCH`` act on any
+write, whatever its strobes, and a write to ``CONTROL`` with bit 0 clear is acknowledged and does
+nothing. ``CENTER`` honours the strobes byte by byte. A write to a register marked R and a read of
+``SEARCH`` answer SLVERR.
 
 Bin numbers are 8-bit two's complement, so the first bin plus the count less one should stay
 within −128 to 127. Beyond that the bins still advance by 250 Hz but their numbers wrap.
