@@ -1,4 +1,4 @@
-# Top netlist of the large build from one netlist per unit
+# Large top from unit netlists
 
 import json
 import re
@@ -19,7 +19,7 @@ def index_of(name):
     return int(found.group(1)) if found else 0
 
 
-# Group the instances by definition and pick the reference module of each
+# Pick a reference module per definition
 instances = sorted(top["cells"].items(), key=lambda item: (item[1]["type"], index_of(item[0])))
 groups = defaultdict(list)
 for name, cell in instances:
@@ -27,7 +27,7 @@ for name, cell in instances:
 reference = {definition: top["cells"][names[0]]["type"] for definition, names in groups.items()}
 
 
-# Find the bits that a module with logic reads or drives
+# Find the bits a module uses
 def active_bits(module):
     if "active" in module:
         return module["active"]
@@ -38,8 +38,8 @@ def active_bits(module):
     return bits
 
 
-# Find the ports that carry one element per instance
-# Such a port is split into equal elements, and each instance with logic touches its own only.
+# Find the per-instance ports
+# Such a port is split into equal elements, and each instance with logic touches only its own.
 def element_widths(definition):
     names = groups[definition]
     if len(names) < 2:
@@ -64,7 +64,7 @@ def element_widths(definition):
     return widths
 
 
-# Find the output bits that a unit netlist ties to a constant
+# Find constant output bits
 def tied_outputs(netlist):
     text = open(netlist).read()
     ties = set(re.findall(r"TIE(?:LO|HI)x1_ASAP7_75t_R \S+ \(\s*\.[LH]\(([^)]+)\)", text))
@@ -75,7 +75,7 @@ def tied_outputs(netlist):
     return tied
 
 
-# Name every net of the top by its first public name
+# Name the top's nets
 names = {}
 for port, info in top["ports"].items():
     for i, bit in enumerate(info["bits"]):
@@ -100,7 +100,7 @@ def net_of(bit):
     return spare_net()
 
 
-# Connect every instance to the nets of the top
+# Connect the instances
 drivers = defaultdict(list)
 for port, info in top["ports"].items():
     if info["direction"] == "input":
@@ -151,7 +151,7 @@ for definition, members in groups.items():
             connections.append(f"    .{escaped(port)}({{{', '.join(reversed(nets))}}})")
         lines.append(f"  {definition} \\{name}  (\n" + ",\n".join(connections) + "\n  );")
 
-# List the unit pairs that share a net
+# List unit pairs sharing a net
 group_of = {name: definition for definition, members in groups.items() for name in members}
 loads = defaultdict(set)
 for name, cell in instances:
@@ -166,7 +166,7 @@ with open(f"{out_dir}/boundaries.txt", "w") as file:
     for a, b in pairs:
         file.write(f"pair {a} {b}\n")
 
-# Check that every net has one driver at most
+# Check for multiple drivers
 multiple = {bit: who for bit, who in drivers.items() if len(who) > 1}
 for bit, who in list(multiple.items())[:10]:
     print(f"bind: net {names[bit]} has {len(who)} drivers: {' '.join(who[:4])}")

@@ -1,11 +1,10 @@
-# Canonicalization hook of the layout flow
+# Layout canonicalization hook
 
-# Elaborate the design again as one flat module
-# The flow reads the sources with --keep-hierarchy. The slices, the acquisition unit, the loop's
-# record writer and the measurement unit each drive their own element of a shared interface array
-# through a port that spans the whole array, and Yosys then sees several drivers on every element.
-# Flattening resolves them to x and drops the real drivers, and kept hierarchy fails the final
-# check. Elaborated flat by slang, every element keeps its one driver.
+# Elaborate flat with slang
+# The slices, the acquisition unit, the loop's record writer and the measurement unit each drive
+# their own element of a shared interface array through a port that spans the whole array. Yosys
+# sees several drivers on every element, flattening resolves them to x and kept hierarchy fails the
+# final check, so the design is elaborated flat by slang instead.
 design -reset
 source $::env(SCRIPTS_DIR)/synth_stdcells.tcl
 set slang_args [list -D SYNTHESIS --compat=vcs --ignore-assertions --top $::env(DESIGN_NAME)]
@@ -21,9 +20,8 @@ setattr -unset init
 hierarchy -check -top $::env(DESIGN_NAME)
 
 # Map constant tables to mux trees
-# The acquisition ROMs elaborate to selector cells with up to 2,049 entries of 32 bits. Yosys's
-# check pass spends minutes on each such cell, and the unit has one per FFT stage, so the whole
-# unit never left the coarse steps. As mux trees the tables pass check in about two seconds.
+# The acquisition ROMs elaborate to selector cells of up to 2,049 entries, one per FFT stage, and
+# the check pass spends minutes on each. As mux trees they pass check in about two seconds.
 set wide_tables [tee -q -s result.string select -list t:\$bmux r:S_WIDTH>=8 %i]
 puts "canonicalize: [llength $wide_tables] wide selectors mapped to mux trees"
 if { [llength $wide_tables] > 0 } {

@@ -1,4 +1,4 @@
-# OpenROAD flow configuration for the small build on ASAP7
+# Small build on ASAP7
 
 export DESIGN_NAME = bbp_top
 export DESIGN_NICKNAME = bbp_small
@@ -13,7 +13,7 @@ export SDC_FILE = $(BBP_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Elaborate flat and map the ROM tables in the canonicalization hook
+# Elaborate flat and map ROM tables
 export SYNTH_CANONICALIZE_TCL = $(BBP_ROOT)/syn/canonicalize.tcl
 export ADDER_MAP_FILE :=
 
@@ -25,20 +25,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 
-# Place the macros by script, in one region per unit beside the unit's logic, because the
-# automatic macro placer spent over 20 minutes partitioning the flat netlist without placing one
+# Place macros by script
+# The automatic macro placer spent over 20 minutes partitioning the flat netlist without placing a
+# macro.
 export MACRO_PLACEMENT_TCL = $(BBP_ROOT)/syn/macro_place.tcl
 
-# Place the pins next to their units' regions before global placement, so the flow runs one
-# global placement instead of two
+# Place pins before global placement
+# The flow then runs one global placement instead of two.
 export POST_MACRO_PLACE_TCL = $(BBP_ROOT)/syn/pin_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
-# Place without the timing and routability loops, because the run stops at global placement and
-# is timed afterwards with parasitics estimated from the placement
+# Skip the timing and routability loops
+# The run stops at global placement and is timed afterwards from estimated parasitics.
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 

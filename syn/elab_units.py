@@ -1,4 +1,4 @@
-# Unit boundaries of the large build
+# Large build unit boundaries
 
 import os
 import re
@@ -14,7 +14,7 @@ def run(command):
     ys.run_pass(command, design)
 
 
-# Read the design with its hierarchy kept
+# Read with hierarchy kept
 run("read_liberty -lib " + " ".join(macro_libs))
 blackboxes = " ".join("--blackboxed-module " + os.path.basename(lib)[:-4] for lib in macro_libs)
 run("read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --top bbp_top -f "
@@ -22,10 +22,10 @@ run("read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --top bbp_top 
 run("hierarchy -check -top bbp_top")
 run("proc")
 
-# Remove the x drivers of unassigned interface members
-# A module that takes a whole interface drives every output member that it never assigns with a
-# buffer of x. Flattening then keeps the x and drops the real driver in the sibling module, so
-# these buffers are removed and the members left undriven.
+# Remove x drivers of unassigned members
+# A module that takes a whole interface drives every output member it never assigns with a buffer
+# of x. Flattening keeps the x and drops the real driver in the sibling module, so these buffers
+# are removed.
 removed = 0
 for module in list(design.modules_.values()):
     for cell in list(module.cells_.values()):
@@ -34,25 +34,25 @@ for module in list(design.modules_.values()):
             removed += 1
 print(f"elab: {removed} x drivers removed")
 
-# Write the design without the macro boxes, which each synthesis reads from Liberty
+# Write the design without macros
 run("delete =A:blackbox")
 run(f"write_rtlil {out}/design.il")
 run("read_liberty -lib " + " ".join(macro_libs))
 
-# Find the units under the top
+# Find the units
 unit_name = re.compile(r"\S+\$bbp_top\.(u_[^.]+|g_slice\[[0-9]+\]\.u_slice)$")
 units = [name.str()[1:] for name in design.modules_.keys() if unit_name.match(name.str()[1:])]
 print(f"elab: {len(units)} units under the top")
 
-# Flatten inside every unit and keep the units themselves
+# Flatten inside every unit
 for unit in units:
     design.module(ys.IdString("\\" + unit)).set_bool_attribute(ys.IdString("\\keep_hierarchy"))
 run("flatten")
 run("opt_clean")
 run("hierarchy -top bbp_top")
 
-# Keep the logic of the first and last slices only
-# The bits that these two slices read and drive show which ports carry one element per slice.
+# Keep the first and last slices
+# Their used bits show which ports carry one element per slice.
 slices = sorted((u for u in units if u.startswith("bbp_slice$")),
                 key=lambda name: int(re.search(r"\[([0-9]+)\]", name).group(1)))
 for unit in units:

@@ -1,4 +1,4 @@
-# Sign-off report of a routed unit
+# Routed unit sign-off report
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -6,7 +6,7 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 set block [ord::get_db_block]
 
-# Count cells, macros and routed nets
+# Count cells, macros and nets
 set cells 0
 set macros 0
 foreach inst [$block getInsts] {
@@ -36,7 +36,7 @@ puts "layout: macros $macros"
 puts "layout: nets routed $routed of $nets"
 report_design_area
 
-# List the worst paths with their logic depth
+# List the worst paths
 proc report_worst_paths { count args } {
   foreach path_end [find_timing_paths -group_path_count $count -endpoint_path_count 1 \
     -sort_by_slack {*}$args] {
@@ -53,7 +53,7 @@ proc report_worst_paths { count args } {
   }
 }
 
-# Report the worst slack of every corner, check and clock
+# Report slack per corner and clock
 foreach corner_name $::env(CORNERS) {
   foreach check {setup hold} delay {max min} {
     foreach clock [all_clocks] {

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Summary of a unit layout run
+# Unit layout summary
 set -euo pipefail
 
 out=${1:?usage: layout_summary.sh <run folder>}
@@ -15,7 +15,7 @@ for file in "$signoff" "$route_log" "$out/wall_seconds"; do
   }
 done
 
-# Take one number from a report, or stop when it is not there
+# Read one number from a report
 field() {
   local value
   value=$(awk "$2" "$1")
@@ -34,7 +34,7 @@ drc=$(field "$route_log" '/Number of violations =/ {count = $NF} END {sub(/\.$/,
   "DRC count")
 wall=$(field "$out/wall_seconds" '{print $1}' "wall time")
 
-# Read every corner, check and clock
+# Read every corner and check
 clocks=$(awk '/^layout: setup WC / {print $4}' "$signoff")
 [ -n "$clocks" ] || {
   echo "summary: $unit has no slack section in $signoff"
@@ -68,7 +68,7 @@ if [ "$routed" -ne "$nets" ] || [ "$drc" -ne 0 ]; then
   status=1
 fi
 
-# Print one table row with the worst slack over the clocks
+# Print one table row
 printf '| %s | %s | %s | %s | %s | %s | %s | %s | %s |\n' "$unit" "$cells" "$macros" "$area" \
   "$setup_worst" "$hold_worst" "$drc" "$([ "$routed" -eq "$nets" ] && echo yes || echo no)" \
   "$((wall / 60)) min"

@@ -1,4 +1,4 @@
-# Macro placement of the small build
+# Small build macro placement
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -11,12 +11,12 @@ set row_height [$site getHeight]
 set site_width [$site getWidth]
 set start_time [clock seconds]
 
-# Leave a routing channel between two columns of macros beside the halos
+# Leave a routing channel
 set channel [expr { $gap_x + round(8 * $dbu) }]
 
-# Name the unit of an instance from its hierarchical name
-# The unit is the path down to the first module instance (u_*), or one level further inside a
-# unit listed in split_units.
+# Name the unit of an instance
+# The unit is the path down to the first module instance (u_*), or one level further inside a unit
+# listed in split_units.
 set split_units [list]
 proc unit_of { name } {
   global split_units
@@ -37,7 +37,7 @@ proc unit_of { name } {
   return [join $path .]
 }
 
-# Collect the macros and their macro area per unit
+# Collect macros per unit
 proc collect_macros { } {
   global block gap_x gap_y macro_area macros
   set macros [dict create]
@@ -55,8 +55,9 @@ proc collect_macros { } {
 }
 collect_macros
 
-# Split a unit that holds more than a third of the macro area, so that no one region takes most
-# of the macros far from its logic again
+# Split the large units
+# A unit holding more than a third of the macro area would otherwise place most of its macros far
+# from its logic.
 set total_macro_area 0
 dict for {unit area} $macro_area {
   incr total_macro_area $area
@@ -70,7 +71,7 @@ if { [llength $split_units] > 0 } {
   collect_macros
 }
 
-# Label the instances with hierarchical names
+# Label the named instances
 set frontier [list]
 foreach inst [$block getInsts] {
   set unit [unit_of [$inst getName]]
@@ -81,9 +82,9 @@ foreach inst [$block getInsts] {
 }
 set seeded [llength $frontier]
 
-# Give every other cell the unit of its nearest labelled cell, one net at a time
-# Nets with more than 32 pins are left out, because clocks, resets and wide enables would pull
-# every cell into whichever unit reached them first.
+# Spread the unit labels over nets
+# Nets with more than 32 pins are skipped, because clocks, resets and wide enables would pull every
+# cell into whichever unit reached them first.
 set max_fanout 32
 while { [llength $frontier] > 0 } {
   set next [list]
@@ -120,7 +121,7 @@ while { [llength $frontier] > 0 } {
 }
 array unset visited
 
-# Sum the cell area of every unit
+# Sum cell area per unit
 set cell_area [dict create]
 set unlabelled 0
 foreach inst [$block getInsts] {
@@ -143,7 +144,7 @@ foreach unit [dict keys $macro_area] {
 }
 puts "macro_place: [llength $units] units from $seeded named cells, $unlabelled cells unlabelled"
 
-# Count the nets between units and between each unit and the ports
+# Count nets between units
 set links [dict create]
 set port_links [dict create]
 foreach net [$block getNets] {
@@ -179,7 +180,7 @@ proc link { first second } {
   return [expr { [dict exists $links "$first $second"] ? [dict get $links "$first $second"] : 0 }]
 }
 
-# Weigh each unit by its macros and by its cells at the placement density
+# Weigh each unit
 set weights [dict create]
 foreach unit $units {
   set weight [expr { [dict get $cell_area $unit] / $::env(PLACE_DENSITY) }]
@@ -189,9 +190,9 @@ foreach unit $units {
   dict set weights $unit $weight
 }
 
-# Chain the units, each after the one it shares most nets with
-# The chain starts at the unit with most nets to the ports. A unit is scored on its nets to the
-# last unit of the chain and, at half weight, to the one before.
+# Chain the units
+# The chain starts at the unit with most nets to the ports. Each next unit is scored on its nets to
+# the last unit of the chain and, at half weight, to the one before.
 set chain [list]
 set best ""
 foreach unit $units {
@@ -224,7 +225,7 @@ while { [llength $left] > 0 } {
   set left [lsearch -all -inline -not -exact $left $best]
 }
 
-# Find the smallest width and height that hold the largest macro of each unit
+# Size each unit's largest macro
 set macro_sizes [dict create]
 dict for {unit list} $macros {
   set width 0
@@ -248,10 +249,10 @@ proc fits { chain width height } {
   return 1
 }
 
-# Cut the core into one region per unit by halving the chain by weight
-# A cut runs across the longer side of the rectangle, so neighbours on the chain stay neighbours
-# on the die. The cut nearest the middle is taken that leaves both halves room for their largest
-# macros, across the shorter side if the longer one has none.
+# Cut the core into regions
+# Each cut halves the chain by weight across the longer side, so neighbours on the chain stay
+# neighbours on the die. The cut nearest the middle that leaves both halves room for their largest
+# macros is taken, across the shorter side if the longer one has none.
 proc bisect { chain x0 y0 x1 y1 } {
   global weights regions
   if { [llength $chain] == 1 } {
@@ -300,7 +301,7 @@ proc bisect { chain x0 y0 x1 y1 } {
 set regions [dict create]
 bisect $chain [$core xMin] [$core yMin] [$core xMax] [$core yMax]
 
-# Round a coordinate up or down to a multiple of the step
+# Snap a coordinate to the step
 proc snap_up { value step } {
   return [expr { (($value + $step - 1) / $step) * $step }]
 }
@@ -308,9 +309,9 @@ proc snap_down { value step } {
   return [expr { ($value / $step) * $step }]
 }
 
-# Stack a unit's macros in columns from one side of its region and count those that stick out
-# Each macro is turned so that its pins, which are on its left edge, face the inside of the
-# region, where its logic is placed.
+# Stack macros in columns
+# Each macro is turned so that its pins, on its left edge, face the region's logic. The count of
+# macros that stick out is returned.
 proc pack { list x0 y0 x1 y1 from_left spacing } {
   global gap_x gap_y site_width row_height
   set column_start [expr { $from_left ? $x0 + $gap_x / 2 : $x1 - $gap_x / 2 }]
@@ -345,9 +346,9 @@ proc pack { list x0 y0 x1 y1 from_left spacing } {
   return [list $outside $spots]
 }
 
-# Place each unit's macros from the region side nearer the core edge
-# A routing channel is left between columns where the region is wide enough, else the columns
-# stand at the halo distance.
+# Place each unit's macros
+# Columns start from the region side nearer the core edge. A routing channel is left between
+# columns where the region is wide enough.
 set placed 0
 set outside 0
 foreach unit $chain {
@@ -388,7 +389,7 @@ foreach unit $chain {
     [llength $list] [expr { $from_left ? "left" : "right" }] [lindex $best 0]]
 }
 
-# Stop on macros that left the core or overlap, and report those outside their region
+# Check the macro placement
 set boxes [list]
 foreach inst [$block getInsts] {
   if { [[$inst getMaster] getType] eq "BLOCK" } {
@@ -416,7 +417,7 @@ for { set index 0 } { $index < [llength $boxes] } { incr index } {
 puts "macro_place: $placed macros fixed in [dict size $macros] regions, $outside beyond their\
   region, in [expr { [clock seconds] - $start_time }] s"
 
-# Hand each port's unit region to the pin placement
+# Pass the regions to pin placement
 set ::bbp_port_regions [dict create]
 foreach term [$block getBTerms] {
   set net [$term getNet]

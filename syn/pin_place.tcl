@@ -1,9 +1,8 @@
-# Pin placement of the small build
+# Small build pin placement
 
-# Place every pin on the die edge nearest its unit's region, before global placement
-# The regions come from syn/macro_place.tcl in the same step. With the pins placed here, the
-# flow skips its placement without pins, because one global placement of the flat small build
-# takes over an hour.
+# Place pins by unit region
+# The flow's own placement without pins is skipped, because one global placement of the flat small
+# build takes over an hour.
 if { ![info exists ::bbp_port_regions] } {
   error "pin_place: no unit regions, syn/macro_place.tcl must run first in this step"
 }
@@ -17,11 +16,11 @@ set die_y1 [$die yMax]
 set horizontal_layer [expr { [info exists ::env(IO_PLACER_H)] ? $::env(IO_PLACER_H) : "M4" }]
 set vertical_layer [expr { [info exists ::env(IO_PLACER_V)] ? $::env(IO_PLACER_V) : "M5" }]
 
-# Keep the pins 1 um apart and 10 um clear of the corners
+# Pin pitch and corner clearance
 set pitch [expr { round(1.0 * $dbu) }]
 set corner [expr { round(10.0 * $dbu) }]
 
-# Pick the nearest edge of each region and the point on it facing the region's centre
+# Aim each pin at its region
 set edges [dict create left {} right {} bottom {} top {}]
 dict for {name region} $::bbp_port_regions {
   lassign $region x0 y0 x1 y1
@@ -36,9 +35,9 @@ dict for {name region} $::bbp_port_regions {
   dict lappend edges $edge [list $target $name]
 }
 
-# Spread the pins of each edge around their targets, in name order within a target
-# Pins that share a target are centred on it, then the row is pushed apart to the pitch and back
-# inside the edge.
+# Spread the pins of each edge
+# Pins that share a target are centred on it in name order, then the row is pushed apart to the
+# pitch and back inside the edge.
 set placed 0
 dict for {edge pins} $edges {
   if { [llength $pins] == 0 } {
@@ -58,7 +57,7 @@ dict for {edge pins} $edges {
   set pins [lsort -dictionary -index 1 $pins]
   set pins [lsort -integer -index 0 $pins]
 
-  # Centre each group on its target
+  # Centre each group
   set positions [list]
   set index 0
   while { $index < [llength $pins] } {
@@ -74,7 +73,7 @@ dict for {edge pins} $edges {
     set index [expr { $end + 1 }]
   }
 
-  # Push the pins apart and into the edge
+  # Push the pins apart
   set previous [expr { $low - $step }]
   for { set index 0 } { $index < [llength $positions] } { incr index } {
     set position [expr { max([lindex $positions $index], $previous + $step) }]

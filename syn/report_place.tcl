@@ -17,7 +17,7 @@ group_path -name reg2out -from [concat $core_registers $sample_registers] -to [a
 group_path -name in2out -from [all_inputs] -to [all_outputs]
 set groups {core_reg2reg sample_reg2reg in2reg reg2out in2out clk clk_sample}
 
-# List the worst paths with their logic depth, one per pair of buses
+# List the worst paths
 proc report_worst_paths { count args } {
   set seen [dict create]
   foreach path_end [find_timing_paths -path_delay max -group_path_count [expr { 200 * $count }] \
@@ -32,7 +32,7 @@ proc report_worst_paths { count args } {
     }
     dict set seen $key 1
 
-    # Count the cells between the two ends
+    # Count the cells on a path
     set depth [expr { [get_property $start_pin is_port] ? 0 : -1 }]
     foreach point [get_property $path_end points] {
       set pin [get_property $point pin]
@@ -45,7 +45,7 @@ proc report_worst_paths { count args } {
   }
 }
 
-# Report the worst slack of every clock and every group
+# Report slack per clock and group
 proc report_slacks { view } {
   global groups
   puts "place: worst setup slack per clock $view"
@@ -72,7 +72,7 @@ proc report_slacks { view } {
   puts "place: max slew violations [sta::max_slew_violation_count],\
     max capacitance violations [sta::max_capacitance_violation_count]"
 
-  # Count and list the failing register paths
+  # List failing register paths
   foreach group {core_reg2reg sample_reg2reg} {
     set failing [find_timing_paths -path_delay max -path_group $group \
       -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
@@ -88,7 +88,7 @@ proc report_slacks { view } {
   }
 }
 
-# Time the placement as it stands
+# Time the placement
 report_slacks "as placed"
 report_checks -path_delay max -path_group core_reg2reg -group_path_count 40 \
   -endpoint_path_count 1 -fields {fanout} -digits 1 > $out/paths_reg2reg.txt
@@ -96,10 +96,9 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -field
   -digits 1 > $out/paths_groups.txt
 report_design_area
 
-# Time it again after the flow's own buffering
-# Nets such as the resets and wide enables reach thousands of pins and stay unbuffered until the
-# flow's resize step. The step's repair_design is run here on the loaded design, which is not
-# written back, so the placed result stays as the flow left it.
+# Time again after buffering
+# Resets and wide enables reach thousands of pins and stay unbuffered until the flow's resize step.
+# Its repair_design is run here on the loaded design, which is not written back.
 puts "place: running the resize step's repair_design in memory"
 set_dont_use $::env(DONT_USE_CELLS)
 repair_design_helper

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Layout of one unit of the large build
+# Layout of one large-build unit
 set -euo pipefail
 
 unit=${1:?usage: run_layout.sh <unit> [out]}
@@ -8,22 +8,19 @@ out=${2:-build/layout/$unit}
 mkdir -p "$out"
 out=$(realpath "$out")
 
-# Run the flow's make serially, outside the job pool of the project make
-# Under -j the flow's make asks for 2_1_floorplan.sdc before the floorplan step that writes it
-# and stops with no rule to make it.
+# Run the flow's make serially
+# Under -j the flow's make asks for 2_1_floorplan.sdc before the step that writes it and stops.
 flow=(env -u MAKEFLAGS -u MFLAGS make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/unit.mk"
   WORK_HOME="$out" UNIT="$unit" BBP_ROOT="$(pwd)" BBP_UNIT_DIR="$out" NUM_CORES="${NUM_CORES:-2}")
 start=$(date +%s)
 
-# Cut the unit from the large top and map it
+# Cut out and map the unit
 bash syn/run_unit_timing.sh "$unit" "$out/synth" large
 
-# Size a square core for the cells, the macros and the pins
-# The cells take 40 % of what is left beside the macros and their halos. The side is at least
-# the longest macro with its halos, and the perimeter gives every pin three tracks of 48 nm,
-# because at one track a pin the measurement unit's 4,778 pins congested the edges of its core.
-# The halo is the platform's 10 um, because every macro has its pins on one long edge, and at 2 um
-# two neighbouring macros left a 4 um channel for up to 92 pins.
+# Size a square core
+# The cells take 40 % of the area left beside the macros and their halos. The perimeter gives every
+# pin three tracks of 48 nm, because at one track the measurement unit's 4,778 pins congested the
+# core edges.
 halo=10
 lef_dir=$FLOW_HOME/platforms/asap7/lef
 side=$(awk -v lef_dir="$lef_dir" -v halo=$halo -v utilization=0.40 -v pin_pitch=0.144 '
@@ -63,10 +60,10 @@ export MACRO_PLACE_HALO = $halo $halo
 END
 echo "layout: $unit core $side um by $side um"
 
-# Hold back when the run would leave too little memory
-# Routing took about 18 GB for 60,000 cells, so the need is scaled from that with 2 GB on top,
-# and 4 GB must stay free for the other jobs on the machine. The need is never taken below
-# 10 GB, because detailed routing of the ring bank's 2,560 cells peaked at 9.4 GB.
+# Check free memory
+# Routing took about 18 GB for 60,000 cells, so the need is scaled from that with 2 GB added and 4
+# GB left for other jobs. It is never below 10 GB, because detailed routing of the ring bank's
+# 2,560 cells peaked at 9.4 GB.
 cells=$(awk '$NF == "cells" {print $1; exit}' "$out/synth/stat.txt")
 need=$((2 + cells * 18 / 60000))
 need=$(((need < 10 ? 10 : need) + 4))
@@ -76,7 +73,7 @@ if [ "$free" -lt "$need" ]; then
   exit 1
 fi
 
-# Run the stock flow to the final layout, from the floorplan on unless a resume is asked for
+# Run the stock flow
 if [ -z "${LAYOUT_RESUME:-}" ]; then
   rm -rf "$out/logs" "$out/objects" "$out/reports" "$out/results"
 fi
@@ -88,7 +85,7 @@ TMPDIR=/tmp "${flow[@]}" finish >"$out/flow.log" 2>&1 || {
 }
 echo "layout: $unit finished in $(($(date +%s) - start)) s"
 
-# Time both corners on the extracted parasitics
+# Time both corners
 echo "layout: $unit sign-off report"
 TMPDIR=/tmp "${flow[@]}" run RUN_SCRIPT="$(pwd)/syn/layout_report.tcl" \
   RUN_LOG_NAME_STEM=signoff >"$out/signoff.out" 2>&1 || {

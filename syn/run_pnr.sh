@@ -1,19 +1,19 @@
 #!/usr/bin/env bash
-# Synthesis and global placement of the small build
+# Small build synthesis and placement
 set -euo pipefail
 out=${1:-build/pnr}
 mkdir -p "$out"
 out=$(realpath "$out")
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 
-# Run the flow's make serially, outside the job pool of the project make. Under -j the flow's
-# make runs its two-output synthesis rule twice side by side, and it asks for 2_1_floorplan.sdc
-# before the floorplan step that writes it and stops with no rule to make it.
+# Run the flow's make serially
+# Under -j the flow's make runs its two-output synthesis rule twice at once, and asks for
+# 2_1_floorplan.sdc before the step that writes it.
 flow=(env -u MAKEFLAGS -u MFLAGS make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/config.mk"
   WORK_HOME="$out" BBP_ROOT="$(pwd)" NUM_CORES="${NUM_CORES:-2}")
 results=$out/results/asap7/bbp_small/base
 
-# Run the stock flow up to global placement
+# Run the flow to global placement
 echo "pnr: small build up to global placement, log in $out/flow.log"
 start=$(date +%s)
 TMPDIR=/tmp "${flow[@]}" "$results/3_3_place_gp.odb" >"$out/flow.log" 2>&1 || {
@@ -24,7 +24,7 @@ TMPDIR=/tmp "${flow[@]}" "$results/3_3_place_gp.odb" >"$out/flow.log" 2>&1 || {
 echo "pnr: placed in $(($(date +%s) - start)) s"
 grep -E "Chip area|cells$" "$out/reports/asap7/bbp_small/base/synth_stat.txt" | tail -n 2 || true
 
-# Time the placement with estimated wires
+# Time the placement
 echo "pnr: static timing, log in $out/place_timing.log"
 TMPDIR=/tmp BBP_REPORT_DIR="$out" "${flow[@]}" run RUN_SCRIPT="$(pwd)/syn/report_place.tcl" \
   RUN_LOG_NAME_STEM=place_timing >"$out/place_timing.out" 2>&1 || {

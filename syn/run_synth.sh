@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Hierarchical synthesis and timing of the large build
+# Large build hierarchical synthesis
 set -euo pipefail
 
 out=${1:-build/synth}
@@ -7,7 +7,7 @@ out=${1:-build/synth}
 mkdir -p "$out"
 out=$(realpath "$out")
 
-# Unpack the slow-corner RVT libraries once
+# Unpack the slow-corner libraries
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 lib_cache=/tmp/bbp_asap7_lib
 mkdir -p "$lib_cache"
@@ -25,22 +25,21 @@ export SYNTH_LIBS=${libs# }
 export SYNTH_MACRO_LIBS="$(ls "$lib_dir"/fake*.lib | tr '\n' ' ')"
 export SYNTH_PERIOD=2715 SYNTH_OUT=$out STA_OUT=$out SDC_FILE=$(pwd)/syn/constraints.sdc
 
-# Swap the RAM models for the macro wrappers
+# Swap in the macro wrappers
 {
   grep '^-G' rtl/bbp_large.f
   sed 's|^rtl/lib/bbp_ram_|syn/lib/bbp_ram_|' rtl/bbp_files.f
 } >"$out/files.f"
 export SYNTH_FILE_LIST=$out/files.f
 
-# Elaborate once and find the unit boundaries
+# Find the unit boundaries
 echo "synth: elaborating the large build with its hierarchy, log in $out/elab.log"
 TMPDIR=/tmp yosys -q -l "$out/elab.log" -y syn/elab_units.py >"$out/elab.out" 2>&1
 grep '^elab:' "$out/elab.out"
 export SYNTH_RTLIL=$out/design.il
 
-# Synthesize every distinct unit once, the largest first
-# The slices differ only in their index, so slice 0 stands for all of them and the top connects
-# each slice's own elements to its element 0.
+# Synthesize each distinct unit
+# Slice 0 stands for every slice, because the slices differ only in their index.
 python3 - "$out/units.json" >"$out/units.txt" <<'PY'
 import json, re, sys
 top = json.load(open(sys.argv[1]))["modules"]["bbp_top"]["cells"]
@@ -51,9 +50,9 @@ for definition in sorted(first, key=lambda d: d != "bbp_acq"):
     print(definition, first[definition])
 PY
 
-# Fingerprint each unit's elaborated RTL and the synthesis script
-# Source lines and the design-wide counters in generated names are left out, so a unit keeps its
-# fingerprint when only other units change.
+# Fingerprint each unit
+# Source lines and design-wide name counters are left out, so a unit keeps its fingerprint when
+# only other units change.
 python3 - "$out/design.il" "$out/units.txt" syn/synth.tcl "$SYNTH_PERIOD" >"$out/fingerprints.txt" <<'PY'
 import hashlib, re, sys
 design, units, script, period = sys.argv[1:]
@@ -111,7 +110,7 @@ export -f synthesize
 export out
 xargs -P "${SYNTH_JOBS:-2}" -L 1 bash -c 'synthesize "$0" "$1"' <"$out/units.txt"
 
-# Connect the units under the top
+# Bind the top
 python3 syn/bind_top.py "$out/units.json" "$out"
 
 # Time the whole top
@@ -126,7 +125,7 @@ grep -q '^sta: done' "$out/sta.log" || {
   exit 1
 }
 
-# Count cells, flops and macros per unit
+# Count cells per unit
 echo "synth: large build at the slow corner, $SYNTH_PERIOD ps core clock"
 printf 'synth: %-14s %6s %9s %8s %7s\n' unit copies cells flops macros
 awk '/^unit/ {print $2, NF - 2}' "$out/boundaries.txt" | {

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Unit synthesis and timing on ASAP7
+# Unit synthesis and timing
 set -euo pipefail
 
 unit=${1:?usage: run_unit_timing.sh <unit|top> [out] [build]}
@@ -7,7 +7,7 @@ out=${2:-build/timing/$unit}
 build=${3:-large}
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 
-# Map the unit to its module in the elaborated top
+# Map unit names to modules
 case $unit in
   slice) name=bbp_slice module='bbp_slice$bbp_top.g_slice[0].u_slice' ;;
   fe | frontend) name=bbp_frontend module='bbp_frontend$bbp_top.u_frontend' ;;
@@ -22,7 +22,7 @@ case $unit in
     ;;
 esac
 
-# Unpack the slow-corner RVT libraries once
+# Unpack the slow-corner libraries
 # Each run unpacks into its own temporary file because several runs can start together.
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 lib_cache=/tmp/bbp_asap7_lib
@@ -42,7 +42,7 @@ for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_2111
   libs="$libs $lib"
 done
 
-# Swap the RAM models for the macro wrappers
+# Swap in the macro wrappers
 file_list=$(realpath "$out")/files.f
 {
   grep '^-G' "rtl/bbp_$build.f"
@@ -55,7 +55,7 @@ export SYNTH_PERIOD=2715 SAMPLE_PERIOD=24438
 export SYNTH_LIBS=${libs# }
 export SYNTH_MACRO_LIBS="$(ls "$lib_dir"/fake*.lib | tr '\n' ' ')"
 
-# Synthesize, unless only the timing is asked for again
+# Synthesize unless asked not to
 if [ -n "${STA_ONLY:-}" ] && [ -s "$out/netlist.v" ]; then
   echo "timing: $unit reusing $out/netlist.v"
 else

@@ -1,10 +1,10 @@
-# Setup check of a synthesized netlist at the slow corner
+# Slow-corner setup check
 
 set out $::env(STA_OUT)
 set name $::env(SYNTH_NAME)
 set period $::env(SYNTH_PERIOD)
 
-# Load cells, macros and the netlist
+# Load cells and netlist
 set lef_dir $::env(FLOW_HOME)/platforms/asap7/lef
 read_lef $lef_dir/asap7_tech_1x_201209.lef
 read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
@@ -26,10 +26,9 @@ if { [llength $sample_ports] > 0 } {
 }
 
 # Budget the unit ports
-# Inputs arrive 30 % of the period after the clock edge and outputs are required 30 % before the
-# next one, so a path through one port keeps 70 % and an input-to-output feedthrough keeps 40 %.
-# Paths that cross units are only timed in full at the top. The resets are left out until the
-# flow buffers them, and the time mark enters through a synchronizer.
+# Inputs arrive 30 % of the period after the edge and outputs are due 30 % before the next one, so
+# a feedthrough keeps 40 %. Resets are left out until the flow buffers them, and the time mark
+# enters through a synchronizer.
 set data_inputs [list]
 foreach port [all_inputs] {
   set port_name [get_name $port]
@@ -48,7 +47,7 @@ set_false_path -from [get_ports -quiet rst*]
 set_false_path -from [get_ports -quiet time_mark_in]
 set_load 3.898 [all_outputs]
 
-# List the worst paths with their logic depth
+# List the worst paths
 proc report_worst_paths { count args } {
   set seen [dict create]
   foreach path_end [find_timing_paths -path_delay max -group_path_count [expr { 200 * $count }] \
@@ -58,7 +57,7 @@ proc report_worst_paths { count args } {
     set start [get_full_name $start_pin]
     set end [get_full_name [get_property $path_end endpoint]]
 
-    # Show one path per pair of buses
+    # One path per bus pair
     set key [regsub -all {\[[0-9]+\]} "$start $end" {[*]}]
     if { [dict exists $seen $key] || [dict size $seen] >= $count } {
       continue
@@ -89,7 +88,7 @@ puts [format "synthesized slack %.1f" [sta::worst_slack -max]]
 
 # Buffer high-fanout nets
 # Yosys leaves register outputs with thousands of loads unbuffered, which costs nanoseconds that
-# the layout flow recovers. Gain-based buffering before placement gives a closer estimate.
+# the layout flow recovers.
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 repair_design -pre_placement -buffer_gain 4.0
 puts "sta: worst setup slack after buffering"

@@ -1,8 +1,8 @@
-# Setup timing of the large build as one design at the slow corner
+# Large build setup timing
 
 set out $::env(STA_OUT)
 
-# Load the cells, the unit netlists and the top
+# Load cells and netlists
 foreach lib [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS)] {
   read_liberty $lib
 }
@@ -24,12 +24,12 @@ link_design bbp_top
 read_sdc $::env(SDC_FILE)
 
 # Leave out the reset trees
-# Before placement each reset is one unbuffered net with a load on every register, so only data
-# paths are timed here. The flow buffers and times the resets after placement.
+# Each reset is one unbuffered net before placement. The flow buffers and times the resets after
+# placement.
 set_false_path -from [get_ports {rst_n rst_sample_n}]
 set_false_path -from [get_cells {u_core_rst_sync/* u_sample_rst_sync/*}]
 
-# Report the worst path of a set with its logic depth
+# Report a set's worst path
 proc report_worst { label args } {
   set paths [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$args]
   if { [llength $paths] == 0 } {
@@ -73,8 +73,8 @@ foreach group {s_axil m_axi rf irq pps_out time_mark_in} {
   }
 }
 
-# Time every boundary between two units
-# Register pins are sorted by the unit that holds them, found from the first name in their path.
+# Time the unit boundaries
+# Register pins are sorted by the unit named first in their path.
 puts "sta: worst setup slack per unit boundary"
 set unit_of [dict create]
 dict for {unit instances} $units {
@@ -102,7 +102,7 @@ foreach pair $pairs {
     -to [dict get $data_pins $to]
 }
 
-# Keep the worst paths in full
+# Keep the worst paths
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} \
   -digits 1 > $out/paths.txt
 puts "sta: done"

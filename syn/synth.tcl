@@ -1,4 +1,4 @@
-# Yosys synthesis for ASAP7 RVT at the slow corner
+# ASAP7 synthesis
 
 yosys -import
 
@@ -10,14 +10,13 @@ set libs $::env(SYNTH_LIBS)
 set macro_libs $::env(SYNTH_MACRO_LIBS)
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Read cells and macros as black boxes
+# Read cells as black boxes
 read_liberty -overwrite -setattr liberty_cell -lib {*}$libs {*}$macro_libs
 
-# Elaborate the whole top so every unit keeps its large-build parameters
-# A unit is cut out of the kept hierarchy. The whole top is elaborated flat instead, because
-# several units drive their own element of a shared interface array, and flattening kept
-# hierarchy turns those elements into x.
-# A hierarchical run reads the design that syn/elab_units.py elaborated once for every unit.
+# Elaborate the whole top
+# A unit is cut from the flat top so that it keeps its large-build parameters. Several units drive
+# their own element of a shared interface array, and flattening kept hierarchy turns those elements
+# into x. A hierarchical run reads the design that syn/elab_units.py elaborated once.
 if { [info exists ::env(SYNTH_RTLIL)] } {
   read_rtlil $::env(SYNTH_RTLIL)
 } else {
@@ -39,15 +38,15 @@ if { $unit ne $name } {
   yosys rename -top $name
 }
 
-# Run the coarse steps of synth without its check pass
-# The check pass did not finish in ten minutes on the acquisition FFT, so it is left out here and
-# the mapped netlist is checked at the end instead.
+# Run synth without its check pass
+# The check pass did not finish in ten minutes on the acquisition FFT, so the mapped netlist is
+# checked at the end instead.
 hierarchy -check -top $name
 yosys proc
 
 # Map constant tables to mux trees
-# The acquisition ROMs elaborate to selector cells with up to 2,049 entries, on which the coarse
-# passes spend minutes each. As mux trees they fold to logic at once.
+# The acquisition ROMs elaborate to selector cells of up to 2,049 entries, on which the coarse
+# passes spend minutes each.
 bmuxmap t:\$bmux r:S_WIDTH>=8 %i
 opt_expr
 opt_clean
@@ -66,7 +65,7 @@ opt
 memory -nomap
 opt_clean
 
-# Map generic logic with fast carry chains
+# Map generic logic
 set extra_map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 synth -top $name -run fine:check -noabc -extra-map $extra_map
 yosys rename -wire
@@ -74,7 +73,7 @@ chformal -remove
 delete t:\$print
 opt -purge
 
-# Map flops and logic to the cell library
+# Map to the cell library
 set lib_args [list]
 foreach lib $libs {
   lappend lib_args -liberty $lib
