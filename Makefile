@@ -1,4 +1,4 @@
-# Bobr-BBP build and test entry points
+# Bobr-BBP build and tests
 
 BUILD       ?= build
 BUILDS      ?= one small large
@@ -8,8 +8,8 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-# Share one pool of JOBS slots among every build, case, proof and mutant of a run, and keep
-# going past a failure so that every report is printed
+# Share one job pool
+# Keep going past a failure so that every report is printed.
 MAKEFLAGS   += -j$(JOBS) -k --no-print-directory
 
 VERILATOR_LINT_FLAGS = --lint-only -Wall --top-module bbp_top
@@ -19,7 +19,8 @@ UNIT_TESTS  = $(basename $(notdir $(UNIT_LISTS)))
 LONG_LISTS  = $(sort $(wildcard dv/units/*/long_*.f))
 UNIT_RESULTS = $(UNIT_TESTS:%=$(BUILD)/units/%/result)
 
-# Top-level builds and cases, the large build first because its build and cases take longest
+# Top-level builds and cases
+# The large build comes first because it takes longest.
 TOP_BUILDS   = large small one
 TOP_CASES    = $(foreach b,$(TOP_BUILDS),$(addprefix $(b)/,$(shell bash dv/run_top.sh --list - rtl/bbp_$(b).f)))
 TOP_BINARIES = $(TOP_BUILDS:%=$(BUILD)/top/top_%/obj/bbp_tb)
@@ -29,7 +30,8 @@ LINE_COVERAGE = one
 MUTANT_TESTS = $(shell bash dv/scripts/run_mutants.sh --list)
 MUTANT_VERDICTS = $(foreach m,$(MUTANT_TESTS),$(BUILD)/mutants/$(firstword $(subst :, ,$(m)))/verdict)
 
-# Cache C++ objects under the build folder, so that a mutant recompiles only what its line changed
+# Cache C++ objects
+# A mutant then recompiles only what its line changed.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE = ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -41,7 +43,7 @@ all: lint elab test
 
 .NOTPARALLEL: all
 
-# Lint every shipped build with Verilator and slang
+# Lint every build
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
@@ -54,8 +56,8 @@ lint:
 	@cc -std=c99 -Wall -Wextra -Werror -pedantic -c include/check_regs.c -o $(BUILD)/lint/check_regs.o
 	@echo "lint: clean"
 
-# Elaborate every build in Yosys, each in its own job slot, and check for latches, loops and bad
-# drivers
+# Elaborate every build
+# Latches, loops and bad drivers fail the step.
 elab: $(BUILDS:%=$(BUILD)/elab/%.log)
 	@echo "elab: clean"
 
@@ -68,24 +70,24 @@ $(BUILD)/elab/%.log: FORCE
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
 	  || { echo "elab: $* FAILED (see $@)"; exit 1; }
 
-# List the top level first, so that the large build starts before the unit testbenches
+# Start the large build first
 test: test-top test-units test-model
 
-# Build and run the reference model's own checks
+# Build and run the model self-test
 test-model:
 	@mkdir -p $(BUILD)/model
 	@echo "model: building self-test"
 	@cc -std=c11 -O2 -Wall -Idv/model -o $(BUILD)/model/selftest dv/model/*.c -lm
 	@$(BUILD)/model/selftest
 
-# Build and run every unit testbench with coverage on, then judge them together
+# Run the unit testbenches
 test-units: $(UNIT_RESULTS)
 	@bash dv/scripts/run_units.sh --report $(BUILD)/units $(SEED) $(UNIT_LISTS)
 
 $(BUILD)/units/%/result: FORCE
 	@UNIT_COVERAGE=1 bash dv/scripts/run_units.sh --one $(BUILD)/units $(SEED) $(filter %/$*.f,$(UNIT_LISTS))
 
-# Build each top-level harness once and run its CI cases on it, then judge them together
+# Run the top-level cases
 test-top: $(TOP_BINARIES) $(TOP_RESULTS)
 	@status=0; for b in $(TOP_BUILDS); do \
 	  bash dv/run_top.sh --report $(BUILD)/top rtl/bbp_$$b.f || status=1; \
@@ -102,12 +104,12 @@ $(foreach b,$(TOP_BUILDS),$(eval $(call top_case_rule,$(b))))
 
 test-long: test-top-long test-units-long
 
-# Run the long unit testbenches beside the long top-level cases
+# Run the long unit testbenches
 test-units-long:
 	@JOBS=$(JOBS) UNIT_TIMEOUT=10800 bash dv/scripts/run_units.sh $(BUILD)/long $(SEED) $(LONG_LISTS)
 
-# Run the top-level cases marked "suite long", which take too long for CI, the three builds side
-# by side so that the longest case of each starts at once
+# Run the long top-level cases
+# The three builds run side by side so that the longest case of each starts at once.
 test-top-long: $(TOP_BUILDS:%=$(BUILD)/top-long/%.status)
 	@status=0; for b in $(TOP_BUILDS); do \
 	  echo "test-top-long: $$b $$(cat $(BUILD)/top-long/$$b.status)"; \
@@ -118,15 +120,16 @@ $(BUILD)/top-long/%.status: FORCE
 	@mkdir -p $(BUILD)/top-long
 	@JOBS=$(JOBS) SUITE=long bash dv/run_top.sh $(BUILD)/top-long rtl/bbp_$*.f; echo $$? > $@
 
-# Measure the C/N0 readings of the hand-off channel on the model alone
+# Measure the model's C/N0 readings
 cn0-track:
 	@BUILD=$(abspath $(BUILD)) bash dv/model/tools/run_cn0_track.sh
 
-# Apply every mutant to its own copy and run its unit testbench
+# Run every mutant
 mutants: $(MUTANT_VERDICTS)
 	@bash dv/scripts/run_mutants.sh --report $(BUILD)/mutants
 
-# Build each mutant with the flags of its unit testbench and after it, so the cache serves it
+# Build each mutant after its testbench
+# The mutant then reuses the testbench's cached objects.
 $(BUILD)/mutants/%/verdict: FORCE
 	@UNIT_COVERAGE=1 bash dv/scripts/run_mutants.sh --one $(BUILD)/mutants $*
 
@@ -135,7 +138,7 @@ $(BUILD)/mutants/$(1)/verdict: | $(BUILD)/units/$(2)/result
 endef
 $(foreach m,$(MUTANT_TESTS),$(eval $(call mutant_rule,$(word 1,$(subst :, ,$(m))),$(word 2,$(subst :, ,$(m))))))
 
-# Merge the coverage data that the unit testbenches and top-level cases of this run wrote
+# Merge the coverage data
 coverage: $(UNIT_RESULTS) $(TOP_RESULTS)
 	@bash dv/scripts/run_coverage.sh $(BUILD) $(UNIT_TESTS) $(TOP_CASES)
 
@@ -148,7 +151,8 @@ synth:
 pnr:
 	@bash syn/run_pnr.sh $(BUILD)/pnr
 
-# Lay out units of the large build, one at a time and smallest first
+# Lay out the large build's units
+# Units run one at a time, smallest first.
 UNIT        ?= meas
 LAYOUT_UNITS ?= ring code host meas lock fe sched slice loop acq_fft_path acq_spectra \
                 acq_accum acq_front acq_capture acq_replica acq_reorder acq_ctrl acq_regs acq_surface
@@ -163,8 +167,8 @@ layout-all:
 	  bash syn/run_layout.sh $$unit $(BUILD)/layout/$$unit || status=1; \
 	done; exit $$status
 
-# Run the netlist from make pnr, or the one named in NETLIST, from unknown state and through one
-# top-level case
+# Run the netlist at gate level
+# The netlist comes from make pnr unless NETLIST names another.
 gate:
 	@NETLIST=$(NETLIST) bash dv/gate/run_gate.sh $(BUILD)
 
