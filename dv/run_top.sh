@@ -22,7 +22,8 @@ build=${build#bbp_}
 dir=$out/top_$build
 jobs=${JOBS:-$(( ($(nproc) + 1) / 2 ))}
 
-# Take every case of this build and suite when none is named, longest time limit first
+# Pick the cases
+# With no case named, every case of this build and suite runs, longest time limit first.
 suite=${SUITE:-ci}
 cases=()
 for file in "$@"; do
@@ -47,11 +48,11 @@ if [ "$mode" = list ]; then
   exit 0
 fi
 
-# Compile the model in the calling make's job pool, or with BUILD_JOBS jobs alone
+# Share the caller's job pool
 make_jobs=(-j "${BUILD_JOBS:-4}")
 if [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]]; then make_jobs=(); fi
 
-# Build the harness with the model, the bound checkers and user cover points
+# Build the harness
 build_harness() {
   local sva=()
   if [ -f "$root/rtl/bbp_sva.f" ]; then sva=(-f rtl/bbp_sva.f); fi
@@ -61,8 +62,9 @@ build_harness() {
     [ "$(basename "$file")" = selftest.c ] || model+=("$file")
   done
 
-  # Line coverage goes only into the builds named in LINE_COVERAGE, and there only into the top
-  # level, because it slows every case and the unit testbenches measure every other file
+  # Measure lines only where asked
+  # Line coverage slows every case, so it goes only into the builds named in LINE_COVERAGE and only
+  # into the top level. The unit testbenches measure every other file.
   local coverage=(--coverage-user)
   if [[ " ${LINE_COVERAGE:-} " == *" $build "* ]]; then
     coverage+=(--coverage-line dv/tb/bbp_tb_coverage.vlt)
@@ -71,9 +73,10 @@ build_harness() {
   echo "top: building $build in $dir (${coverage[*]})"
   local start=$SECONDS
 
-  # Compile the per-cycle C++ at -O1, because at -O2 one 3 MB file of the large build takes
-  # longer than the whole build at -O1 and the cases measured no slower for it. The run-once code
-  # is compiled at -O0, and the run-time library at -O3 to unroll the assertion-control query.
+  # Compile at mixed optimization
+  # At -O2 one 3 MB file of the large build takes longer than the whole build at -O1, and the cases
+  # ran no slower at -O1. The run-time library is built at -O3 to unroll the assertion-control
+  # query.
   if ! (cd "$root" && timeout 5400 verilator --cc --exe --main --timing --assert -Wall -Wno-fatal \
       --x-assign unique --x-initial unique --timescale 1ps/1fs "${coverage[@]}" -O2 \
       -CFLAGS "-I$root/dv/model" --top-module bbp_tb_top -Mdir "$dir/obj" -o bbp_tb \
@@ -89,7 +92,7 @@ build_harness() {
   echo "top: built $build in $((SECONDS - start)) s"
 }
 
-# Run one case from its key and value lines, keeping its coverage data
+# Run one case
 run_case() {
   local file=$1
   local name
@@ -127,7 +130,7 @@ run_case() {
   echo "top: finished $build $name, exit $code, $((SECONDS - start)) s"
 }
 
-# Judge every case by its exit code and closing line
+# Judge every case
 report() {
   local passed=0
   local failed=0
@@ -164,7 +167,7 @@ case "$mode" in
   report) report; exit ;;
 esac
 
-# Build, then start the cases a few at a time
+# Build and run the cases
 echo "top: build $build, suite $suite, ${#cases[@]} cases, $jobs jobs"
 if [ ${#cases[@]} -eq 0 ]; then
   echo "0 passed, 0 failed"

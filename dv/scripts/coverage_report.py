@@ -79,7 +79,7 @@ def main():
     built = set(pathlib.Path(args.built).read_text().split())
     expected = [n for n in pathlib.Path(args.expected).read_text().split()]
 
-    # Keep the best count of every line and arm over all instances and runs
+    # Keep the best count per line
     lines = collections.defaultdict(dict)
     arms = collections.defaultdict(dict)
     covers = collections.defaultdict(dict)
@@ -101,7 +101,7 @@ def main():
                 key = (line, int(fields.get("n", "0")), fields.get("o", ""))
                 arms[name][key] = max(arms[name].get(key, 0), count)
 
-    # Print one row per file, then the totals
+    # Print one row per file
     width = max(len(n) for n in expected + sorted(built)) + 2
     print(f"{'file':<{width}}{'lines':>16}{'':>9}{'branches':>16}")
     totals = [0, 0, 0, 0]
@@ -127,7 +127,7 @@ def main():
     print(f"{'total':<{width}}{totals[0]:>7}/{totals[1]:<6}{percent(totals[0], totals[1])}"
           f"{totals[2]:>9}/{totals[3]:<6}{percent(totals[2], totals[3])}")
 
-    # Count the cover points, and list them when asked
+    # Count the cover points
     print()
     cover_total = sum(len(v) for v in covers.values())
     cover_hit = sum(1 for v in covers.values() for c in v.values() if c)
@@ -148,7 +148,7 @@ def main():
         for where in sorted(set(known) - seen):
             print(f"  listed as a known miss but not in the data: {where}")
 
-    # Write the uncovered lines and arms for the owners
+    # Write the uncovered lines
     with open(args.gaps, "w") as gaps:
         for name in sorted(set(lines) | set(arms)):
             cold = sorted(n for n, c in lines[name].items() if not c)

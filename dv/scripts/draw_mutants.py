@@ -7,7 +7,7 @@ import subprocess
 
 SEED = "bbp-mutants-20261220"
 
-# Fault operators, tried in this order on a drawn line
+# Fault operators in order
 OPERATORS = [
     ("==", "!="),
     ("!=", "=="),
@@ -34,7 +34,8 @@ def applicable(code, old):
     """Return the index where an operator may change the code, or -1."""
     start = code.find(old)
     while start >= 0:
-        # A non-blocking assignment is no comparison, so <= only counts inside parentheses
+        # Count <= only inside parentheses
+        # Outside them it is a non-blocking assignment.
         if old != "<=" or code[:start].count("(") > code[:start].count(")"):
             return start
         start = code.find(old, start + 1)
@@ -84,7 +85,7 @@ def main():
             taken.add((fields[2], fields[3]))
             rows.append(fields)
 
-    # Draw control and data lines apart so each half is filled
+    # Draw control and data apart
     pool = {"control": [], "data": []}
     for unit in units:
         for path, number, text in candidate_lines(pathlib.Path("rtl") / unit):
@@ -95,7 +96,7 @@ def main():
     for row in rows:
         wanted[row[4]] -= 1
 
-    # Pick each line's fault from the first operator that applies
+    # Pick each line's fault
     next_id = len(rows) + 1
     for kind in ("control", "data"):
         for entry in shuffled(pool[kind]):

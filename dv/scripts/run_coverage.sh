@@ -13,7 +13,7 @@ out=$build/coverage
 mkdir -p "$out"
 rm -f "$out"/*.dat "$out"/*.txt
 
-# Find the data file of every unit testbench and top-level case of the run
+# Find the coverage data
 data=()
 objects=()
 missing=0
@@ -29,7 +29,8 @@ for item in "$@"; do
       ;;
   esac
   if [ ! -s "$file" ]; then
-    # A failing case stops before it writes its data, which is expected of a listed failure
+    # Skip listed known failures
+    # A failing case stops before it writes its data.
     if [[ "$item" == */* ]] && grep -qE "^${item#*/}( |$)" dv/known_failures.txt; then
       echo "coverage: no data from $item, a listed known failure"
       continue
@@ -47,14 +48,14 @@ if [ "$missing" -gt 0 ] || [ "${#data[@]}" -eq 0 ]; then
   exit 1
 fi
 
-# Merge the data and annotate the sources
+# Merge and annotate
 verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1 ||
   { echo "coverage FAIL: merge failed, see $out/merge.log"; exit 1; }
 rm -rf "$out/annotated"
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
   >"$out/annotate.log" 2>&1
 
-# List the RTL that builds with line coverage compiled, and the RTL that must be measured
+# List built and expected RTL
 for obj in $(printf '%s\n' "${objects[@]}" | sort -u); do
   if grep -q -- '--coverage-line' "$obj"/*__verFiles.dat 2>/dev/null; then
     cat "$obj"/*__ver.d
@@ -62,7 +63,7 @@ for obj in $(printf '%s\n' "${objects[@]}" | sort -u); do
 done | tr ' ' '\n' | sed "s|^$root/||" | grep -E '^rtl/.*\.sv$' | sort -u >"$out/built.txt"
 grep -hE '^rtl/.*\.sv$' rtl/bbp_files.f rtl/bbp_sva.f | sort -u >"$out/expected.txt"
 
-# Report per file and every cover point, and compare with the target
+# Report against the target
 python3 dv/scripts/coverage_report.py "$out/merged.dat" dv/coverage/exclusions.txt \
   --built "$out/built.txt" --expected "$out/expected.txt" --gaps "$out/gaps.txt" --covers \
   --known-misses dv/coverage/known_misses.txt

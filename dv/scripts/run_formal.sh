@@ -7,8 +7,8 @@ mkdir -p "$out"
 passed=0
 failed=0
 
-# Proof files, their tasks and time limits in seconds
-# Each limit is at least three times the task's time on two loaded cores.
+# Proofs, tasks and time limits
+# Each limit in seconds is at least three times the task's time on two loaded cores.
 runs=(
   "code prove 120" "code reset 120" "code cover 120"
   "afifo order 1200" "afifo resets 1200" "afifo cover_order 600" "afifo cover_resets 600"
@@ -18,7 +18,7 @@ runs=(
   "lock_done prove 120" "lock_done cover 120"
 )
 
-# Run one task and report its verdict
+# Run each task
 for run in "${runs[@]}"; do
   set -- $run
   name=$1

@@ -13,14 +13,15 @@ waivers=dv/mutants/waivers.txt
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
 [ -f "$enabled" ] || { echo "mutants: no list of enabled units $enabled"; exit 1; }
 
-# Run one mutant in its own copy of the tree
+# Run one mutant
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy" 2>/dev/null
-  # Find the drawn line by its number, or by its text where edits have moved it
+  # Find the drawn line
+  # Edits may have moved the line, so it is also looked up by its text.
   if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -71,7 +72,7 @@ if [ "$mode" = list ]; then
 fi
 mkdir -p "$out"
 
-# Run a single mutant for the Makefile, which sets the pace
+# Run one mutant for make
 if [ "$mode" = one ]; then
   id=$2
   [ -n "${rows[$id]:-}" ] || { echo "mutants: $id is not an enabled mutant"; exit 1; }
@@ -83,7 +84,7 @@ if [ "$mode" = one ]; then
   exit 0
 fi
 
-# Start every mutant, a few at a time
+# Run every mutant
 if [ "$mode" = all ]; then
   jobs=${JOBS:-$(nproc)}
   running=0

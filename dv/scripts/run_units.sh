@@ -15,18 +15,19 @@ passed=0
 failed=0
 failures=()
 
-# Add line and user coverage when a data folder is given
+# Add coverage when asked
 flags=(--cc --exe --main --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2)
 if [ -n "${UNIT_COVERAGE:-}" ]; then
   flags+=(--coverage-line --coverage-user)
 fi
 
-# Compile the per-cycle C++ at -O1 and the run-once code at -O0, because the build takes longer
-# than the run in all but a few testbenches. The run-time library is compiled at -O3, where GCC
-# unrolls the mask loop of the assertion-control query that every assertion makes each cycle.
+# Compile at mixed optimization
+# The build takes longer than the run in most testbenches. The run-time library is built at -O3,
+# where GCC unrolls the mask loop of the assertion-control query that every assertion makes each
+# cycle.
 optimize=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O3)
 
-# Compile the model in the calling make's job pool, or with BUILD_JOBS jobs alone
+# Share the caller's job pool
 compile() {
   if [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]]; then
     make -C "$1" -f "$2" "${optimize[@]}"
@@ -35,7 +36,7 @@ compile() {
   fi
 }
 
-# Build one testbench in its own folder, then run it
+# Build and run one testbench
 run_one() {
   local list=$1
   local name
@@ -62,13 +63,13 @@ run_one() {
   echo "units: $name $(cat "$dir/result"), build $((built - start)) s, run $((SECONDS - built)) s"
 }
 
-# Build and run a single testbench for the Makefile, which sets the pace
+# Run one testbench for make
 if [ "$mode" = one ]; then
   run_one "$1"
   exit 0
 fi
 
-# Start every testbench, a few at a time
+# Run every testbench
 if [ "$mode" = all ]; then
   echo "units: $# testbenches, $jobs jobs"
   running=0
@@ -83,7 +84,7 @@ if [ "$mode" = all ]; then
   wait
 fi
 
-# Collect each verdict from its closing line and exit code
+# Collect the verdicts
 for list in "$@"; do
   name=$(basename "$list" .f)
   dir=$out/$name
