@@ -6,7 +6,7 @@ module bbp_gate_reset_tb;
   parameter NUM_BANDS = 2;
   parameter CHECK_CYCLES = 64;
 
-  // Core clock 368.28 MHz and sample clock 40.92 MHz
+  // Core and sample clocks
   reg clk = 1'b0;
   reg clk_sample = 1'b0;
   always #1357 clk = ~clk;
@@ -22,16 +22,16 @@ module bbp_gate_reset_tb;
   wire [1:0] s_axil_bresp, s_axil_rresp;
   wire [31:0] s_axil_rdata;
   wire [39:0] m_axi_awaddr;
-  wire [7:0] m_axi_awlen;
+  wire [ 7:0] m_axi_awlen;
   wire [2:0] m_axi_awsize, m_axi_awprot;
   wire [1:0] m_axi_awburst;
   wire [3:0] m_axi_awcache;
   wire m_axi_awvalid, m_axi_wlast, m_axi_wvalid, m_axi_bready;
   wire [127:0] m_axi_wdata;
-  wire [15:0] m_axi_wstrb;
+  wire [ 15:0] m_axi_wstrb;
   wire irq, pps_out;
 
-  // Netlist with every request idle and every response ready
+  // Netlist with idle requests
   bbp_top dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -79,8 +79,15 @@ module bbp_gate_reset_tb;
       .time_mark_in  (time_mark_in)
   );
 
-  wire [6:0] handshake = {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
-                          s_axil_rvalid, m_axi_awvalid, m_axi_wvalid};
+  wire [6:0] handshake = {
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    m_axi_awvalid,
+    m_axi_wvalid
+  };
   wire [3:0] ready_after = {s_axil_awready, s_axil_wready, s_axil_arready, m_axi_bready};
   wire [3:0] valid_after = {s_axil_bvalid, s_axil_rvalid, m_axi_awvalid, m_axi_wvalid};
   integer errors = 0;
@@ -88,21 +95,21 @@ module bbp_gate_reset_tb;
   reg [8*24-1:0] phase = "start";
   reg [31:0] reported = 0;
 
-  // Check one port and name it the first time in a phase that a bit is unknown
+  // Check one port for unknowns
   task check_port(input integer id, input [8*16-1:0] name, input [127:0] value,
                   input integer width);
     integer bit_index;
     reg known;
     begin
-      known = 1'b1;
+      known  = 1'b1;
       checks = checks + 1;
       for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
         if (known && value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
-          known = 1'b0;
+          known  = 1'b0;
           errors = errors + 1;
           if (!reported[id]) begin
-            $display("gate-reset: FAIL %0s: %0s bit %0d unknown at %0t ps", phase, name,
-                     bit_index, $time);
+            $display("gate-reset: FAIL %0s: %0s bit %0d unknown at %0t ps", phase, name, bit_index,
+                     $time);
           end
           reported[id] = 1'b1;
         end
@@ -110,7 +117,7 @@ module bbp_gate_reset_tb;
     end
   endtask
 
-  // Check the handshake and response outputs, then every other output
+  // Check every output
   task check_outputs(input all_ports);
     begin
       check_port(0, "s_axil_awready", s_axil_awready, 1);
@@ -140,7 +147,7 @@ module bbp_gate_reset_tb;
     end
   endtask
 
-  // Fail once per phase when a value differs from the one stated for it
+  // Check the stated values
   task check_value(input integer id, input [8*24-1:0] name, input [7:0] value,
                    input [7:0] expected);
     begin
@@ -164,10 +171,10 @@ module bbp_gate_reset_tb;
     end
   endtask
 
-  // Check the core port through a core reset of one edge and after it
+  // Check a one-edge core reset
   // The pin falls and rises 100 ps after an edge, so exactly one edge sees it low. The reset ends
-  // at edge 2 after the release, so ready and valid are low from the edge in reset through edge 2,
-  // every output is known by edge 2, and the ready outputs and BREADY are high from edge 3.
+  // at edge 2 after the release, so ready and valid are low through edge 2, every output is known
+  // by edge 2, and the ready outputs and BREADY are high from edge 3.
   task core_release_checks;
     integer cycle;
     begin
@@ -195,7 +202,7 @@ module bbp_gate_reset_tb;
     end
   endtask
 
-  // Check that a sample-domain reset of one edge leaves the core port known and open
+  // Check a one-edge sample reset
   task sample_reset;
     integer cycle;
     begin
@@ -215,7 +222,7 @@ module bbp_gate_reset_tb;
     end
   endtask
 
-  // Run the order named on the command line
+  // Run the named order
   reg [8*16-1:0] order;
   initial begin
     if (!$value$plusargs("order=%s", order)) order = "together";

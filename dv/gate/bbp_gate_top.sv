@@ -128,9 +128,9 @@ module bbp_top
       .time_mark_in  (time_mark_in)
   );
 
-  // RTL copy for the internal links that the testbench monitors
-  // The netlist keeps no names for the round, lock and front-end links, so their values come
-  // from an RTL copy on the same inputs. Its outputs are compared with the netlist's below.
+  // RTL copy for the monitored links
+  // The netlist keeps no names for the round, lock and front-end links, so their values come from
+  // an RTL copy on the same inputs.
   bbp_top_rtl #(
       .NUM_BANDS (NUM_BANDS),
       .NUM_SLICES(NUM_SLICES),
@@ -206,9 +206,9 @@ module bbp_top
   assign fe_link.valid = u_rtl.fe_link.valid;
   assign fe_link.sample = u_rtl.fe_link.sample;
 
-  // Compare the netlist with the RTL copy
-  // Data outputs are compared only while their valid is high, because registers that hold data
-  // are not reset and start from different random values in the two copies.
+  // Compare the netlist with the copy
+  // Data outputs are compared only while valid is high, because data registers are not reset and
+  // start from different random values in the two copies.
   int unsigned mismatches;
   initial mismatches = 0;
 

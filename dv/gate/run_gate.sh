@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level runs of the small build's netlist
+# Small build gate-level runs
 set -u
 if [ $# -lt 1 ]; then
   echo "usage: dv/gate/run_gate.sh BUILD_DIR [CASE]" >&2
@@ -22,7 +22,7 @@ out=$build/gate
 mkdir -p "$out"
 cd "$root"
 
-# Take the netlist that make pnr synthesized, or the one named in NETLIST
+# Pick the netlist
 netlist=${NETLIST:-}
 if [ -z "$netlist" ]; then
   results=$build/pnr/results/asap7/bbp_small/base
@@ -43,7 +43,7 @@ cells=$(ls "$stdcells"/asap7sc7p5t_*_RVT_TT_*.v)
 rams=$(ls syn/lib/fake*.sv)
 status=0
 
-# Stop a step that would take more memory than is free, less 4 GB for the other users
+# Keep 4 GB free for others
 memory_limit() {
   local free_kb
   free_kb=$(awk '$1 == "MemAvailable:" {print $2}' /proc/meminfo)
@@ -55,7 +55,7 @@ memory_limit() {
   fi
 }
 
-# Start the netlist from unknown values in Icarus and reset each domain
+# Check reset from unknown state
 if [[ " $steps " == *" reset "* ]]; then
   limit=$(memory_limit)
   echo "gate: building the reset check in Icarus, memory limit $((limit / 1024)) MB," \
@@ -82,10 +82,10 @@ if [[ " $steps " == *" reset "* ]]; then
   fi
 fi
 
-# Build the top-level testbench around the netlist, with an RTL copy for the monitored links
+# Run a case on the netlist
 if [[ " $steps " == *" case "* ]]; then
-  # Write each cell as the function its Liberty gives, because Verilator's time grows with the
-  # square of the cell instances in one module
+  # Write the cells as logic
+  # Verilator's time grows with the square of the cell instances in one module.
   echo "gate: writing the netlist's cells as logic from the ASAP7 Liberty"
   libraries=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_*.lib* | grep -v FAKE)
   if ! python3 dv/gate/cells_to_logic.py --module bbp_top_gate --check "$out/cells_check.v" \
@@ -94,8 +94,8 @@ if [[ " $steps " == *" case "* ]]; then
     exit 1
   fi
 
-  # Compare every used cell type with the kit's own model, a gate over all its input patterns and
-  # a flip-flop over 1,024 single input changes
+  # Check the cells against the kit
+  # A gate is checked over all its input patterns and a flip-flop over 1,024 single input changes.
   if ! (iverilog -g2012 -o "$out/cells_check.vvp" -s cells_check "$out/cells_check.v" $cells &&
       vvp -n "$out/cells_check.vvp") >"$out/cells_check.log" 2>&1; then
     echo "gate: FAIL the cell check did not run, see $out/cells_check.log"
@@ -122,8 +122,9 @@ if [[ " $steps " == *" case "* ]]; then
   mkdir -p "$dir"
   rm -f "$dir/obj/bbp_tb"
 
-  # Split the C++ into small files and compile it at -O1 with few jobs, and leave out the DFG
-  # pass, to keep the build within the memory left beside the layout runs
+  # Build in small pieces
+  # Split files, -O1, few jobs and no DFG pass keep the build within the memory left beside the
+  # layout runs.
   limit=$(memory_limit)
   echo "gate: building $case_name's testbench on the netlist in Verilator, memory limit" \
     "$((limit / 1024)) MB, log in $dir/build.log"
@@ -147,7 +148,7 @@ if [[ " $steps " == *" case "* ]]; then
     echo "gate: built the testbench in $((SECONDS - start)) s"
   fi
 
-  # Run the case and judge it as the top-level runner does
+  # Run and judge the case
   if [ -x "$dir/obj/bbp_tb" ]; then
     echo "gate: case $case_name on the netlist, log in $dir/logs/$case_name.log"
     start=$SECONDS
