@@ -17,7 +17,7 @@ class axi_mem;
   virtual bbp_tb_axi_if vif;
   logic [AXI_DATA_W-1:0] mem[longint unsigned];
 
-  // Backpressure in percent of cycles with ready low, and the longest B delay
+  // Backpressure and B delay
   int unsigned aw_stall_pct;
   int unsigned w_stall_pct;
   int unsigned b_stall_pct;
@@ -26,7 +26,7 @@ class axi_mem;
   // Burst number that gets SLVERR, or -1
   int error_burst = -1;
 
-  // Bounds of the buffer the DMA may write
+  // Writable buffer bounds
   logic [AXI_ADDR_W-1:0] window_base;
   longint unsigned window_bytes;
 
@@ -36,7 +36,7 @@ class axi_mem;
   int unsigned stalled_cycles;
   bit reset_hold;
 
-  // Hold back write responses, and keep offering one that is owed through a core reset
+  // Response hold through reset
   bit b_hold;
   bit keep_response_in_reset;
   bit keep_response_after_reset;
@@ -47,7 +47,7 @@ class axi_mem;
   logic [1:0] b_queue[$];
   int unsigned b_countdown;
 
-  // Last cycle's pins for the stability checks
+  // Last cycle's pins
   logic aw_pending;
   logic [AXI_ADDR_W+8+3+2-1:0] aw_last;
   logic w_pending;
@@ -68,7 +68,7 @@ class axi_mem;
     b_delay_max  = b_delay;
   endfunction
 
-  // Forget transfers in flight, as memory does when the DMA is reset
+  // Forget transfers in flight
   function void flush();
     aw_queue.delete();
     w_queue.delete();
@@ -90,7 +90,7 @@ class axi_mem;
     end
   endfunction
 
-  // Write one finished burst into memory and queue its response
+  // Write one finished burst
   function void commit();
     burst_t b = aw_queue.pop_front();
     logic [1:0] resp = AXI_RESP_OKAY;
@@ -141,8 +141,9 @@ class axi_mem;
     return 0;
   endfunction
 
-  // Pins are driven just after the falling edge and sampled 1 ps later, which gives the values
-  // that the next rising edge sees.
+  // Run the slave
+  // Pins are driven just after the falling edge and sampled 1 ps later, so they show what the next
+  // rising edge sees.
   task run();
     bit aw_fire;
     bit w_fire;
@@ -170,8 +171,9 @@ class axi_mem;
         continue;
       end
 
-      // Drop a response kept through the reset before BREADY rises, as an interconnect reset
-      // with the core would, or keep offering it to a DMA that no longer owes it one
+      // Settle a response kept through reset
+      // It is dropped before BREADY rises, as an interconnect reset with the core would do, or
+      // offered to a DMA that no longer owes it one.
       if (reset_seen) begin
         owed = b_queue;
         flush();
@@ -183,7 +185,7 @@ class axi_mem;
         reset_seen = 1'b0;
       end
 
-      // Check that an offered transfer holds still
+      // Check offered transfers hold
       if (aw_pending) begin
         tb_log::check(
             vif.awvalid === 1'b1 && {vif.awaddr, vif.awlen, vif.awsize, vif.awburst} === aw_last,
@@ -251,8 +253,9 @@ class axi_mem;
       vif.awready = $urandom_range(99) >= aw_stall_pct;
       vif.wready  = $urandom_range(99) >= w_stall_pct;
 
-      // Sleep while nothing is offered or owed, then draw the ready values again on the falling
-      // edge after a valid rises, as the loop would have done on that edge
+      // Sleep while idle
+      // The ready values are drawn again on the falling edge after a valid rises, as the loop would
+      // have done.
       if (idle()) begin
         @(posedge vif.awvalid or posedge vif.wvalid);
         @(negedge vif.clk);
@@ -262,7 +265,7 @@ class axi_mem;
     end
   endtask
 
-  // Tell whether no transfer is offered, queued or waiting for its response
+  // Tell whether idle
   function bit idle();
     return !reset_hold && vif.awvalid !== 1'b1 && vif.wvalid !== 1'b1 && vif.bvalid !== 1'b1 &&
         !aw_pending && !w_pending && aw_queue.size() == 0 && w_queue.size() == 0 &&

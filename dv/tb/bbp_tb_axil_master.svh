@@ -8,14 +8,14 @@ class axil_master;
   int unsigned resp_delay_max = 3;
   int unsigned valid_skew_max = 2;
 
-  // Cycles from the offer to the address handshake of the last access, and of the last write
-  // and read
+  // Handshake delays of the last accesses
   int unsigned last_accept_wait;
   int unsigned write_accept_wait;
   int unsigned read_accept_wait;
 
-  // Set when the caller has just passed a falling edge and wants the offer in this cycle, for
-  // one access or for a write and a read together
+  // Offer in the current cycle
+  // Set when the caller has just passed a falling edge, for one access or for a write and a read
+  // together.
   bit offer_now;
   bit offer_pair_now;
 
@@ -39,14 +39,15 @@ class axil_master;
     vif.rready  = 1'b0;
   endfunction
 
-  // Drop the locks after a reset killed a transfer half way
+  // Drop the locks after reset
   function void release_locks();
     write_lock = new(1);
     read_lock  = new(1);
   endfunction
 
-  // Every pin is driven just after a falling edge and sampled 1 ps later, which gives the values
-  // that the next rising edge sees and avoids racing the design's own updates on that edge.
+  // Write one register
+  // Every pin is driven just after a falling edge and sampled 1 ps later, which avoids racing the
+  // design's own updates on the next rising edge.
   task automatic write(input logic [19:0] addr, input logic [31:0] data, output logic [1:0] resp,
                        output bit ok, input logic [3:0] strb = 4'hf, input bit skew = 1'b1);
     int unsigned w_lag;
@@ -64,7 +65,7 @@ class axil_master;
     w_lag = skew ? $urandom_range(valid_skew_max) : 0;
     b_lag = $urandom_range(resp_delay_max);
 
-    // Offer address and data, the data possibly a few cycles later
+    // Offer address and data
     if (!offer_now && !offer_pair_now) @(negedge vif.clk);
     offer_now = 1'b0;
     vif.awaddr = addr;
@@ -106,7 +107,7 @@ class axil_master;
       end
     end
 
-    // Take the response after a random delay
+    // Take the response late
     waited = 0;
     forever begin
       if (waited >= b_lag) vif.bready = 1'b1;
@@ -167,7 +168,7 @@ class axil_master;
     end
     vif.arvalid = 1'b0;
 
-    // Take the data after a random delay
+    // Take the data late
     waited = 0;
     forever begin
       if (waited >= r_lag) vif.rready = 1'b1;
@@ -191,7 +192,7 @@ class axil_master;
     read_lock.put();
   endtask
 
-  // Write and check for the expected response
+  // Write and check the response
   task automatic write_expect(input logic [19:0] addr, input logic [31:0] data,
                               input logic [1:0] expect_resp = AXI_RESP_OKAY,
                               input logic [3:0] strb = 4'hf);
@@ -205,7 +206,7 @@ class axil_master;
     end
   endtask
 
-  // Read and return the data, checking the response
+  // Read and check the response
   task automatic read_expect(input logic [19:0] addr, output logic [31:0] data,
                              input logic [1:0] expect_resp = AXI_RESP_OKAY);
     logic [1:0] resp;

@@ -5,7 +5,7 @@ class tb_cases;
   firmware fw;
   invariants check;
 
-  // Set once a case has run the invariant checks
+  // Invariants already run
   bit invariants_run;
 
   // Latch grid in force
@@ -55,8 +55,7 @@ class tb_cases;
     tb_log::finish();
   endtask
 
-  // Run the three invariants over every channel that left correlation records, for a case
-  // that did not run them itself
+  // Run the invariants if skipped
   task any_case_invariants();
     int unsigned list[$];
     if (env.board.allow_drops) begin
@@ -70,7 +69,7 @@ class tb_cases;
       if (history.size() == 0) continue;
       list.push_back(channel);
 
-      // Excuse the channel from the sets latched before its first boundary
+      // Excuse early sets
       check.allow_absence(channel, 0, longint'(history[0].time_stamp));
     end
     if (list.size() == 0) begin
@@ -81,7 +80,7 @@ class tb_cases;
     check_list_invariants(list, list.size());
   endtask
 
-  // Expect SLVERR on a read (data zero) and on a write
+  // Expect SLVERR
   task automatic expect_slverr(logic [19:0] addr);
     logic [31:0] data;
     env.axil.read_expect(addr, data, AXI_RESP_SLVERR);
@@ -89,7 +88,7 @@ class tb_cases;
     env.axil.write_expect(addr, 32'hA5A5_5A5A, AXI_RESP_SLVERR);
   endtask
 
-  // Write a register, read it back through a mask
+  // Write and read back
   task automatic expect_rw(logic [19:0] addr, logic [31:0] value, logic [31:0] mask);
     logic [31:0] data;
     env.wr(addr, value);
@@ -106,9 +105,9 @@ class tb_cases;
                   "%s (0x%05h) read 0x%08h, expected 0x%08h", what, addr, data, value));
   endtask
 
-  // Offer a read from the cycle in which a reset pin rises and check when it is taken. The core
-  // reset passes a two-stage synchronizer and the ready outputs are registers, so the read is
-  // taken three cycles after the pin.
+  // Read across a reset release
+  // The core reset passes a two-stage synchronizer and the ready outputs are registers, so the read
+  // is taken three cycles after the pin rises.
   task automatic first_cycle_read(logic [19:0] addr, logic [31:0] value, string after,
                                   int unsigned accept_wait);
     logic [31:0] data;
@@ -161,7 +160,8 @@ class tb_cases;
     env.axil.write_expect(R_SCRATCH | 20'h3, 32'hCAFE_F00D);
     expect_value(R_SCRATCH, 32'hCAFE_F00D, "SCRATCH written with address bits 1:0 set");
 
-    // Offer a write and a read of one register in the same cycle, which the write must win
+    // Write and read together
+    // The write must win.
     for (int round = 0; round < 8; round++) begin
       logic [31:0] value = $urandom;
       fork
@@ -198,7 +198,7 @@ class tb_cases;
     expect_value(R_SCRATCH, 32'h0F0F_0F0F, "SCRATCH after writes to unmapped addresses");
     env.axil.write_expect(20'(last_page + CHAN_STATUS), 32'h1, AXI_RESP_SLVERR);
 
-    // Reset the core alone in mid-traffic and access the port in its first cycle
+    // Reset the core in traffic
     tb_log::note("core reset during register traffic");
     fork
       begin
@@ -217,7 +217,8 @@ class tb_cases;
     expect_value(R_ID, ID_VALUE, "ID after the core reset");
     expect_value(R_SCRATCH, 32'd0, "SCRATCH after the core reset");
 
-    // Reset the sample domain alone, which the register port must not notice
+    // Reset the sample domain alone
+    // The register port must not notice.
     tb_log::note("sample-domain reset alone");
     env.wr(R_SCRATCH, 32'h5555_AAAA);
     env.sample_break($urandom_range(8), 4);
@@ -227,7 +228,7 @@ class tb_cases;
     expect_value(R_ID, ID_VALUE, "ID after the sample-domain reset");
   endtask
 
-  // One register in every region, as each unit's section defines it
+  // One register per region
   task region_checks();
     logic [31:0] first;
     logic [31:0] second;
@@ -258,7 +259,7 @@ class tb_cases;
     env.wr(R_IRQ_ENABLE, 32'd0);
     expect_value(R_IRQ_COAL_COUNT, 32'd1, "IRQ_COAL_COUNT after reset");
 
-    // Channel command arguments, first and last channel
+    // Channel command arguments
     for (
         int unsigned channel = 0; channel < env.num_channels; channel += env.num_channels - 1
     ) begin
@@ -273,7 +274,7 @@ class tb_cases;
     fw.region_checks();
   endtask
 
-  // Bring up the bands, loop profiles, record buffer and measurements
+  // Bring up the block
   task bring_up(int unsigned band_mask, longint unsigned buffer_bytes = 64 * 1024);
     env.reset_all();
     env.align_time();
@@ -286,7 +287,7 @@ class tb_cases;
     return band == 0 ? BAND_K_L1E1 : band == 1 ? BAND_K_L5E5A : BAND_K_L2;
   endfunction
 
-  // Add a satellite on a slot, load its codes and configure a channel to track it
+  // Add and configure a satellite
   task automatic add_channel(input int unsigned channel, input int unsigned band, input int kind,
                              input int unsigned slot, input real cn0, input real doppler_hz,
                              input real code_phase, input bit load_codes = 1'b1);
@@ -348,20 +349,20 @@ class tb_cases;
     fw.set_corr_records(channel, 1'b1);
   endtask
 
-  // Nominal samples in one integration of a channel
+  // Samples per integration
   function real integration_samples(int unsigned channel);
     firmware::channel_t ch = fw.channels[channel];
     return real'(ch.code_len) / ch.chips_per_sample * real'(ch.int_periods == 0 ? 1 :
                                                              ch.int_periods);
   endfunction
 
-  // Received code phase in chips at a time index, from the generator's truth
+  // Received code phase from truth
   function real true_code_phase(int unsigned channel, longint time_index);
     firmware::channel_t ch = fw.channels[channel];
     return ch.code_phase + ch.chips_per_sample * real'(time_index - env.time_of_gen0);
   endfunction
 
-  // Time index of the first prompt epoch after a given time index
+  // Next prompt epoch
   function longint next_epoch(int unsigned channel, longint after);
     firmware::channel_t ch = fw.channels[channel];
     real phase = true_code_phase(channel, after);
@@ -369,10 +370,10 @@ class tb_cases;
     return after + longint'($ceil(to_go / ch.chips_per_sample));
   endfunction
 
-  // Code periods of the satellite before each channel's start sample, from the truth
+  // Code periods before each start
   longint start_periods[MAX_CHANNELS];
 
-  // Start a channel at a block, offset from its satellite's truth by small errors
+  // Start near the truth
   task automatic start_near(input int unsigned channel, input longint start_block,
                             input real code_error = 0.05, input real doppler_error = 15.0,
                             input bit expect_okay = 1'b1);
@@ -397,7 +398,7 @@ class tb_cases;
     end
   endtask
 
-  // Wait for a command to complete and check its result
+  // Wait for a command
   task automatic expect_result(int unsigned channel, int result, string what);
     int seen;
     logic [31:0] status;
@@ -412,7 +413,7 @@ class tb_cases;
                   ));
   endtask
 
-  // Compare a channel's CMD_STATUS with the model once the model has caught up with the block
+  // Compare CMD_STATUS with the model
   task automatic compare_cmd_status(int unsigned channel, string what);
     logic [31:0] status;
     longint expected;
@@ -425,7 +426,7 @@ class tb_cases;
         "%s: CMD_STATUS of channel %0d is 0x%08h, model 0x%08h", what, channel, status, expected));
   endtask
 
-  // Wait until a channel is in the middle of an integration, well clear of its boundaries
+  // Wait for mid-integration
   task automatic wait_mid_integration(int unsigned channel);
     real length = integration_samples(channel);
     longint now = env.time_now();
@@ -435,7 +436,7 @@ class tb_cases;
     env.wait_time(target);
   endtask
 
-  // Let the records flow for a while and report progress
+  // Let the records flow
   task run_for_ms(int unsigned ms);
     for (int unsigned k = 0; k < ms; k++) begin
       env.cycles(368_280);
@@ -447,7 +448,7 @@ class tb_cases;
     end
   endtask
 
-  // Drain the records and check the counters that must stay zero
+  // Drain and check zero counters
   task finish_records(bit drops_allowed);
     logic [31:0] data;
     env.cycles(40_000);
@@ -483,7 +484,7 @@ class tb_cases;
                   "loop update took %0d cycles, budget 255", data[31:16]));
   endtask
 
-  // Run the three invariants over what was recorded
+  // Run the invariants
   task check_invariants(int unsigned first_channel, int unsigned count, int unsigned active_min);
     int unsigned sets;
     int unsigned ranges = 0;
@@ -507,12 +508,12 @@ class tb_cases;
     tb_log::check(ranges > 0, "no delta-range step to check");
   endtask
 
-  // Random Doppler of a few kHz with a fraction
+  // Random Doppler
   static function real random_doppler();
     return real'(int'($urandom_range(8000)) - 4000) + real'($urandom_range(999)) / 1000.0;
   endfunction
 
-  // Eight channels on one band, half C/A-like and half E1-like
+  // Eight channels on one band
   task track_one();
     longint start_block;
     int unsigned ms = env.duration_ms < 50 ? 50 : env.duration_ms;
@@ -525,7 +526,7 @@ class tb_cases;
     meas_period_ms = 1;
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
 
-    // Start every channel on one block a little ahead
+    // Start every channel together
     start_block = env.time_now() / 4092 + 4;
     tb_log::note($sformatf("starting 8 channels at block %0d", start_block));
     for (int unsigned channel = 0; channel < 8; channel++) start_near(channel, start_block);
@@ -537,7 +538,7 @@ class tb_cases;
     check_invariants(0, 8, 8);
   endtask
 
-  // Show what the front end has seen and compare its last AGC window with the model
+  // Compare the AGC window
   task report_front_end();
     logic [31:0] samples;
     logic [31:0] dc_i;
@@ -555,7 +556,7 @@ class tb_cases;
           "band %0d: %0d samples, DC estimate %0d, %0d", band, samples, signed'(dc_i), signed'(dc_q)
           ));
 
-      // Read one whole window, retrying if another completes in between
+      // Read one whole window
       for (int attempt = 0; attempt < 3; attempt++) begin
         env.rd(base + 20'h30, windows);
         env.rd(base + 20'h1C, stat[0]);
@@ -595,10 +596,10 @@ class tb_cases;
     end
   endtask
 
-  // Channels on every band of the build, C/A-like and E1-like on band 0 and BPSK(10) on the
-  // others. The channels in the placed mask get their boundaries three blocks after a latch
-  // block, in mid-block, because a stop takes effect up to four blocks after the boundary that
-  // serves it and must stay two blocks clear of a latch.
+  // Channels on every band
+  // The placed channels have their boundaries mid-block, three blocks after a latch block. A stop
+  // takes effect up to four blocks after the boundary that serves it and must stay two blocks clear
+  // of a latch.
   task start_mixed(int unsigned count, int unsigned band_mask, bit [MAX_CHANNELS-1:0] placed = '0);
     longint start_block;
     longint placed_block = env.time_now() / 4092 + 20;
@@ -623,7 +624,7 @@ class tb_cases;
     for (int unsigned channel = 0; channel < count; channel++) start_near(channel, start_block);
   endtask
 
-  // Code phase that puts a satellite's prompt epoch on a given time index
+  // Code phase for an epoch
   function real phase_for_epoch(int unsigned band, int unsigned code_len, int unsigned divider,
                                 real doppler_hz, longint epoch_time);
     real rate = (10.23e6 * band_k(
@@ -635,10 +636,10 @@ class tb_cases;
     return phase - real'(code_len) * $floor(phase / real'(code_len));
   endfunction
 
-  // Time index at which the last stop of a running channel was written
+  // Time of the last stop write
   longint stop_written;
 
-  // Stop a running channel in mid-integration and wait until the stop is done
+  // Stop in mid-integration
   task stop_running(int unsigned channel);
     logic [1:0] resp;
     wait_mid_integration(channel);
@@ -649,7 +650,7 @@ class tb_cases;
     expect_result(channel, 1, "stop of a running channel");
   endtask
 
-  // Stop channels with dumps in flight and restart them on other satellites
+  // Stop and restart with dumps in flight
   task restart();
     logic [1:0] resp;
     logic [31:0] status;
@@ -662,7 +663,7 @@ class tb_cases;
     start_mixed(8, 1, 'h14);
     run_for_ms(10);
 
-    // Stop channel 2 while it tracks, then start it at once on a new satellite and Doppler
+    // Stop and restart channel 2
     tb_log::note("stopping channel 2 and restarting it on another satellite");
     stop_running(2);
     add_channel(2, 0, SIG_BOC11, 30, 45.0, random_doppler(), 1234.5);
@@ -674,7 +675,7 @@ class tb_cases;
     tb_log::check(status[19:16] == 4'd2, $sformatf(
                   "channel 2 generation %0d after a restart", status[19:16]));
 
-    // Restart channel 4 on a satellite whose first boundary falls in mid-block
+    // Restart channel 4 mid-block
     tb_log::note("channel 4: stop while its first dump is queued, then a new satellite");
     stop_running(4);
     start_block = env.time_now() / 4092 + 4;
@@ -687,8 +688,9 @@ class tb_cases;
     expect_result(4, 1, "start of channel 4");
     check.allow_absence(4, stop_written, 4092 * start_block - 1);
 
-    // The block holding the first boundary is not complete yet, so its dump cannot have been
-    // processed and the channel is still starting when the stop arrives
+    // Stop while still starting
+    // The block holding the first boundary is not complete, so its dump cannot have been processed
+    // yet.
     env.wait_time(first_boundary + 30);
     stop_written = env.time_now();
     fw.stop(4, resp);
@@ -718,7 +720,7 @@ class tb_cases;
     tb_log::note($sformatf("%0d stale dumps dropped", stale));
     check.absences.delete();
 
-    // Start again after a core reset in mid-tracking
+    // Restart after a core reset
     tb_log::note("core reset while tracking, then a fresh start");
     env.core_reset_assert();
     env.core_reset_release(20);
@@ -727,7 +729,7 @@ class tb_cases;
     check_generation(0, 1);
   endtask
 
-  // Every measurement record of a channel after its start carries one generation
+  // One generation per start
   task check_generation(int unsigned channel, int unsigned generation);
     int unsigned seen = 0;
     longint start = 4092 * fw.channels[channel].start_block;
@@ -748,7 +750,7 @@ class tb_cases;
     tb_log::check(seen > 0, $sformatf("channel %0d: no measurement after its start", channel));
   endtask
 
-  // Resets of each domain alone in mid-traffic
+  // Single-domain resets in traffic
   task resets();
     logic [31:0] data;
     int unsigned count = env.num_channels < 8 ? env.num_channels : 8;
@@ -758,7 +760,7 @@ class tb_cases;
     start_mixed(count, band_mask);
     run_for_ms(6);
 
-    // Reset the sample domain at every phase of the nine-cycle pop pattern
+    // Reset at every pop phase
     for (int unsigned phase = 0; phase < CYCLES_PER_SAMPLE; phase++) begin
       tb_log::note($sformatf("sample-domain reset at phase %0d", phase));
       env.sample_break(phase, 3 + phase % 3);
@@ -773,7 +775,7 @@ class tb_cases;
     check_breaks_flagged(count);
     expect_value(R_SP_DISCONTINUITIES, 32'(CYCLES_PER_SAMPLE), "SP_DISCONTINUITIES");
 
-    // Reset the core alone while records flow, then track again
+    // Reset the core while tracking
     tb_log::note("core reset while tracking");
     fork
       begin
@@ -791,7 +793,7 @@ class tb_cases;
     finish_core_restart(count, band_mask);
   endtask
 
-  // Program everything again after a core reset, start and check the records
+  // Program again after reset
   task finish_core_restart(int unsigned count, int unsigned band_mask, int unsigned ms = 10);
     longint start_block;
     env.board.clear_counts();
@@ -810,7 +812,7 @@ class tb_cases;
     check_invariants(0, count, count);
   endtask
 
-  // Each break is flagged on the integration that contains it, and on no other
+  // Flag only the broken integration
   task check_breaks_flagged(int unsigned count);
     for (int unsigned channel = 0; channel < count; channel++) begin
       record_board::record_t list[$];
@@ -840,7 +842,7 @@ class tb_cases;
     end
   endtask
 
-  // Every channel's boundary in one block, the latch on that block's first sample
+  // Boundaries in one block
   task dump_pressure();
     longint start_block;
     longint target_block;
@@ -849,7 +851,8 @@ class tb_cases;
 
     bring_up(band_mask);
 
-    // Load the codes first, because loading takes several blocks
+    // Load the codes first
+    // Loading takes several blocks.
     for (int unsigned channel = 0; channel < count; channel++) begin
       int unsigned slot = channel % CODE_SLOTS;
       if (channel % env.num_bands == 0) begin
@@ -862,7 +865,7 @@ class tb_cases;
       fw.load_codes(slot);
     end
 
-    // Choose code phases that put every prompt epoch within 60 samples of a block start
+    // Put the epochs near block starts
     target_block = env.time_now() / 4092 + 8;
     for (int unsigned channel = 0; channel < count; channel++) begin
       int unsigned band = channel % env.num_bands;
@@ -906,7 +909,7 @@ class tb_cases;
     end
   endtask
 
-  // Heavy backpressure on the DMA while tracking, then a write error
+  // DMA backpressure and write error
   task dma_backpressure();
     logic [31:0] data;
     logic [31:0] sets_before;
@@ -920,7 +923,7 @@ class tb_cases;
     start_mixed(count, (1 << env.num_bands) - 1);
     run_for_ms(4);
 
-    // Stall the address channel until the record FIFO overflows
+    // Overflow the record FIFO
     tb_log::note("memory stops taking addresses");
     env.rd(R_SETS, sets_before);
     env.mem.set_backpressure(100, 90, 90, 20);
@@ -932,7 +935,7 @@ class tb_cases;
     tb_log::check(data >= 400 && data <= 512, $sformatf(
                   "FIFO_LEVEL %0d after 12 ms without address handshakes", data));
 
-    // Random backpressure with firmware too slow to empty the buffer
+    // Slow firmware under backpressure
     tb_log::note("random backpressure, buffer left full");
     env.mem.set_backpressure(60, 60, 60, 8);
     env.poll_interval = 800_000;
@@ -943,7 +946,7 @@ class tb_cases;
     env.cycles(20_000);
     env.dma_service();
 
-    // Drops are counted by type and match the records the scoreboard missed
+    // Match drops to missed records
     for (int unsigned t = 1; t <= 3; t++) begin
       logic [31:0] fifo_drops;
       logic [31:0] buffer_drops;
@@ -971,7 +974,7 @@ class tb_cases;
     tb_log::check(data[IRQ_DMA_DROP], "IRQ_DMA_DROP not raised by the drops");
     env.wr(R_IRQ_STATUS, 32'(1 << IRQ_DMA_DROP));
 
-    // Answer one burst with SLVERR and check that the DMA stops with status and interrupt
+    // Fail one burst with SLVERR
     tb_log::note("injecting a write error");
     env.dma_polling = 1'b0;
     env.dma_service();
@@ -994,7 +997,7 @@ class tb_cases;
       tb_log::check(data == stopped_index, "DMA_WR_INDEX moved while the DMA was stopped");
     end
 
-    // Clear the error, so the failed record and its successors are written again
+    // Clear the error and resend
     tb_log::note("restarting the DMA");
     env.mem.error_burst = -1;
     env.wr(R_DMA_STATUS, 32'(1 << DMA_ERROR));
@@ -1007,7 +1010,7 @@ class tb_cases;
     finish_records(1'b1);
   endtask
 
-  // Commands to a stopped channel are rejected, and a later start is accepted
+  // Reject commands to stopped channels
   task review_cmd_stopped();
     logic [1:0] resp;
     logic [31:0] status;
@@ -1046,7 +1049,7 @@ class tb_cases;
     check_generation(1, 2);
   endtask
 
-  // A start far ahead is cancelled by a stop and never runs
+  // Cancel a start with a stop
   task review_cancel_start();
     logic [1:0] resp;
     logic [31:0] status;
@@ -1069,7 +1072,7 @@ class tb_cases;
     tb_log::check(status[21:20] == 2'd0, $sformatf(
                   "channel 5 state %0d after the stop", status[21:20]));
 
-    // Run past the cancelled start block and check that the channel stays silent
+    // Check the channel stays silent
     run_for_ms(10);
     env.dma_service();
     env.rd(fw.page(5) + R_CHAN_STATE, status);
@@ -1084,7 +1087,7 @@ class tb_cases;
           ));
     end
 
-    // A new start on the channel runs normally
+    // Start the channel again
     start_block = env.time_now() / 4092 + 4;
     start_near(5, start_block);
     expect_result(5, 1, "start after the cancelled one");
@@ -1094,7 +1097,8 @@ class tb_cases;
     check_generation(5, 3);
   endtask
 
-  // A break just after a boundary flags the new integration, not the one being replayed
+  // Break just after a boundary
+  // The new integration is flagged, not the one being replayed.
   task review_disc_flag();
     bring_up((1 << env.num_bands) - 1);
     start_mixed(8, (1 << env.num_bands) - 1);
@@ -1112,7 +1116,7 @@ class tb_cases;
     check_invariants(0, 8, 8);
   endtask
 
-  // Boundaries just before the latch on round 0 and round 7
+  // Boundaries before latches on rounds 0 and 7
   task review_latch_round();
     longint start_block;
     longint latch_block;
@@ -1146,7 +1150,7 @@ class tb_cases;
     check_invariants(0, 8, 8);
   endtask
 
-  // A band enabled late runs on the same sample index as the others
+  // Enable a band late
   task review_band_enable();
     longint start_block;
     if (env.num_bands < 2) begin
@@ -1170,7 +1174,7 @@ class tb_cases;
     check_invariants(0, 8, 4);
   endtask
 
-  // Capture a time mark and return the sample count, phase and capture cycle
+  // Capture a time mark
   task automatic time_mark(output longint mark, output int unsigned phase,
                            output longint unsigned capture_cycle);
     logic [31:0] low;
@@ -1187,7 +1191,7 @@ class tb_cases;
     phase = data[3:0];
   endtask
 
-  // Time mark capture and the PPS output against the time base
+  // Time mark and PPS
   task pps_mark();
     logic [31:0] data;
     logic [31:0] status;
@@ -1207,7 +1211,7 @@ class tb_cases;
     env.cycles(2000);
     env.wr(R_IRQ_ENABLE, 32'(1 << IRQ_PPS | 1 << IRQ_TIME_MARK));
 
-    // A mark is captured with the count of samples that have arrived
+    // Capture a mark
     tb_log::note("time mark");
     time_mark(mark, phase, capture_cycle);
     env.rd(R_MEAS_STATUS, status);
@@ -1220,7 +1224,7 @@ class tb_cases;
                   "IRQ_STATUS 0x%08h and irq %b after a time mark", data, env.pins.irq));
     env.wr(R_IRQ_STATUS, 32'(1 << IRQ_TIME_MARK));
 
-    // A second mark while the first is held is missed
+    // Miss a second mark
     env.cycles(500);
     begin
       int unsigned second_phase;
@@ -1231,13 +1235,13 @@ class tb_cases;
     tb_log::check(status[MEAS_MARK_MISSED] && second_mark == mark, $sformatf(
                   "second mark: STATUS 0x%08h, MARK %0d then %0d", status, mark, second_mark));
 
-    // Clear the mark and take a fresh one that anchors the PPS check
+    // Take a fresh mark
     env.wr(R_MEAS_STATUS, 32'(1 << MEAS_MARK_VALID | 1 << MEAS_MARK_MISSED));
     time_mark(mark, phase, capture_cycle);
     tb_log::check(mark > second_mark, $sformatf(
                   "MARK %0d after clearing, before %0d", mark, second_mark));
 
-    // Pulses every two blocks from a block boundary, 100 samples wide, with a random fine delay
+    // PPS pulses every two blocks
     tb_log::note($sformatf("PPS with fine delay %0d", fine));
     start_sample = ((env.time_now() + 3000) / 4092 + 1) * 4092;
     env.wr(R_PPS_PERIOD, 32'(period));
@@ -1277,7 +1281,7 @@ class tb_cases;
     env.rd(R_IRQ_STATUS, data);
     tb_log::check(data[IRQ_PPS], "IRQ_PPS not set by the pulses");
 
-    // A start already past gives no pulse and PPS_LATE
+    // Reject a start in the past
     env.wr(R_PPS_CTRL, 32'd0);
     start_sample = env.time_now() - 100;
     env.wr(R_PPS_START_LO, start_sample[31:0]);
@@ -1290,7 +1294,7 @@ class tb_cases;
     tb_log::check(env.monitor.pps_rise_cycles.size() == first_pulse,
                   "a PPS pulse came from a start in the past");
 
-    // Aim marks at the first sample of a block, correcting the lead after each one
+    // Aim marks at block starts
     begin
       longint lead = 0;
       longint aimed_mark = 1;
@@ -1314,14 +1318,14 @@ class tb_cases;
     end
   endtask
 
-  // Configure a channel to track the satellite of another channel, with its own start errors
+  // Track another channel's satellite
   task automatic copy_channel(int unsigned channel, int unsigned from_channel);
     fw.channels[channel] = fw.channels[from_channel];
     fw.configure_channel(channel);
     fw.set_corr_records(channel, 1'b1);
   endtask
 
-  // Read a 64-bit scheduler counter, low word first
+  // Read a 64-bit counter
   task automatic read_counter(input logic [19:0] low_addr, output longint unsigned value);
     logic [31:0] low;
     logic [31:0] high;
@@ -1330,7 +1334,7 @@ class tb_cases;
     value = {high, low};
   endtask
 
-  // Every channel of the build running, with the scheduler overhead measured against its cap
+  // Every channel running
   task capacity();
     int unsigned sats_per_band = 16;
     int unsigned blocks_measured = 20;
@@ -1346,7 +1350,7 @@ class tb_cases;
     bring_up((1 << env.num_bands) - 1, 256 * 1024);
     tb_log::note($sformatf("loading %0d satellites", sats_per_band * env.num_bands));
 
-    // One satellite per slot, and every channel on one of them
+    // One satellite per slot
     for (int unsigned channel = 0; channel < env.num_channels; channel++) begin
       int unsigned band = channel % env.num_bands;
       int unsigned index = channel / env.num_bands;
@@ -1366,7 +1370,7 @@ class tb_cases;
     end
     env.wait_time(4092 * (start_block + 2));
 
-    // Measure the scheduler over whole blocks with every channel running
+    // Measure the scheduler overhead
     read_counter(R_SCHED_OVERHEAD_LO, overhead_before);
     read_counter(R_SCHED_IDLE_LO, idle_before);
     env.rd(R_SCHED_ROUNDS, rounds_before);

@@ -1,6 +1,6 @@
 // Acquisition scenarios
 
-  // Run a scenario of this group when it names one
+  // Dispatch the acquisition cases
   task acq_cases(output bit handled);
     handled = 1'b1;
     case (env.scenario)
@@ -11,7 +11,7 @@
     endcase
   endtask
 
-  // A satellite placed for a search, with the search that should find it
+  // Search target
   typedef struct {
     int unsigned slot;
     int          sat;
@@ -23,7 +23,7 @@
     int unsigned bin_count;
   } acq_target_t;
 
-  // Result registers as read after a search
+  // Result registers
   typedef struct {
     logic [31:0] position;
     logic [31:0] peak;
@@ -42,17 +42,18 @@
   longint unsigned acq_snap_index;
   int unsigned acq_snap_phase;
 
-  // Loss of the generator's band limit and the 3-bit front end, and the bound on a mean C/N0
-  // reading of a 4 ms channel with cn0_shift 3, both from dv/model/tools/run_cn0_track.sh
+  // C/N0 reading bounds
+  // The band-limit and 3-bit losses and the 4 ms reading bound come from
+  // dv/model/tools/run_cn0_track.sh.
   localparam real ACQ_FRONT_END_LOSS_DB = 0.6;
   localparam real ACQ_CN0_TOLERANCE_DB = 3.0;
 
-  // Mixer frequency in Hz that a CENTER word gives
+  // Mixer frequency of a CENTER word
   static function real acq_center_hz(longint center);
     return real'(center) * 40.92e6 / 4294967296.0;
   endfunction
 
-  // Circular difference of two code phases, in samples
+  // Circular code phase difference
   static function real acq_phase_difference(real a, real b);
     real d = a - b;
     while (d >= 8192.0) d -= 16384.0;
@@ -60,7 +61,7 @@
     return d;
   endfunction
 
-  // Put a BOC(1,1) satellite with a random code on a slot at a chosen offset from the mixer
+  // Place a BOC(1,1) satellite
   task automatic acq_add_satellite(input int unsigned band, input int unsigned slot,
                                    input real cn0, input int bin, input real within_bin_hz,
                                    output acq_target_t target);
@@ -108,7 +109,7 @@
     env.rd(R_ACQ_RESULT_REFINED_DOPPLER, regs.refined_doppler);
   endtask
 
-  // Compare the result registers with the record they belong to
+  // Compare result registers with the record
   function void acq_compare_registers(record_board::acq_result_t result, acq_registers_t regs,
                                       string label);
     logic [31:0] position = {2'd0, 6'(result.slot), 8'(result.bin), 2'd0, 14'(result.code_phase)};
@@ -153,7 +154,7 @@
                   ));
   endfunction
 
-  // Judge a result against the generator's truth and its own consistency
+  // Judge a result
   function void acq_check_result(record_board::acq_result_t result, acq_target_t target,
                                  string label, bit edge_either = 1'b0);
     real true_phase = bbp_model_acq_code_phase(
@@ -214,7 +215,8 @@
     tb_log::check(result.exponent % 2 == 0, $sformatf(
                   "%s: odd surface exponent %0d", label, result.exponent));
 
-    // Right search, where a Doppler within 15 Hz of a bin edge may take either bin
+    // Check the search bin
+    // A Doppler within 15 Hz of a bin edge may take either bin.
     if (at_edge) begin
       tb_log::note($sformatf("%s: true Doppler %.1f Hz from the edge of bins %0d and %0d", label,
                              from_edge * ACQ_BIN_HZ, true_bin, other_bin));
@@ -237,7 +239,7 @@
                   true_phase
                   ));
 
-    // Refinement, recomputed from the record's own cells
+    // Check the refinement
     tb_log::check(result.refined_phase == expected_refined, $sformatf(
                   "%s: refined code phase %0d, the peak at %0d with %0d and %0d around it gives %0d",
                   label,
@@ -319,7 +321,7 @@
     end
   endfunction
 
-  // Wait for the interrupt of one finished search, check and clear it
+  // Wait for a search interrupt
   task automatic acq_check_interrupt(int unsigned rises_before, string label);
     logic [31:0] data;
     env.cycles(10);
@@ -336,7 +338,7 @@
     tb_log::check(env.pins.irq === 1'b0, $sformatf("%s: irq still high after the clear", label));
   endtask
 
-  // Wait for the snapshot and check where it starts
+  // Check the snapshot start
   task automatic acq_finish_capture(longint unsigned armed_before, longint unsigned armed_after);
     logic [31:0] status;
     logic [31:0] low;
@@ -368,8 +370,7 @@
     tb_log::check(status[ACQ_DISCONTINUITY] === 1'b0, "discontinuity flagged on a clean capture");
   endtask
 
-  // Capture one snapshot with two satellites, queue two searches behind it and check both
-  // results, their registers, interrupts and order
+  // Two queued searches on one snapshot
   task acq_search();
     acq_target_t targets[2];
     acq_registers_t regs[2];
@@ -399,7 +400,7 @@
     expect_value(R_ACQ_CENTER, 32'(acq_center), "acquisition CENTER");
     env.wr(R_IRQ_ENABLE, 32'(1) << ACQ_IRQ_BIT);
 
-    // Place two satellites well inside their bins
+    // Place two satellites
     if (bin_b == bin_a) bin_b = bin_a > 0 ? bin_a - 7 : bin_a + 7;
     acq_add_satellite(0, 3, 45.0, bin_a, real'(int'($urandom_range(120)) - 60), targets[0]);
     acq_add_satellite(0, 4, 45.0, bin_b, real'(int'($urandom_range(120)) - 60), targets[1]);
@@ -409,7 +410,7 @@
     targets[1].bin_count = 21;
     env.cycles(40_000);
 
-    // Arm the capture and queue both searches while it runs
+    // Arm and queue the searches
     tb_log::note("arming a capture");
     fw.acq_capture(armed_before, armed_after, resp);
     tb_log::check(resp == AXI_RESP_OKAY, $sformatf("capture command answered %0d", resp));
@@ -435,7 +436,7 @@
                   "STATUS 0x%08h while the first search runs", status));
     env.axil.write_expect(R_ACQ_CONTROL, 32'd1, AXI_RESP_SLVERR);
 
-    // Collect each result as it completes
+    // Collect the results
     for (int unsigned k = 0; k < 2; k++) begin
       rises = env.monitor.irq_rise_cycles.size();
       fw.acq_wait_completed(k + 1, 9_000_000, status, reached);
@@ -448,7 +449,7 @@
     tb_log::check(status === {16'd2, 7'd0, 1'b0, 1'b0, 3'd0, 1'b0, 1'b0, 1'b1, 1'b0}, $sformatf(
                   "STATUS 0x%08h after both searches", status));
 
-    // Read both records back from the buffer, in order
+    // Read both records back
     acq_drain_records();
     tb_log::note(env.board.summary());
     tb_log::check(env.board.acq_results.size() == 2, $sformatf(
@@ -461,7 +462,8 @@
     acq_check_counters(2);
   endtask
 
-  // Stop the background service before the last read, so two readers never race on the index
+  // Stop the record service
+  // Two readers would otherwise race on the read index.
   task acq_drain_records();
     env.cycles(20_000);
     env.dma_polling = 1'b0;
@@ -469,7 +471,7 @@
     env.dma_service();
   endtask
 
-  // Check the record counters once every record has been read
+  // Check the record counters
   task automatic acq_check_counters(int unsigned results);
     logic [31:0] data;
     expect_value(20'(R_DROP_FIFO + 4 * (ACQ_REC_RESULT - 1)), 32'd0, "DROP_FIFO of results");
@@ -482,8 +484,7 @@
                   ));
   endtask
 
-  // Where firmware expects the satellite from a result: the input sample of a pilot epoch and the
-  // carrier in Hz, both from the refined estimates
+  // Expected satellite from a result
   function void acq_estimate(record_board::acq_result_t result, output real epoch_index,
                              output real carrier_hz);
     epoch_index = real'(result.snap_index) +
@@ -491,9 +492,9 @@
     carrier_hz = acq_center_hz(acq_center) + real'(result.refined_doppler) / 256.0 * ACQ_BIN_HZ;
   endfunction
 
-  // Pull-in and tracking profiles of the hand-off, Costas because the overlay index is not
-  // known from a search. Pull-in runs the wide FLL, whose range of a quarter cycle per 4 ms
-  // update (62.5 Hz) covers the refined Doppler's error.
+  // Hand-off loop profiles
+  // Costas is used because a search does not give the overlay index. The pull-in FLL covers a
+  // quarter cycle per 4 ms update (62.5 Hz), more than the refined Doppler's error.
   static function firmware::loop_profile_t acq_pull_in_profile();
     return firmware::loop_design(firmware::pll_bandwidth(4.0e-3),
                                  firmware::fll_bandwidth(4.0e-3, 1'b1),
@@ -508,7 +509,7 @@
                                  firmware::code_slope(3.0, 0.2), 1'b1);
   endfunction
 
-  // Fields of a measurement channel record that show the loops
+  // Loop fields of a record
   typedef struct {
     longint unsigned latch;
     bit              phase_lock;
@@ -534,8 +535,7 @@
     return point;
   endfunction
 
-  // Search a satellite near a bin edge, start a channel from the result alone and follow the
-  // loops into lock, every record checked against the model
+  // Search, hand off and lock
   task acq_handoff();
     acq_target_t target;
     firmware::channel_t ch;
@@ -581,7 +581,7 @@
     target.first_bin = bin - 10 + int'($urandom_range(8)) - 4;
     true_carrier = fw.band_if_hz[0] + target.doppler_hz;
 
-    // Configure the channel that will track it on the pull-in profile
+    // Configure on the pull-in profile
     firmware::note_profile(2, acq_pull_in_profile());
     fw.set_loop_profile(2, acq_pull_in_profile());
     firmware::note_profile(3, acq_track_profile());
@@ -629,7 +629,7 @@
     result = env.board.acq_results[0];
     acq_check_result(result, target, "search", 1'b1);
 
-    // Convert the result to a start a few blocks ahead
+    // Convert the result to a start
     acq_estimate(result, epoch_index, carrier_hz);
     start_block = env.time_now() / 4092 + 4;
     start_time = 4092 * start_block;
@@ -652,7 +652,8 @@
     tb_log::check(resp == AXI_RESP_OKAY, $sformatf("start answered %0d", resp));
     expect_result(channel, 1, "start from the search result");
 
-    // Pull in until phase lock shows, for at most 80 ms, then switch to the tracking profile
+    // Pull in, then track
+    // Pull-in lasts until phase lock, for at most 80 ms.
     while (switched_ms == 0) begin
       run_for_ms(1);
       pulled_ms++;
@@ -669,7 +670,7 @@
     end
     tb_log::check(lock[0], $sformatf("no phase lock in %0d ms of pull-in", switched_ms));
 
-    // Track and gather the measurement records
+    // Gather the records
     run_for_ms(track_ms > switched_ms ? track_ms - switched_ms : 1);
     finish_records(1'b0);
     foreach (env.board.history[k]) begin
@@ -680,7 +681,7 @@
     end
     tb_log::check(points.size() >= 20, $sformatf("%0d measurement records", points.size()));
 
-    // Find when the carrier came within 10 Hz of the truth and stayed there
+    // Find the carrier settling time
     foreach (points[k]) begin
       real error_hz = real'(points[k].carr_fcw) * 40.92e6 / 281474976710656.0 - true_carrier;
       if (error_hz > 10.0 || error_hz < -10.0) pull_in = k + 1;
@@ -717,7 +718,7 @@
       end
     end
 
-    // Compare the C/N0 readings on the tracking profile with the pilot's share of the signal
+    // Check the C/N0 readings
     foreach (points[k]) begin
       if (points[k].latch > switch_time) begin
         tracked_cn0 += real'(points[k].cn0) / 256.0;
@@ -748,7 +749,7 @@
     return reversed;
   endfunction
 
-  // Sample the record FIFO level until a search completes, keeping the largest
+  // Sample the FIFO peak
   task automatic acq_watch_fifo(input int unsigned completed, output int unsigned largest,
                                 output logic [31:0] status, output bit reached);
     logic [31:0] level;
@@ -772,7 +773,7 @@
     end
   endtask
 
-  // Check the surface records of one search and assemble the surfaces, bin after bin
+  // Assemble the surfaces
   function void acq_collect_surfaces(record_board::acq_result_t result, acq_target_t target,
                                      ref int unsigned cells[]);
     int unsigned expected = 512 * target.bin_count;
@@ -791,7 +792,7 @@
       int unsigned bin_index = j / 512;
       int unsigned first_slot = 32 * (j % 512);
 
-      // Header against the search and its result
+      // Check the header
       if (beats.size() != 9 || header[23:16] != 8'(target.slot) || header[25:24] != 2'b00 ||
           header[63:56] != 8'(result.exponent) || header[127:64] != result.snap_index) begin
         if (bad_header < 5) begin
@@ -833,7 +834,7 @@
     tb_log::check(late == 0, $sformatf("%0d surface records after the result record", late));
   endfunction
 
-  // Check the result record against the surfaces it was taken from
+  // Check the result against the surfaces
   function void acq_check_against_surfaces(record_board::acq_result_t result,
                                            acq_target_t target, const ref int unsigned cells[]);
     int unsigned best = 0;
@@ -843,7 +844,8 @@
     int unsigned base;
     longint unsigned sum = 0;
 
-    // Find the peak as the search defines it, earliest bin and lowest phase on a tie
+    // Find the peak
+    // Ties go to the earliest bin and lowest phase.
     for (int unsigned b = 0; b < target.bin_count; b++) begin
       for (int unsigned n = 0; n < ACQ_FFT_POINTS; n++) begin
         if (cells[b*ACQ_FFT_POINTS+n] > best) begin
@@ -878,7 +880,7 @@
                     ));
     end
 
-    // Cells beside the peak, in its bin and in the neighbour bins
+    // Cells beside the peak
     base = peak_bin * ACQ_FFT_POINTS;
     tb_log::check(
         result.before_peak == cells[base+(peak_phase+ACQ_FFT_POINTS-1)%ACQ_FFT_POINTS] &&
@@ -904,7 +906,7 @@
                     ));
     end
 
-    // Second peak and sum of the peak bin
+    // Second peak and bin sum
     for (int unsigned n = 0; n < ACQ_FFT_POINTS; n++) begin
       int unsigned distance = (n + ACQ_FFT_POINTS - peak_phase) % ACQ_FFT_POINTS;
       if (distance > ACQ_FFT_POINTS / 2) distance = ACQ_FFT_POINTS - distance;
@@ -923,7 +925,7 @@
                   "surface sum %0d, the peak bin adds up to %0d", result.sum, sum));
   endfunction
 
-  // Hand the snapshot input and the surfaces to the NumPy recomputation and take its verdicts
+  // Recompute with NumPy
   task automatic acq_numpy_check(record_board::acq_result_t result, acq_target_t target,
                                  const ref int unsigned cells[]);
     string root;
@@ -949,14 +951,14 @@
     $fclose(file);
     void'($system({"mkdir -p ", work}));
 
-    // Input samples of the snapshot, from the model's front end
+    // Model input samples
     tb_log::note($sformatf("writing the snapshot input and %0d surfaces to %s", target.bin_count,
                            work));
     written = bbp_model_acq_dump(env.model, 0, longint'(result.snap_index), 820_000,
                                  {work, "/fe.bin"});
     tb_log::check(written == 820_000, $sformatf("model gave %0d snapshot samples", written));
 
-    // The same samples as the design's front end delivered them
+    // Design input samples
     first = result.snap_index - env.pins.fe_trace_from;
     if (result.snap_index < env.pins.fe_trace_from ||
         first + 820_000 > longint'($size(env.pins.fe_trace))) begin
@@ -988,7 +990,7 @@
     foreach (cells[k]) $fwrite(file, "%0d\n", cells[k]);
     $fclose(file);
 
-    // Run it and count its verdicts
+    // Run and count verdicts
     void'($system({"rm -f ", work, "/checks.txt"}));
     status = $system({"python3 ", script, " ", work});
     tb_log::note($sformatf("NumPy recomputation exited with %0d", status));
@@ -1005,8 +1007,7 @@
     tb_log::check(verdicts > 0, "NumPy recomputation gave no verdict");
   endtask
 
-  // Search with surface records under DMA backpressure, then check every surface against the
-  // result and against NumPy
+  // Surfaces under backpressure
   task acq_surface();
     acq_target_t target;
     record_board::acq_result_t result;
@@ -1028,7 +1029,7 @@
     target.first_bin = bin - 10 + int'($urandom_range(8)) - 4;
     env.cycles(40_000);
 
-    // Capture, then search with surfaces while memory stalls
+    // Capture and search stalled
     tb_log::note($sformatf("capturing, then %0d bins with surface records from bin %0d",
                            target.bin_count, target.first_bin));
     env.pins.fe_trace_band = 0;

@@ -1,6 +1,6 @@
 // Loop and lock scenarios
 
-  // Run a scenario of this group when it names one
+  // Dispatch the loop cases
   task loop_cases(output bit handled);
     handled = 1'b1;
     case (env.scenario)
@@ -15,16 +15,16 @@
     endcase
   endtask
 
-  // Commands waiting for completion, by channel
+  // Commands waiting per channel
   int in_flight_op[MAX_CHANNELS];
   bit running[MAX_CHANNELS];
   int unsigned commands_done[8];
 
-  // Time of each channel's last stop write, and the first latch a served stop may leave out
+  // Stop write times and latches
   longint stop_written_at[MAX_CHANNELS];
   longint stopped_from[MAX_CHANNELS];
 
-  // Put every channel of the build on a satellite, 16 per band, and start them on one block
+  // Start every channel
   task start_every_channel();
     int unsigned sats_per_band = 16;
     longint start_block;
@@ -49,7 +49,7 @@
     end
   endtask
 
-  // Epoch count and time of the newest correlation record of a channel, or -1
+  // Newest correlation record
   function longint last_epoch(int unsigned channel, output longint boundary);
     boundary = -1;
     for (int k = env.board.history.size() - 1; k >= 0; k--) begin
@@ -62,10 +62,10 @@
     return -1;
   endfunction
 
-  // Overlay length of a channel whose slot does not follow its code length, 0 for the usual one
+  // Overlay length override
   int unsigned overlay_override[MAX_CHANNELS];
 
-  // Overlay index of the satellite at a channel's epoch count, from the truth at its start
+  // Overlay index from truth
   function int unsigned true_overlay(int unsigned channel, longint epoch);
     int unsigned length = overlay_override[channel] != 0 ? overlay_override[channel] :
         firmware::ovl_pilot_len(fw.channels[channel].code_len);
@@ -73,7 +73,7 @@
     return int'((start_periods[channel] + epoch) % longint'(length));
   endfunction
 
-  // Compare CMD_STATUS and CMD_EPOCH of a channel with the model
+  // Compare command status
   task automatic compare_command(int unsigned channel, string what);
     logic [31:0] epoch;
     longint expected;
@@ -84,7 +84,7 @@
                   "%s: CMD_EPOCH of channel %0d is %0d, model %0d", what, channel, epoch, expected));
   endtask
 
-  // Collect the commands that have completed, report them to the model and compare their status
+  // Collect completed commands
   task collect_commands();
     for (int unsigned channel = 0; channel < env.num_channels; channel++) begin
       logic [31:0] status;
@@ -102,8 +102,8 @@
     end
   endtask
 
-  // Aim each command of a kind in turn at its channel's own restore, at the restore of round 0
-  // or nowhere
+  // Aim each command in turn
+  // A command is aimed at its own channel's restore, at the restore of round 0 or nowhere.
   int unsigned aimed[8];
 
   function void aim_command(int unsigned channel, int unsigned opcode);
@@ -120,8 +120,8 @@
     endcase
   endfunction
 
-  // Write a profile switch or a secondary-index command to a channel whose stop entry has not
-  // reached its restore yet. The channel is stopped, so the command is rejected at once.
+  // Command to a stopping channel
+  // The stop entry has not reached its restore yet, so the command is rejected at once.
   int unsigned follow_ups;
 
   task automatic follow_stop(int unsigned channel);
@@ -142,7 +142,7 @@
     if (resp != AXI_RESP_OKAY) in_flight_op[channel] = 0;
   endtask
 
-  // Issue one random command on a channel that has none pending
+  // Issue one random command
   task automatic random_command(int unsigned channel);
     logic [1:0] resp;
     int unsigned choice = $urandom_range(99);
@@ -150,7 +150,7 @@
     longint boundary;
     longint epoch = last_epoch(channel, boundary);
 
-    // Restart a stopped channel on its own satellite, excusing it from the sets in between
+    // Restart on the same satellite
     if (!running[channel]) begin
       longint start_block = env.time_now() / 4092 + 3 + $urandom_range(2);
       check.allow_absence(channel, stopped_from[channel], 4092 * start_block - 1);
@@ -190,8 +190,7 @@
     if (resp != AXI_RESP_OKAY) in_flight_op[channel] = 0;
   endtask
 
-  // Starts, retunes, profile switches, secondary-index commands and stops at random cycles on
-  // every channel, with every record compared with the model
+  // Random commands on every channel
   task cmd_random();
     longint finish;
     int unsigned issued = 0;
@@ -199,7 +198,7 @@
 
     bring_up((1 << env.num_bands) - 1, 256 * 1024);
 
-    // Give profiles 2 and 3 other gains, so a switch changes the rates
+    // Give profiles 2 and 3 other gains
     lp = firmware::tracking_profile();
     lp.c_pll_p = 9000;
     lp.c_fll = 2000;
@@ -210,7 +209,7 @@
     start_every_channel();
     env.wait_time(4092 * (fw.channels[0].start_block + 12));
 
-    // Write commands at random cycles, at most eight waiting at a time
+    // Write commands at random cycles
     finish = env.time_now() + 40920 * longint'(env.duration_ms);
     while (env.time_now() < finish) begin
       int unsigned waiting = 0;
@@ -218,7 +217,7 @@
       int unsigned gap = $urandom_range(12000, 400);
       int unsigned entries = env.pins.stop_entries;
 
-      // Wait, or follow a stop entry at once, while it is on its way to the channel's restore
+      // Wait or follow a stop entry
       for (int unsigned waited = 0; waited < gap; waited += 50) begin
         if (env.pins.stop_entries != entries) break;
         env.cycles(50);
@@ -235,7 +234,7 @@
       end
       collect_commands();
 
-      // Restart a stopped channel on every other pass
+      // Restart every other pass
       if ($urandom_range(1) == 0) begin
         for (int unsigned k = 0; k < env.num_channels; k++) begin
           if (!running[k] && in_flight_op[k] == 0) channel = k;
@@ -255,7 +254,8 @@
       end
     end
 
-    // Let the last commands complete. A secondary-index command can wait for seven E1 periods.
+    // Let the last commands complete
+    // A secondary-index command can wait for seven E1 periods.
     collect_all_commands();
     tb_log::note($sformatf(
                  "%0d commands: %0d starts, %0d stops, %0d retunes, %0d secondary, %0d switches",
@@ -271,7 +271,7 @@
                   "every kind of command was served");
     finish_records(1'b0);
 
-    // Excuse the channels that stay stopped from the later sets
+    // Excuse stopped channels
     for (int unsigned channel = 0; channel < env.num_channels; channel++) begin
       record_board::record_t history[$];
       if (running[channel]) continue;
@@ -280,7 +280,7 @@
     end
   endtask
 
-  // Let the commands in flight complete, then compare each with the model
+  // Complete and compare
   task collect_all_commands();
     for (int poll = 0; poll < 4000; poll++) begin
       int unsigned waiting = 0;
@@ -295,8 +295,8 @@
     end
   endtask
 
-  // With the sample clock 12.4% fast, a secondary-index command aimed at a burst of dumps, then
-  // one command of every kind aimed at a coasted round
+  // Commands at dump bursts and coasts
+  // The sample clock runs 12.4% fast.
   task cmd_coast();
     int unsigned list[$];
     int unsigned started[$];
@@ -315,10 +315,10 @@
     lp.c_fll = 2000;
     fw.set_loop_profile(2, lp);
 
-    // Put one L5 satellite on round 0 of every slice, so that their dumps arrive together, and
-    // one satellite on each of channels 1 to 5 and 7. Channel 3 carries L5 for the secondary
-    // index. Channel 7 takes no command, because it is in round 7, the round that coasts, and the
-    // monitor reports a coast only at the round's run cycle, after the command write.
+    // Place the satellites
+    // One L5 satellite sits on round 0 of every slice so that their dumps arrive together. Channel
+    // 7 takes no command, because round 7 coasts and the monitor reports a coast only at the
+    // round's run cycle, after the command write.
     add_channel(0, 1, SIG_BPSK10, 16, 45.0, random_doppler(), real'($urandom_range(10000)) + 0.29);
     list.push_back(0);
     for (int unsigned slice = 1; slice < env.num_slices; slice++) begin
@@ -337,7 +337,7 @@
     end
     foreach (in_flight_op[k]) in_flight_op[k] = 0;
 
-    // Start all but channel 5, which starts in a coasted round
+    // Start all but channel 5
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
     start_block = env.time_now() / 4092 + 4;
     foreach (list[k]) begin
@@ -348,8 +348,8 @@
     end
     env.wait_time(4092 * (start_block + 14));
 
-    // Hold the record checks and the update reports from here on, because the model must know
-    // every coast of a block before it computes that block
+    // Hold the record checks
+    // The model must know every coast of a block before it computes that block.
     env.dma_service();
     env.dma_polling = 1'b0;
     env.hold_updates = 1'b1;
@@ -357,8 +357,9 @@
     tb_log::note("sample clock 12.4% fast");
     env.pins.sample_period_scale = 1.0 / 1.124;
 
-    // Land a secondary-index command in a burst of round 0 dumps. The burst can be one
-    // integration away, so the command names an epoch three integrations ahead.
+    // Command in a dump burst
+    // The burst can be one integration away, so the command names an epoch three integrations
+    // ahead.
     epoch = last_epoch(CH_PER_SLICE, boundary);
     tb_log::check(epoch >= 0, "no correlation record of channel 8 before the burst command");
     target = epoch + (env.time_now() - boundary) / longint'(integration_samples(CH_PER_SLICE)) + 3;
@@ -368,8 +369,9 @@
     tb_log::note($sformatf("secondary index of channel %0d written in a dump burst", CH_PER_SLICE));
     in_flight_op[CH_PER_SLICE] = OP_SECONDARY;
 
-    // Land one command of every kind in a coasted round of its own. The coasts seen so far are
-    // fed before each command, whose write then waits for the next coasted round.
+    // Commands in coasted rounds
+    // The coasts seen so far are fed before each command, whose write then waits for the next
+    // coasted round.
     foreach (opcodes[k]) begin
       int unsigned channel = targets[k];
       feed_coasts(started);
@@ -390,7 +392,7 @@
           fw.stop(channel, resp);
         end
         default: begin
-          // Name a block past the next coasted round, because the write waits for it
+          // Name a block past the coast
           longint now_block = env.time_now() / 4092;
           if (longint'(env.pins.restore_block) > now_block) now_block = longint'(env.pins.restore_block);
           start_near(channel, now_block + 12, 0.03);
@@ -406,7 +408,7 @@
                              opcodes[k], channel, env.pins.restore_block));
       if (opcodes[k] != OP_START) in_flight_op[channel] = int'(opcodes[k]);
 
-      // Let the coasted round end, so that the monitor has taken its coast
+      // Let the coasted round end
       while (env.pins.coasting) env.cycles(1);
       env.cycles(4);
     end
@@ -421,7 +423,7 @@
     env.hold_updates = 1'b0;
     env.dma_polling = 1'b1;
 
-    // Let the commands complete, then drain and check the records
+    // Complete, drain and check
     collect_all_commands();
     run_for_ms(1);
     env.cycles(40_000);
@@ -439,9 +441,8 @@
     coast_invariants(list);
   endtask
 
-  // Run the invariants over the channels of a list that left records. The tiling of a channel of
-  // round 7, the round that coasts, is checked for order only, because a coasted block is not
-  // integrated.
+  // Run the invariants
+  // Round 7 coasts, so its channels are checked for order only.
   task coast_invariants(int unsigned list[$]);
     int unsigned checked[$];
     int unsigned ranges = 0;
@@ -468,7 +469,7 @@
     tb_log::check(ranges > 0, "no delta-range step to check");
   endtask
 
-  // Retunes at random cycles inside integrations, with the carrier phase followed across them
+  // Retunes in mid-integration
   task retune_mid();
     int unsigned count = 16;
     int unsigned retunes = 0;
@@ -487,7 +488,7 @@
       env.wait_time(4092 * (start_block + 30));
     end
 
-    // Retune a channel to within a few hertz of its Doppler at a random point of its integration
+    // Retune near the Doppler
     finish = env.time_now() + 40920 * longint'(env.duration_ms);
     while (env.time_now() < finish) begin
       int unsigned channel = $urandom_range(count - 1);
@@ -513,10 +514,9 @@
     finish_records(1'b0);
     check_invariants(0, count, count);
 
-    // Slip counts as the model has them. A slip is counted whenever a channel loses phase lock
-    // after holding it, and in this short run the loops are still pulling in (the PLL settles in
-    // about 150 ms) while retunes up to 4 Hz off move the phase by more than pli_threshold, so
-    // a slip is allowed here. The carrier phase across the retunes is checked by the records.
+    // Allow a slip
+    // The loops are still pulling in during this short run, and retunes up to 4 Hz off move the
+    // phase past pli_threshold.
     for (int unsigned channel = 0; channel < count; channel++) begin
       env.rd(fw.page(channel) + 20'h18C, counts);
       tb_log::check(counts == 32'(bbp_model_status(env.model, int'(channel), "counts")), $sformatf(
@@ -534,7 +534,7 @@
     tb_log::note($sformatf("%0d retunes", retunes));
   endtask
 
-  // Overlay index of the record of a channel's dump with a given epoch count, or -1
+  // Overlay index of a dump
   function int record_overlay(int unsigned channel, longint epoch);
     foreach (env.board.history[k]) begin
       if (env.board.history[k].channel == channel &&
@@ -546,8 +546,7 @@
     return -1;
   endfunction
 
-  // Secondary-index commands that land where an epoch, a dump and a block edge meet, and one
-  // that names an epoch already passed
+  // Secondary-index commands at edges
   task sec_index();
     longint start_block;
     longint first_edge;
@@ -556,8 +555,7 @@
     int expected[3];
     logic [1:0] resp;
 
-    // Channels 0 and 1 carry E1-like codes of 40 blocks with every prompt epoch on the first
-    // sample of a block, channel 1 integrating two periods. Channel 2 has an ordinary phase.
+    // Epochs on block starts
     bring_up(1);
     start_block = env.time_now() / 4092 + 8;
     first_edge = start_block + 30;
@@ -572,9 +570,8 @@
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
     for (int unsigned channel = 0; channel < 3; channel++) start_near(channel, start_block, 0.0, 0.0);
 
-    // Between the first and second epochs name, for channel 0, the third epoch (two blocks of
-    // boundaries ahead) and, for channel 1, the fourth, which is its second boundary. Both lie on
-    // block edges. The index is five ahead of the truth so that the change shows in the records.
+    // Name epochs on block edges
+    // The index is five ahead of the truth so that the change shows in the records.
     env.wait_time(4092 * (first_edge + 20));
     target[0] = 3;
     target[1] = 4;
@@ -592,7 +589,7 @@
       tb_log::check(resp == AXI_RESP_OKAY, "secondary-index command answered with an error");
     end
 
-    // Name for channel 2 an epoch count that has already passed
+    // Name a past epoch
     target[2] = 0;
     index[2] = true_overlay(2, 0);
     expected[2] = 3;
@@ -606,7 +603,7 @@
     env.wait_time(4092 * (first_edge + 40 * 3 + 20));
     finish_records(1'b0);
 
-    // The channel has the named index at the named epoch, on a block edge
+    // Check the named index
     for (int unsigned channel = 0; channel < 2; channel++) begin
       int seen = record_overlay(channel, target[channel]);
       longint edge_time = 4092 * (first_edge + 40 * (target[channel] - 1));
@@ -637,8 +634,7 @@
     end
   endtask
 
-  // Print a channel's loop state from its newest measurement record: carrier error against the
-  // generator, pli, C/N0 and the lock flags
+  // Print a channel's loop state
   task automatic note_loop_state(int unsigned channel, string label);
     for (int k = env.board.history.size() - 1; k >= 0; k--) begin
       if (env.board.history[k].channel == channel &&
@@ -663,7 +659,7 @@
     tb_log::note($sformatf("%s, channel %0d: no measurement record yet", label, channel));
   endtask
 
-  // Bit synchronization on C/A-like channels with 20 ms data bits, then loss when the bits stop
+  // Bit sync and loss
   task bit_sync();
     int unsigned count = 2;
     int unsigned window = 40;
@@ -692,18 +688,18 @@
     for (int unsigned channel = 0; channel < count; channel++) begin
       start_near(channel, start_block);
 
+      // Bit edge timing
       // Bits begin at generator epochs that are multiples of 20, and the dump with epoch count e
-      // holds generator epoch start_periods + e - 1
+      // holds generator epoch start_periods + e - 1.
       offset[channel] = int'(((1 - start_periods[channel]) % 20 + 20) % 20);
       found[channel] = 1'b0;
       tb_log::note($sformatf("channel %0d: bit edges at epoch offset %0d", channel,
                              offset[channel]));
     end
 
-    // Read the lock state every millisecond and the sync state after every window, for the
-    // case's duration less the two windows of the loss test. A window that began before phase lock can count sign changes of the
-    // pull-in, so a declared offset is judged only once the channel has held phase lock for two
-    // whole windows. The 15 Hz PLL settles a 15 Hz start error in about 150 ms.
+    // Poll lock and sync
+    // A window that began before phase lock can count sign changes of the pull-in, so an offset is
+    // judged only after two whole windows of phase lock.
     for (int unsigned channel = 0; channel < count; channel++) unlocked_ms[channel] = 0;
     for (int unsigned ms = 1; ms <= windows * window; ms++) begin
       env.cycles(368_280);
@@ -742,7 +738,7 @@
                                               channel));
     end
 
-    // Stop the data bits and expect the sync to go within two windows
+    // Stop the data bits
     for (int unsigned channel = 0; channel < count; channel++) begin
       tb_log::check(bbp_model_sat_set(env.model, fw.channels[channel].sat, "data_bits", 0) >= 0,
                     "model refused a satellite setting");
@@ -758,7 +754,7 @@
     finish_records(1'b0);
   endtask
 
-  // Compare a lock register of a channel with the model once the model has caught up
+  // Compare a lock register
   task automatic compare_lock_register(int unsigned channel, logic [19:0] offset, string field);
     logic [31:0] value;
     longint expected;
@@ -770,7 +766,7 @@
                   "channel %0d %s 0x%08h, model 0x%08h", channel, field, value, expected));
   endtask
 
-  // Overlay bits of a slot from the model's code store image, as SYNC_PATTERN takes them
+  // Overlay bits of a slot
   function logic [31:0] overlay_pattern(int unsigned slot, int unsigned base, int unsigned length);
     logic [31:0] pattern = '0;
     for (int unsigned bit_index = 0; bit_index < length; bit_index++) begin
@@ -781,8 +777,9 @@
     return pattern;
   endfunction
 
-  // Costas profile for the 1 ms BOC(1,1) code of sym_sync. The replica starts off its overlay
-  // phase, so the prompt changes sign wherever the two overlays differ until it is aligned.
+  // Costas profile for sym_sync
+  // The replica starts off its overlay phase, so the prompt changes sign wherever the two overlays
+  // differ.
   static function firmware::loop_profile_t boc_1ms_profile();
     return firmware::loop_design(firmware::pll_bandwidth(1.0e-3),
                                  firmware::fll_bandwidth(1.0e-3, 1'b0),
@@ -790,11 +787,10 @@
                                  firmware::code_slope(3.0, 0.2), 1'b1);
   endfunction
 
-  // Symbol synchronization on an E5a-like pilot (20 bits), its data (10 bits) and an E1-like
-  // BOC(1,1) pilot of 1 ms periods with a 25-bit overlay, each started seven bits off its
-  // overlay phase, then aligned with the secondary-index command from the phase it found. The
-  // first channel carries its 10-bit data code at its own length beside the pilot, so the
-  // alignment of the pilot must align its data overlay as well.
+  // Symbol sync and alignment
+  // Each channel starts seven bits off its overlay phase and is aligned with the secondary-index
+  // command from the phase it found. The first channel's data code must follow its pilot's
+  // alignment.
   task sym_sync();
     int unsigned window[3] = '{40, 30, 50};
     int unsigned length[3] = '{20, 10, 25};
@@ -810,10 +806,9 @@
 
     bring_up(3);
 
-    // Channel 1 tracks a signal whose overlays are 10 bits long and whose data lies in phase
-    // with the pilot, so that the I sum of the data prompt carries the data symbols. Its pilot
-    // overlay is 10 bits long too, because a data code is searched with a pilot length equal to
-    // its own.
+    // Data in phase with the pilot
+    // The pilot overlay is 10 bits long too, because a data code is searched with a pilot length
+    // equal to its own.
     add_channel(0, 1, SIG_BPSK10, 0, 50.0, random_doppler(), 2100.3);
     add_channel(1, 1, SIG_BPSK10, 1, 50.0, random_doppler(), 4321.9, 1'b0);
     tb_log::check(bbp_model_slot_codes(env.model, 1, 10230, 10230, 10, 10, 1024) >= 0,
@@ -826,8 +821,7 @@
     fw.model_channel_set(1, "ovl_pilot_len", 10);
     fw.model_channel_set(1, "ovl_data_len", 10);
 
-    // Channel 2 carries a 1,023-chip BOC(1,1) code with a 25-bit pilot overlay, tracked on a
-    // Costas profile designed for 1 ms
+    // BOC(1,1) with a 25-bit overlay
     add_channel(2, 0, SIG_BOC11, 2, 50.0, random_doppler(), 500.2, 1'b0);
     tb_log::check(bbp_model_slot_codes(env.model, 2, 1023, 1023, 25, 0, 0) >= 0,
                   "model refused the codes");
@@ -854,7 +848,7 @@
     end
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
 
-    // Start each replica seven overlay bits ahead of the signal
+    // Start seven bits ahead
     start_block = env.time_now() / 4092 + 4;
     for (int unsigned channel = 0; channel < 3; channel++) begin
       firmware::channel_t ch = fw.channels[channel];
@@ -871,8 +865,9 @@
       expect_result(channel, 1, "start seven overlay bits ahead");
     end
 
-    // Wait until every channel has held phase lock for two whole windows, because the signs
-    // are only right once the carrier phase has settled (100 ms to 200 ms from a random phase)
+    // Wait for settled phase lock
+    // The signs are only right once the carrier phase has settled, 100 ms to 200 ms from a random
+    // phase.
     for (int unsigned channel = 0; channel < 3; channel++) unlocked_ms[channel] = 0;
     for (int unsigned ms = 1; ms <= lock_limit_ms; ms++) begin
       bit settled = 1'b1;
@@ -894,10 +889,9 @@
                     "channel %0d last out of phase lock at %0d ms", channel, unlocked_ms[channel]));
     end
 
-    // Each channel reports the offset, and is aligned from it three epochs after the one in
-    // progress, because its newest record lags and the reads of the channels before it take a
-    // few milliseconds. The overlay length goes with the command, because two channels have
-    // overlays that their code length does not imply.
+    // Align from the reported offset
+    // The alignment is aimed three epochs ahead because the newest record lags. The overlay length
+    // goes with the command, because two channels have overlays their code length does not imply.
     for (int unsigned channel = 0; channel < 3; channel++) begin
       longint boundary;
       longint target;
@@ -940,7 +934,7 @@
       aligned_epoch[channel] = target;
     end
 
-    // The windows after the hand-off report offset 0
+    // Expect offset 0 after hand-off
     run_for_ms(2 * window[2] + 8);
     for (int unsigned channel = 0; channel < 3; channel++) begin
       env.rd(fw.page(channel) + R_SYNC_STATUS, status);
@@ -955,13 +949,12 @@
     finish_records(1'b0);
     check_invariants(0, 3, 3);
 
-    // Check the data overlay of the first channel from its alignment on
+    // Check the data overlay
     data_list.push_back(0);
     check_data_symbols(data_list, 10, aligned_epoch[0]);
   endtask
 
-  // CBOC-matched prompt on E1-like CBOC signals, for the PLL on one channel, for C/N0 on
-  // another and for both on a third, against a channel on the plain prompt
+  // CBOC-matched prompt
   task cboc_prompt();
     int unsigned count = 4;
     longint start_block;

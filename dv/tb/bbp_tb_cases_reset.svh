@@ -1,6 +1,6 @@
 // Reset scenarios
 
-// Run a scenario of this group when it names one
+// Dispatch the reset cases
 task reset_cases(output bit handled);
   handled = 1'b1;
   case (env.scenario)
@@ -11,15 +11,15 @@ task reset_cases(output bit handled);
   endcase
 endtask
 
-// Core edges checked with the reset pin low
+// Core edges in reset
 int unsigned reset_edges;
 
-// Sample edges from the rise of rst_n to the end of the block's core reset
+// Sample edges in reset
 longint unsigned core_release_edges;
 bit core_release_tie;
 
-// Count the sample edges up to the second core edge after rst_n rises, where the block's core
-// reset ends, and note a sample edge in that same instant, which either side may see first
+// Count sample edges
+// A sample edge in the same instant as the second core edge may be seen by either side first.
 task automatic watch_core_release(longint unsigned rise_edge);
   realtime release_time;
   @(posedge env.pins.clk);
@@ -30,10 +30,9 @@ task automatic watch_core_release(longint unsigned rise_edge);
   core_release_tie   = env.pins.sample_edge_time == release_time;
 endtask
 
-// Reset the core, the sample domain or both while samples flow, DMA writes wait for their
-// responses, a loop command is pending and a capture runs. Then offer a register read and
-// write, a sample and, where a write is still owed one, a DMA response in the first cycle
-// after the reset ends.
+// Reset in full traffic
+// The first cycle after the reset offers a register read and write, a sample and any owed DMA
+// response.
 task reset_in_traffic(bit core, bit sample);
   int unsigned count = 4;
   int unsigned band_mask = (1 << env.num_bands) - 1;
@@ -47,7 +46,7 @@ task reset_in_traffic(bit core, bit sample);
   start_short_codes(count);
   run_for_ms(2);
 
-  // Start a capture and leave a profile switch pending
+  // Start a capture and a switch
   tb_log::note($sformatf("loading every port before %s", name));
   env.wr(R_ACQ_CONTROL, 32'd1);
   env.rd(R_ACQ_STATUS, data);
@@ -56,7 +55,7 @@ task reset_in_traffic(bit core, bit sample);
   fw.profile_switch(0, fw.channels[0].loop_profile, resp);
   tb_log::check(resp == AXI_RESP_OKAY, $sformatf("profile switch answered %0d", resp));
 
-  // Hold the DMA responses until a burst waits for one
+  // Hold the DMA responses
   hold_responses();
   env.rd(fw.page(0) + R_CMD_STATUS, data);
   tb_log::check(data[0], $sformatf("profile switch no longer pending (CMD_STATUS 0x%08h)", data));
@@ -68,7 +67,7 @@ task reset_in_traffic(bit core, bit sample);
   else sample_in_traffic(count, name);
 endtask
 
-// Start channels with 1 ms codes, alternating over the bands
+// Start the channels
 task start_short_codes(int unsigned count);
   longint start_block;
   for (int unsigned channel = 0; channel < count; channel++) begin
@@ -82,7 +81,7 @@ task start_short_codes(int unsigned count);
   for (int unsigned channel = 0; channel < count; channel++) start_near(channel, start_block);
 endtask
 
-// Stop returning write responses and wait until the memory owes one
+// Wait for an owed response
 task hold_responses();
   int unsigned waited = 0;
   env.mem.b_hold = 1'b1;
@@ -94,10 +93,10 @@ task hold_responses();
   tb_log::note($sformatf("%0d DMA bursts wait for their responses", env.mem.b_queue.size()));
 endtask
 
-// Check the ports just before every core edge at which the reset pin is low. No transfer may
-// complete at such an edge, and from the second one on every ready and valid output of the
-// register port is low. The pins move on whole picoseconds, and the rising edge comes
-// 1,357.66 ps after the falling one, so the sample at 1,357.5 ps sees what the edge sees.
+// Check ports before every reset edge
+// No transfer may complete, and from the second edge on every register port ready and valid is low.
+// The rising edge comes 1,357.66 ps after the falling one, so a sample at 1,357.5 ps sees what the
+// edge sees.
 task watch_core_edges();
   bit reset_before = 1'b0;
   forever begin
@@ -128,8 +127,8 @@ task watch_core_edges();
   end
 endtask
 
-// Offer a write and a read of SCRATCH in the same cycle, from the current falling edge. The
-// write must go first, because the last access to start was a read or the core was reset.
+// Write and read SCRATCH together
+// The write must go first, because the last access to start was a read or the core was reset.
 task automatic first_cycle_pair(logic [31:0] value, string after, int unsigned accept_wait);
   logic [31:0] data;
   logic [1:0] write_resp;
@@ -167,7 +166,7 @@ task automatic first_cycle_pair(logic [31:0] value, string after, int unsigned a
       ));
 endtask
 
-// Check that a response offered at this falling edge is taken at the next rising edge
+// Check the response is taken
 task automatic check_response_taken(string after);
   #1ps;
   tb_log::check(env.mem.vif.bvalid === 1'b1 && env.mem.vif.bready === 1'b1, $sformatf(
@@ -186,11 +185,11 @@ task automatic expect_bits(logic [19:0] addr, logic [31:0] mask, logic [31:0] va
       "%s (0x%05h) read 0x%08h, expected 0x%08h under mask 0x%08h", what, addr, data, value, mask));
 endtask
 
-// Sample-domain reset alone, with the core running on
+// Sample-domain reset alone
 task sample_in_traffic(int unsigned count, string name);
   logic [31:0] value = $urandom;
 
-  // Make a read the last access to start, with no record service in between
+  // End with a read
   env.dma_polling = 1'b0;
   env.cycles(200);
   expect_value(R_ID, ID_VALUE, "ID before the reset");
@@ -206,7 +205,7 @@ task sample_in_traffic(int unsigned count, string name);
   env.resync_after_break();
   env.dma_polling = 1'b1;
 
-  // Flags, counters and interrupt of the break
+  // Break flags and counters
   tb_log::note("checking the outcome of the sample-domain reset");
   expect_bits(R_SP_STATUS, 32'h3, 32'h2, "SP_STATUS");
   expect_value(R_SP_DISCONTINUITIES, 32'd1, "SP_DISCONTINUITIES");
@@ -218,7 +217,7 @@ task sample_in_traffic(int unsigned count, string name);
   expect_value(R_TIME_HI, 32'd0, "TIME_HI");
   expect_bits(R_DMA_STATUS, 32'h3, 32'h0, "DMA_STATUS");
 
-  // Clear the flags and let the pending command be served
+  // Clear and serve the command
   env.wr(R_SP_STATUS, 32'h3);
   env.wr(R_IRQ_STATUS, 32'(1 << IRQ_SAMPLE_DISC));
   env.wr(R_MEAS_STATUS, 32'(1 << MEAS_DISC));
@@ -232,7 +231,7 @@ task sample_in_traffic(int unsigned count, string name);
   check_invariants(0, count, count);
 endtask
 
-// Core reset alone or with the sample domain, with register traffic running into it
+// Core reset in register traffic
 task core_in_traffic(bit sample, int unsigned count, int unsigned band_mask, string name);
   logic [31:0] value = $urandom;
   logic [31:0] data;
@@ -242,7 +241,8 @@ task core_in_traffic(bit sample, int unsigned count, int unsigned band_mask, str
   longint first_edge;
   longint sample_first_edge = 0;
 
-  // Offer the owed responses after a core reset alone, which the DMA must take and ignore
+  // Offer owed responses
+  // The DMA must take and ignore them after a core reset.
   env.mem.keep_response_in_reset = 1'b1;
   env.mem.keep_response_after_reset = !sample;
   fork
@@ -258,7 +258,7 @@ task core_in_traffic(bit sample, int unsigned count, int unsigned band_mask, str
     end
   join
 
-  // Release both pins in one instant, with the register port idle
+  // Release both pins together
   env.axil.idle_pins();
   env.axil.release_locks();
   env.cycles(12 + $urandom_range(8));
@@ -280,7 +280,7 @@ task core_in_traffic(bit sample, int unsigned count, int unsigned band_mask, str
   tb_log::note($sformatf("%0d core edges checked with the reset pin low", reset_edges));
   tb_log::check(reset_edges > 0, "no core edge seen in reset");
 
-  // The first sample delivered was captured after rst_n rose
+  // Check the first sample
   env.cycles(400);
   tb_log::check(env.mem.b_queue.size() == 0, $sformatf(
                 "%0d responses owed from before %s still offered", env.mem.b_queue.size(), name));
@@ -349,7 +349,7 @@ task core_in_traffic(bit sample, int unsigned count, int unsigned band_mask, str
   expect_value(R_ACQ_CENTER, 32'd0, "acquisition CENTER");
   tb_log::check(env.pins.irq === 1'b0, "irq high after the reset");
 
-  // Check the first sample after a core reset unflagged, with or without a sample-domain reset
+  // Check the first sample unflagged
   expect_value(R_SP_DISCONTINUITIES, 32'd0, "SP_DISCONTINUITIES");
   expect_value(R_SP_STATUS, 32'd0, "SP_STATUS");
   expect_value(R_IRQ_STATUS, 32'd0, "IRQ_STATUS");

@@ -1,6 +1,6 @@
 // Signal and sample-path scenarios
 
-  // Run a scenario of this group when it names one
+  // Dispatch the signal cases
   task signal_cases(output bit handled);
     handled = 1'b1;
     case (env.scenario)
@@ -21,7 +21,7 @@
     endcase
   endtask
 
-  // Channel configuration and generator kind of one signal
+  // One signal
   typedef struct {
     string       name;
     int          kind;
@@ -39,16 +39,16 @@
   signal_t signals[MAX_CHANNELS];
   int unsigned sat_ovl[MAX_CHANNELS];
 
-  // Front-end words written while the sample domain is still in reset
+  // Early front-end words
   logic [31:0] early_blank[MAX_BANDS];
   logic [31:0] early_notch_ctrl[MAX_BANDS][2];
   bit early_writes;
 
-  // Code error of the starts in run_signal_list, in chips, and the C/N0 of its satellites
+  // Start errors and C/N0
   real start_code_error = 0.05;
   real signal_cn0 = 45.0;
 
-  // Mean prompt replica power of each replica profile, for the tracking check
+  // Prompt power per profile
   real prompt_power[REP_PROFILES];
 
   function signal_t signal_named(string name);
@@ -125,15 +125,16 @@
                                  firmware::code_slope(2.0, 0.25), 1'b1);
   endfunction
 
-  // Add the E1, L1C and L2C replica profiles to the three the firmware sets
+  // Add the E1, L1C and L2C profiles
   task setup_signal_profiles();
     rep_profile_t profile;
 
-    // Costas loop of the 20 ms L2 CM code, whose gated replica gives a peak of half a CM chip
+    // L2 CM Costas loop
+    // The gated replica gives a peak of half a CM chip.
     firmware::note_profile(3, l2cm_loop_profile());
     fw.set_loop_profile(3, l2cm_loop_profile());
 
-    // E1 with TM6(0.5) early and late, a BOC(1,1) prompt and a CBOC data prompt
+    // E1 replica profile
     profile = '0;
     profile.early_late.mode = SC_TMUX;
     profile.early_late.boc61_neg = 1'b1;
@@ -149,7 +150,7 @@
     profile.tap_very_late = 7'd24;
     fw.write_replica_profile(3, profile);
 
-    // L1C with TMBOC on the pilot taps and BOC(1,1) on the data
+    // L1C replica profile
     profile = '0;
     profile.early_late.mode = SC_TMUX;
     profile.prompt.mode = SC_TMUX;
@@ -162,7 +163,7 @@
     profile.tap_very_late = 7'd24;
     fw.write_replica_profile(4, profile);
 
-    // L2C CM with the CL half-chips gated out
+    // L2C CM replica profile
     profile = '0;
     profile.early_late.mode = SC_HALF_GATE;
     profile.prompt.mode = SC_HALF_GATE;
@@ -178,7 +179,7 @@
     prompt_power[5] = 0.5;
   endtask
 
-  // Reset as env.reset_all does, but write the front-end words before the first sample
+  // Reset with early front-end words
   task reset_with_front_end(int unsigned core_cycles = 20);
     env.pins.rst_n = 1'b1;
     env.pins.rst_sample_n = 1'b1;
@@ -193,7 +194,7 @@
     env.mem.reset_hold = 1'b0;
     env.cycles(8);
 
-    // Write the band words while no sample is popped
+    // Write the band words
     if (early_writes) begin
       for (int unsigned band = 0; band < env.num_bands; band++) begin
         logic [19:0] page = 20'('h100 * band);
@@ -210,7 +211,7 @@
     env.release_edge = env.pins.sample_edge;
   endtask
 
-  // Give the model the early front-end words, after the firmware has set its own defaults
+  // Give the model the early words
   task mirror_front_end();
     if (!early_writes) return;
     for (int unsigned band = 0; band < env.num_bands; band++) begin
@@ -220,8 +221,8 @@
     end
   endtask
 
-  // Bring up every band of the build with the signal profiles and the record buffer. Every band
-  // stays enabled, so that each one has AGC windows to compare with the model.
+  // Bring up every band
+  // Every band stays enabled so that each has AGC windows to compare.
   task signal_bring_up(longint unsigned buffer_bytes = 128 * 1024);
     reset_with_front_end();
     env.align_time();
@@ -232,7 +233,7 @@
     env.dma_polling = 1'b1;
   endtask
 
-  // Load a signal's codes, put its satellite into the generator and configure a channel on it
+  // Add a signal
   task automatic add_signal(input int unsigned channel, input string name, input int unsigned slot,
                             input real cn0, input real doppler_hz, input real code_phase,
                             input int unsigned ovl_at_gen0 = 0, input bit load_codes = 1'b1);
@@ -241,7 +242,7 @@
     int sat;
     int unsigned k = band_k(sig.band);
 
-    // Codes, each overlay stored once at its own length
+    // Load the codes
     tb_log::check(bbp_model_slot_codes(env.model, int'(slot), int'(sig.code_len), int'(sig.code_len),
                                        int'(sig.ovl_pilot_len), int'(sig.ovl_data_len),
                                        int'(sig.ovl_data_base)) >= 0, "model refused the codes");
@@ -259,7 +260,7 @@
                   env.model, sat, "carrier_phase_cycles", real'($urandom_range(999)) / 1000.0) >= 0,
                   "model refused a satellite setting");
 
-    // What the testbench keeps of the channel
+    // Channel bookkeeping
     ch.configured = 1'b1;
     ch.band = sig.band;
     ch.slot = slot;
@@ -284,7 +285,7 @@
     fw.set_corr_records(channel, 1'b1);
   endtask
 
-  // Write a channel's configuration to the scheduler and the model
+  // Configure a channel
   task configure_signal(int unsigned channel);
     signal_t sig = signals[channel];
     firmware::channel_t ch = fw.channels[channel];
@@ -321,7 +322,7 @@
     fw.model_channel_set(int'(channel), "corr_rec_en", 1);
   endtask
 
-  // Start a channel near its satellite's truth, with the overlay index the generator has there
+  // Start near the truth
   task automatic start_signal(input int unsigned channel, input longint start_block,
                               input real code_error = 0.05, input real doppler_error = 15.0);
     firmware::channel_t ch = fw.channels[channel];
@@ -345,8 +346,8 @@
     expect_result(channel, 1, $sformatf("start of %s at block %0d", sig.name, start_block));
   endtask
 
-  // Start a channel so that its first boundary falls exactly on a given sample. The code phase
-  // follows from the start rate of the code-carrier aiding, with the remainder at 0.
+  // Start on a given boundary
+  // The code phase follows from the start rate of the code-carrier aiding, with the remainder at 0.
   task automatic start_exact(input int unsigned channel, input longint start_block,
                              input longint boundary, input int unsigned ovl_index,
                              input real doppler_error = 0.0);
@@ -362,7 +363,7 @@
     longint frac;
     logic [1:0] resp;
 
-    // Place the epoch half a step before the boundary sample
+    // Place the epoch
     rate_word = (54'(band_k(ch.band)) << 46) + 54'(fcw) - 54'(fw.fcw_if[ch.band]);
     rate = 128'(rate_word);
     period = (128'(sig.code_len) * 128'(sig.code_div)) << 48;
@@ -382,7 +383,7 @@
     expect_result(channel, 1, $sformatf("start of %s at block %0d", sig.name, start_block));
   endtask
 
-  // Sums of one correlator in a correlation record
+  // Correlator sums
   static function void record_sum(record_board::record_t record, int unsigned corr,
                                   output real sum_i, output real sum_q);
     logic [127:0] beat = record.beats[1+corr/2];
@@ -398,8 +399,7 @@
     return sum_i * sum_i + sum_q * sum_q;
   endfunction
 
-  // Mean power of a correlator over the clean records of a channel's latest start, relative
-  // to the noise correlator of the same records
+  // Correlator power over noise
   function real power_over_noise(int unsigned channel, int unsigned corr, real replica_power,
                                  output int unsigned used, input longint after = 0);
     record_board::record_t list[$];
@@ -418,8 +418,8 @@
     return noise > 0.0 ? power / noise : 0.0;
   endfunction
 
-  // Every channel of a list tracks its signal, so its prompt stands well above the noise once
-  // the loops have pulled in. Channels with 1 ms codes are judged after their first 2 ms.
+  // Check every channel tracks
+  // Channels with 1 ms codes are judged after their first 2 ms.
   task check_tracking(int unsigned list[$], longint after = 0);
     foreach (list[k]) begin
       int unsigned channel = list[k];
@@ -456,7 +456,7 @@
     end
   endtask
 
-  // Print the prompt and noise power of every record of a channel
+  // Print prompt and noise power
   task show_prompt_history(int unsigned channel);
     record_board::record_t history[$];
     check.corr_records(channel, history);
@@ -467,7 +467,7 @@
     end
   endtask
 
-  // The three invariants over the channels of a list
+  // Run the invariants
   task check_list_invariants(int unsigned list[$], int unsigned active_min);
     int unsigned sets;
     int unsigned ranges = 0;
@@ -491,20 +491,21 @@
     tb_log::check(ranges > 0, "no delta-range step to check");
   endtask
 
-  // Enable the measurements once the channels run, so that every set holds all of them
+  // Enable the measurements
   task measure_from(longint start_block);
     env.wait_time(4092 * start_block);
     fw.measure(meas_period_ms, meas_offset_blocks, meas_offset_sample);
   endtask
 
-  // Spread channels over slices and rounds. The large build keeps the diagonal 9 * index for the
-  // first eight, and a smaller build wraps the slices while the rounds keep apart.
+  // Spread channels over slices
+  // The large build keeps the diagonal 9 * index for the first eight, and a smaller build wraps the
+  // slices while the rounds stay apart.
   function int unsigned spread_channel(int unsigned index);
     if (index >= CH_PER_SLICE) tb_log::fail($sformatf("no spread channel for signal %0d", index));
     return CH_PER_SLICE * (index % env.num_slices) + index % CH_PER_SLICE;
   endfunction
 
-  // Add one satellite per channel of a list of signals and start them all on one block
+  // Start a list of signals
   task run_signal_list(string names[$], int unsigned min_ms, output int unsigned list[$]);
     longint start_block;
     int unsigned ms = env.duration_ms < min_ms ? min_ms : env.duration_ms;
@@ -542,7 +543,7 @@
     run_signal_list(names, 2, list);
   endtask
 
-  // E1 pilot tracked with TM6(0.5), and the data component on its CBOC data prompt
+  // E1 pilot and data
   task sig_e1_cboc();
     int unsigned list[$];
     string names[$];
@@ -577,9 +578,8 @@
     check_data_symbols(list, 10);
   endtask
 
-  // Compare the sign of the data prompt against the pilot prompt in consecutive clean records of
-  // one data symbol after an epoch count. It stays put only while the replica's data overlay bit
-  // follows the generator's, whose symbols of symbol_epochs periods start at data overlay bit 0.
+  // Check the data symbol signs
+  // The sign stays put only while the replica's data overlay bit follows the generator's.
   task check_data_symbols(int unsigned list[$], int unsigned symbol_epochs, longint after = 0);
     int unsigned pairs = 0;
     int unsigned flips = 0;
@@ -600,7 +600,7 @@
             longint'(symbol_epochs);
         bit sign;
 
-        // Skip the first integration, every flagged one and those up to the given epoch
+        // Skip unclean integrations
         if (records[j].flags[3:0] != 4'd0 || epoch <= after) begin
           previous_epoch = -1;
           continue;
@@ -632,7 +632,7 @@
                   "the data prompt changed sign against the pilot %0d times inside a symbol", flips));
   endtask
 
-  // L2C CM with the CL chips in the signal, and the 1.023 Mcps and BPSK(10) dividers on L2
+  // L2C with CL chips
   task sig_l2();
     int unsigned list[$];
     string names[$];
@@ -644,8 +644,9 @@
     run_signal_list(names, 2, list);
   endtask
 
-  // Probability that F(2n, 2n) exceeds a ratio. U = F / (1 + F) follows Beta(n, n), whose upper
-  // tail at u is the binomial sum of C(2n-1, k) u^k (1-u)^(2n-1-k) over k below n.
+  // Tail of F(2n, 2n)
+  // U = F / (1 + F) follows Beta(n, n), whose upper tail at u is the binomial sum of C(2n-1, k) u^k
+  // (1-u)^(2n-1-k) over k below n.
   static function real noise_ratio_tail(real ratio, int unsigned n);
     real u = ratio / (1.0 + ratio);
     real log_choose = 0.0;
@@ -657,7 +658,7 @@
     return sum;
   endfunction
 
-  // Ratio that F(2n, 2n) exceeds with a given probability, by bisection
+  // Invert the F tail
   static function real noise_ratio_bound(int unsigned n, real tail);
     real low = 1.0;
     real high = 1000.0;
@@ -670,7 +671,7 @@
     return high;
   endfunction
 
-  // One channel of each signal, with the BOC(6,1)-only prompt and the noise correlator checked
+  // BOC(6,1) prompt and noise correlator
   task sig_mixed();
     int unsigned list[$];
     string names[$];
@@ -681,27 +682,25 @@
     real second_moment;
     real bound;
 
-    // Start on the true code phase, because the BOC(6,1) peak is only 1/12 chip wide and the
-    // slow DLL would not remove a start error within the run. At 50 dB-Hz the E1 pilot's
-    // BOC(6,1) part stands about six times above the noise in a 4 ms integration.
+    // Start on the true code phase
+    // The BOC(6,1) peak is only 1/12 chip wide and the slow DLL would not remove a start error
+    // within the run.
     start_code_error = 0.0;
     signal_cn0 = 50.0;
     names = '{"l1ca", "e1", "l1c", "l5", "l2cm", "l2ca"};
     run_signal_list(names, 2,
                     list);
 
-    // The E1 pilot carries -W BOC(6,1), which the C/A code does not
+    // Expect BOC(6,1) power on E1
     ratio = power_over_noise(list[1], CORR_B61, 1.0, used);
     tb_log::note($sformatf("E1 channel: BOC(6,1) prompt %0.2f times the noise correlator", ratio));
     tb_log::check(ratio > 2.0, $sformatf(
                   "E1 channel: BOC(6,1)-only prompt %0.2f times the noise correlator", ratio));
 
-    // The C/A channel's BOC(6,1) prompt holds noise only, because its subcarrier averages the C/A
-    // chips to zero. Its power and the noise correlator's are then sums over the same records of
-    // independent noise of equal variance, so their ratio over n records follows F(2n, 2n). The
-    // BOC(6,1) chips of the E1 and L1C satellites leak in through their cross-correlation with
-    // the 1023-chip code at about 1% of the noise power. The bound is taken at a tail of 5e-5,
-    // which stays below 1e-4 with up to 5% of added power.
+    // Expect noise only on C/A
+    // The C/A channel's BOC(6,1) prompt and the noise correlator are sums of independent noise of
+    // equal variance, so their ratio over n records follows F(2n, 2n). The E1 and L1C satellites
+    // leak in through cross-correlation at about 1% of the noise.
     ratio = power_over_noise(list[0], CORR_B61, 1.0, used);
     bound = noise_ratio_bound(used, 5.0e-5);
     tb_log::note($sformatf(
@@ -717,8 +716,9 @@
                   bound
                   ));
 
+    // Expected noise correlator power
     // The noise correlator integrates the wiped samples with a random sign, so its mean power is
-    // the sample power times the mean squared table amplitude (964) per sample
+    // the sample power times the mean squared table amplitude (964).
     for (int unsigned band = 0; band < env.num_bands; band++) begin
       output_second_moment(band, second_moment);
       foreach (list[k]) begin
@@ -745,8 +745,7 @@
                   ));
   endtask
 
-  // Mean of I squared plus Q squared at a band's requantizer output over its last AGC window,
-  // taken from the model
+  // Model requantizer power
   task automatic output_second_moment(input int unsigned band, output real moment);
     logic [31:0] windows;
     real weighted = 0.0;
@@ -763,8 +762,7 @@
     moment = count > 0.0 ? 2.0 * weighted / count : 0.0;
   endtask
 
-  // Code phase and generator overlay index that put a satellite's epoch on a time index with
-  // its secondary code wrapping there
+  // Epoch on a secondary wrap
   task automatic place_epoch(input int unsigned channel_band, input string name,
                              input real doppler_hz, input longint epoch_time, output real phase,
                              output int unsigned ovl_at_gen0);
@@ -783,7 +781,7 @@
     end
   endtask
 
-  // Measurement record of a channel at a latch time
+  // Record at a latch
   function bit find_latch(int unsigned channel, longint latch, output record_board::record_t found);
     foreach (env.board.history[k]) begin
       if (env.board.history[k].beats[0][7:0] == REC_MEAS_CHANNEL &&
@@ -795,7 +793,7 @@
     return 1'b0;
   endfunction
 
-  // Code rollovers that meet a secondary-code wrap, a dump, a block boundary and the latch
+  // Rollovers at a block edge
   task corner_rollover();
     string names[$] = '{"e1", "l5", "l5", "l5", "e1", "l5", "l1ca"};
     longint offsets[$];
@@ -808,7 +806,7 @@
 
     signal_bring_up();
 
-    // Boundary offsets from the first sample of the target block
+    // Boundary offsets
     offsets = '{0, 0, -1, 2, 11, 1500, 0};
     target_block = env.time_now() / 4092 + 16;
     start_block = target_block - 6;
@@ -826,7 +824,7 @@
       boundaries.push_back(boundary);
     end
 
-    // Put the latch on the first sample of the target block
+    // Latch on the block start
     meas_period_ms = 1;
     meas_offset_blocks = 32'(target_block % 10);
     meas_offset_sample = 0;
@@ -850,7 +848,7 @@
     check_list_invariants(list, list.size());
     check_tracking(list);
 
-    // The first dump of each channel falls on its sample with epoch 1
+    // Check the first dumps
     foreach (list[k]) begin
       record_board::record_t history[$];
       check.corr_records(list[k], history);
@@ -871,7 +869,7 @@
           ));
     end
 
-    // The snapshot at the latch shows the counters of step latch - tap_prompt
+    // Check the latch snapshot
     foreach (list[k]) begin
       record_board::record_t snapshot;
       signal_t sig = signals[list[k]];
@@ -897,7 +895,7 @@
     end
   endtask
 
-  // Truth, start and loop of one channel of the zero-Doppler case
+  // Zero-Doppler channel
   typedef struct {
     real                     doppler_hz;
     real                     rate_hz_s;
@@ -910,22 +908,21 @@
     firmware::loop_profile_t profile;
   } zero_channel_t;
 
-  // Gain of a loop coefficient and shift in Hz per cycle of discriminator output
+  // Loop gain in Hz per cycle
   static function real loop_gain_hz(int coefficient, int unsigned shift);
     return real'(coefficient) * (2.0 ** shift) * 40.92e6 / 281474976710656.0;
   endfunction
 
-  // Fold a phase in cycles to the discriminator's range, a half cycle for a Costas loop
+  // Fold a phase
   static function real fold_cycles(real phase, bit costas);
     real span = costas ? 0.5 : 1.0;
     real shifted = phase + 0.5 * span;
     return shifted - span * $floor(shifted / span) - 0.5 * span;
   endfunction
 
-  // Noise-free carrier words of a designed loop, in Hz, one for each integration, with the loop's
-  // one-update delay. The truth over integration k follows the Doppler and its rate from the
-  // start, and the start residual is set so that the first discriminator equals the measured one.
-  // The NCO phase at the start of each integration is returned alongside.
+  // Predict the carrier words
+  // The truth over integration k follows the Doppler and its rate from the start, and the start
+  // residual makes the first discriminator equal the measured one.
   static function void loop_prediction(
       input firmware::loop_profile_t lp, input real period, input bit costas,
       input int unsigned count, input real first_phase, input real doppler_hz, input real rate,
@@ -963,9 +960,8 @@
     end
   endfunction
 
-  // Response of the carrier word to a discriminator impulse of one cycle: the root sum of squares
-  // gives the word's noise for white discriminator noise, and the sum of magnitudes bounds its
-  // excursion for a bounded phase error
+  // Loop impulse response
+  // The root sum of squares gives the word's noise and the sum of magnitudes bounds its excursion.
   static function void loop_spread(input firmware::loop_profile_t lp, input real period,
                                    output real rss, output real total);
     real proportional = loop_gain_hz(lp.c_pll_p, lp.s_pll_p);
@@ -993,7 +989,7 @@
     rss = $sqrt(rss);
   endfunction
 
-  // Measurement records of a channel's current generation that carry a snapshot
+  // Snapshot records
   function void zero_latches(int unsigned channel, ref record_board::record_t list[$]);
     list.delete();
     foreach (env.board.history[k]) begin
@@ -1005,12 +1001,12 @@
     list.sort() with (item.time_stamp);
   endfunction
 
-  // Carrier NCO phase of a snapshot in 2^-48 cycle, sign-extended
+  // Snapshot carrier phase
   static function logic signed [127:0] snapshot_carrier(record_board::record_t r);
     return {{48{r.beats[1][79]}}, r.beats[1][79:0]};
   endfunction
 
-  // Prompt code phase of a snapshot in 2^-48 chip, counted from the start
+  // Snapshot code phase
   static function logic signed [127:0] snapshot_code(record_board::record_t r,
                                                      int unsigned code_len);
     logic signed [127:0] epochs = 128'(r.beats[2][127:96]);
@@ -1018,7 +1014,7 @@
     return ((epochs * 128'(code_len) + chip) <<< 48) + 128'(r.beats[2][47:0]);
   endfunction
 
-  // Check one channel of the zero-Doppler case against the prediction of its designed loop
+  // Check a zero-Doppler channel
   task automatic check_zero_channel(input int unsigned channel, input zero_channel_t zero);
     record_board::record_t corr[$];
     record_board::record_t latches[$];
@@ -1048,7 +1044,7 @@
     longint change_at = -1;
     bit last_negative = 1'b0;
 
-    // Measured first discriminator, from the prompt of the first dump
+    // Measured first discriminator
     check.corr_records(channel, corr);
     zero_latches(channel, latches);
     if (corr.size() == 0 || latches.size() < 4) begin
@@ -1075,12 +1071,10 @@
     loop_prediction(zero.profile, zero.period_s, zero.costas, count, first_phase, zero.doppler_hz,
                     zero.rate_hz_s, zero.start_hz, words, phases);
 
-    // Bound on the carrier word. White discriminator noise of sigma_disc cycles, from the C/N0
-    // less 2 dB for the 3-bit samples and the AGC, gives 5 sigma through the loop's impulse
-    // response. The wipe-off table puts the NCO phase on the centre of a 1/64-cycle bin, a phase
-    // error of at most 1/128 cycle that the Doppler near zero hardly averages, and that moves the
-    // word by at most the response's sum of magnitudes over 128. A further 0.1 Hz covers the
-    // prediction's nominal integration times.
+    // Bound the carrier word
+    // Discriminator noise from the C/N0, less 2 dB for the 3-bit samples and the AGC, gives 5 sigma
+    // through the impulse response. The wipe-off table adds at most 1/128 cycle, bounded by the
+    // response's sum of magnitudes.
     loop_spread(zero.profile, zero.period_s, rss, total);
     sigma_disc = $sqrt(1.0 / (2.0 * zero.period_s * 10.0 ** ((zero.cn0_dbhz - 2.0) / 10.0))) /
         (2.0 * 3.14159265358979);
@@ -1123,7 +1117,7 @@
                     bound
                     ));
 
-      // A slip moves the NCO phase a half cycle away from the truth
+      // Allow a half-cycle slip
       if (j == 0) reference_residual = residual - predicted_residual;
       deviation = residual - predicted_residual - reference_residual;
       if ((deviation < 0.0 ? -deviation : deviation) > worst_phase) begin
@@ -1138,7 +1132,7 @@
       if (r.beats[0][29]) slips++;
       if (r.beats[0][26]) locked++;
 
-      // Signs after the two integrations that still run on the start word
+      // Signs on the start word
       if (k >= 2) begin
         if (fcw < 0) negative++;
         else positive++;
@@ -1148,10 +1142,9 @@
         last_negative = fcw < 0;
       end
 
-      // The code rate is the aiding alone, so D times the code NCO's advance equals the nominal
-      // advance plus the carrier NCO's, up to the change of the remainder accumulator, which
-      // stays below D. Both latches lie mid-integration, so the carrier word is constant over
-      // the tap_prompt samples between the code and the carrier snapshot.
+      // Check the aiding
+      // D times the code NCO's advance equals the nominal advance plus the carrier NCO's, up to the
+      // remainder accumulator, which stays below D.
       if (zero.aided_only && j > 0) begin
         record_board::record_t previous = latches[j-1];
         longint samples = longint'(r.time_stamp) - longint'(previous.time_stamp);
@@ -1198,7 +1191,7 @@
                  ));
     tb_log::check(slips == 0, $sformatf("channel %0d: slip flag at %0d latches", channel, slips));
 
-    // The ramped channels must cross zero on the carrier word and through the aiding
+    // Check the zero crossings
     if (zero.aided_only) begin
       tb_log::note($sformatf(
                    "channel %0d: code advance within %0d / %0d chip of the aiding over %0d latch pairs",
@@ -1219,10 +1212,9 @@
     end
   endtask
 
-  // Doppler through zero at zero IF, on the carrier word and through the code aiding. Two C/A
-  // channels follow Doppler ramps of 500 Hz/s up and down through zero on a 40 Hz Costas loop
-  // with the DLL off, so their code runs on the aiding alone. A C/A channel on the designed
-  // 15 Hz loop and an E1 channel on its 4 ms loop sit at 0 Hz.
+  // Doppler through zero
+  // Two C/A channels ramp at 500 Hz/s through zero on a 40 Hz Costas loop with the DLL off, so
+  // their code runs on the aiding alone. Two more channels sit at 0 Hz.
   task corner_doppler_zero();
     string names[$] = '{"l1ca", "l1ca", "l1ca", "e1"};
     real rates[$] = '{500.0, -500.0, 0.0, 0.0};
@@ -1242,13 +1234,13 @@
     fw.set_fcw_if(0, 0);
     fw.model_band_set(0, "if_hz", 0.0);
 
-    // Costas loop wide enough to follow the ramps, with the code on the aiding alone
+    // Wide Costas loop, no DLL
     ramp_profile =
         firmware::loop_design(40.0, 0.0, 0.0, 1.0e-3, firmware::code_slope(1.0, 0.5), 1'b1);
     firmware::note_profile(2, ramp_profile);
     fw.set_loop_profile(2, ramp_profile);
 
-    // Satellites placed so that each start sample is half a chip into an epoch
+    // Start half a chip in
     start_block   = env.time_now() / 4092 + 12;
     start_seconds = real'(4092 * start_block - env.time_of_gen0) / 40.92e6;
     foreach (names[k]) begin
@@ -1273,11 +1265,12 @@
       zero.period_s = real'(sig.code_len) * real'(sig.code_div) / (10.23e6 * real'(band_k(0)));
       zero.cn0_dbhz = cn0s[k];
 
-      // The E1 prompt correlates the BOC(1,1) part of the pilot, half the power times 10/11
+      // E1 prompt power share
       if (sig.kind == SIG_CBOC) zero.cn0_dbhz += 10.0 * $log10(0.5 * 10.0 / 11.0);
 
-      // Start on the loop's steady state of the ramp: the phase error that makes the integral
-      // term rise with the Doppler, and the start word below the Doppler by the proportional term
+      // Start in steady state
+      // The start phase error makes the integral term follow the ramp, and the start word lies
+      // below the Doppler by the proportional term.
       proportional = loop_gain_hz(zero.profile.c_pll_p, zero.profile.s_pll_p);
       integral = loop_gain_hz(zero.profile.c_pll_i, zero.profile.s_pll_i);
       zero.phase_cycles = rates[k] * zero.period_s / integral;
@@ -1319,7 +1312,7 @@
                    ));
     end
 
-    // Latch in the middle of each millisecond, away from every boundary
+    // Latch mid-millisecond
     meas_period_ms = 1;
     meas_offset_blocks = 32'((start_block + 5) % 10);
     meas_offset_sample = 0;
@@ -1342,7 +1335,7 @@
     foreach (list[k]) check_zero_channel(list[k], zeros[k]);
   endtask
 
-  // Compare BAND_BLANKED with the model's count at the last complete AGC window
+  // Compare BAND_BLANKED
   task check_blanked(int unsigned band, longint at_least);
     logic [31:0] windows_before;
     logic [31:0] windows_after;
@@ -1373,7 +1366,7 @@
                   ));
   endtask
 
-  // Pulse bursts that straddle block boundaries, blanked on two bands
+  // Pulse bursts across blocks
   task corner_blank_block();
     string names[$] = '{"l1ca", "l1ca", "e1", "l1ca", "l5", "l5", "l5"};
     longint pulse_first[2];
@@ -1384,7 +1377,7 @@
     longint start_block;
     int unsigned ms = env.duration_ms < 2 ? 2 : env.duration_ms;
 
-    // Blank from a full-scale sample with a hold of 24, from the first sample on
+    // Blank with a hold of 24
     early_writes = 1'b1;
     for (int unsigned band = 0; band < MAX_BANDS; band++) begin
       early_blank[band] = band < 2 ? 32'h0000_1808 : 32'd0;
@@ -1400,7 +1393,7 @@
       list.push_back(spread_channel(k));
     end
 
-    // Bursts start a little before a block boundary and end after it
+    // Place the bursts
     start_block = env.time_now() / 4092 + 4;
     for (int unsigned band = 0; band < 2; band++) begin
       pulse_first[band] = 4092 * (start_block + 3 + band) - pulse_lead[band];
@@ -1429,7 +1422,7 @@
     check_tracking(list);
   endtask
 
-  // Two CW tones inside band 0, one for each notch filter, adapting from a zero of 0
+  // Two tones, two notches
   task corner_jammer();
     string names[$] = '{"l1ca", "l1ca", "l1ca", "e1", "l1ca"};
     real tone_hz[2] = '{3.3e6, -1.9e6};
@@ -1467,7 +1460,7 @@
     run_for_ms(ms);
     report_front_end();
 
-    // Each tone has a notch whose zero points at it
+    // Check the notch zeros
     tone_found = '0;
     for (int unsigned n = 0; n < 2; n++) begin
       logic [31:0] zero;
@@ -1491,7 +1484,7 @@
     check_tracking(list);
   endtask
 
-  // Each break is flagged on the integrations that contain it, for the channels of a list
+  // Flag breaks per integration
   task check_list_breaks(int unsigned list[$]);
     foreach (list[c]) begin
       record_board::record_t history[$];
@@ -1519,7 +1512,7 @@
     end
   endtask
 
-  // Three breaks in one block, with channel boundaries before, between and after them
+  // Three breaks in one block
   task corner_three_breaks();
     string names[$] = '{"l1ca", "l1ca", "l1ca", "l1ca", "l5"};
     longint epoch_offsets[$] = '{300, 1300, 2500, 3700, 2300};
@@ -1549,7 +1542,7 @@
     foreach (list[k]) start_signal(list[k], start_block);
     measure_from(start_block);
 
-    // Break the stream three times inside the target block
+    // Break the stream
     foreach (break_offsets[b]) begin
       env.wait_time(4092 * target_block + break_offsets[b]);
       tb_log::note($sformatf("sample-domain break %0d near time index %0d", b,
@@ -1570,7 +1563,7 @@
     finish_records(1'b0);
     expect_value(R_SP_DISCONTINUITIES, 32'd3, "SP_DISCONTINUITIES");
 
-    // The channel boundaries really fell between the breaks
+    // Check the boundary places
     for (int k = 0; k < 4; k++) begin
       record_board::record_t history[$];
       longint low = k == 0 ? 4092 * target_block : env.breaks[k-1];
@@ -1590,7 +1583,7 @@
     check_list_invariants(list, list.size());
   endtask
 
-  // The sample clock 100 ppm fast and then 100 ppm slow, with no sample lost
+  // Sample clock 100 ppm off
   task corner_drift();
     string names[$] = '{"l1ca", "e1", "l1ca", "l5", "l5", "l2cm"};
     real scales[2] = '{1.0 / (1.0 + 100.0e-6), 1.0 / (1.0 - 100.0e-6)};
@@ -1622,7 +1615,7 @@
     env.pins.sample_period_scale = 1.0;
     run_for_ms(3);
 
-    // Every sample arrived, so the delivered count matches the generator
+    // Check no sample was lost
     env.rd(R_SP_SAMPLES, data);
     tb_log::check(longint'(data) >= env.time_now() - 32 && longint'(data) <= env.time_now() + 32,
                   $sformatf("SP_SAMPLES %0d, the generator gave about %0d", data, env.time_now()));
@@ -1632,7 +1625,7 @@
     check_tracking(list);
   endtask
 
-  // Pass the coasted rounds seen so far to the model, for the channels of a list
+  // Feed the coasts to the model
   int unsigned coasts_fed;
   int unsigned coasted_channel_blocks;
 
@@ -1657,7 +1650,7 @@
     end
   endtask
 
-  // Let time pass with the records held back, feeding every coast to the model
+  // Run with records held
   task run_coasting_ms(int unsigned ms, int unsigned list[$]);
     for (int unsigned k = 0; k < ms; k++) begin
       for (int unsigned step = 0; step < 10; step++) begin
@@ -1669,7 +1662,7 @@
     end
   endtask
 
-  // Rounds overrun their ring while the sample clock runs 12.4% fast, then the clock returns
+  // Ring overrun
   task corner_overrun();
     string names[$] = '{"l1ca", "e1", "l5", "l1ca", "l5", "l1ca", "l5", "l1ca"};
     int unsigned list[$];
@@ -1697,8 +1690,8 @@
     tb_log::check(env.pins.coasts == 0, $sformatf("%0d rounds coasted at the nominal rate",
                                                   env.pins.coasts));
 
-    // Hold the record checks while rounds may coast, because the model must know every coast of
-    // a block before it computes that block
+    // Hold the record checks
+    // The model must know every coast of a block before it computes that block.
     env.dma_service();
     env.dma_polling = 1'b0;
     coasts_fed = env.pins.coasts;
@@ -1715,7 +1708,7 @@
     tb_log::check(coasted_channel_blocks > 0, "no channel under test coasted");
     env.dma_polling = 1'b1;
 
-    // Tracking resumes at the nominal rate
+    // Resume tracking
     resumed = env.time_now() + 4092 * 10;
     run_for_ms(5);
     tb_log::check(env.pins.coasts == coasts_fed, "rounds coasted after the clock returned");
@@ -1725,7 +1718,7 @@
     env.dma_service();
     tb_log::note(env.board.summary());
 
-    // Counters and flags of the overrun
+    // Overrun counters and flags
     env.rd(R_SCHED_OVERRUN_ROUNDS, overrun_rounds);
     env.rd(20'(R_SCHED_OVERRUN_ROUNDS + 4), coasted_blocks);
     tb_log::note($sformatf("OVERRUN_ROUNDS %0d, COASTED_BLOCKS %0d", overrun_rounds,
@@ -1752,8 +1745,8 @@
                            flagged_snapshots));
     tb_log::check(flagged_dumps > 0, "no correlation record carries the overrun flag");
 
-    // Samples stay whole through the overrun, but coasted blocks are not integrated, so the
-    // tiling is checked for order only
+    // Check order only
+    // Coasted blocks are not integrated.
     invariants_run = 1'b1;
     foreach (list[k]) begin
       int unsigned skipped;

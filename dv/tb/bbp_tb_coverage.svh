@@ -7,7 +7,7 @@ class tb_coverage;
   virtual bbp_tb_axil_if axil;
   virtual bbp_tb_axi_if axi;
 
-  // Band IF words, so that a carrier word can be read as a Doppler
+  // Band IF words
   static longint band_fcw[MAX_BANDS];
 
   // Per-channel state carried between samples
@@ -53,7 +53,7 @@ class tb_coverage;
     }
   endgroup
 
-  // Correlation records that matched the model, by signal and correlator
+  // Matched records
   covergroup cg_signal_record with function sample (int signal, bit b61_seen, bit noise_floor);
     cp_signal: coverpoint signal {
       bins l1ca = {SIGNAL_L1CA};
@@ -67,7 +67,7 @@ class tb_coverage;
     cp_noise: coverpoint noise_floor {bins noise_below_prompt = {1};}
   endgroup
 
-  // Record types and flags as the board reads them
+  // Record types and flags
   covergroup cg_record with function sample (int unsigned rec_type);
     cp_type: coverpoint rec_type {
       bins correlation = {1};
@@ -105,7 +105,7 @@ class tb_coverage;
     }
   endgroup
 
-  // Scheduler events from the round monitor
+  // Scheduler events
   covergroup cg_round with function sample (int unsigned event_kind);
     cp_event: coverpoint event_kind {
       bins coasted_round = {0}; bins coasted_block = {1}; bins doppler_through_zero = {2};
@@ -122,7 +122,7 @@ class tb_coverage;
     }
   endgroup
 
-  // Resets in mid-traffic and the first access after them
+  // Resets in traffic
   covergroup cg_reset with function sample (int unsigned event_kind);
     cp_event: coverpoint event_kind {
       bins core_mid_traffic = {0}; bins sample_mid_traffic = {1}; bins core_burst_open = {2};
@@ -155,7 +155,7 @@ class tb_coverage;
     current = this;
   endfunction
 
-  // Name the signal of a channel from its configuration and replica profile
+  // Name a channel's signal
   static function int signal_class(chan_cfg_t cfg, rep_profile_t profile);
     if (cfg.band == 2'd2) begin
       return profile.prompt.mode == SC_HALF_GATE ? SIGNAL_L2CM : SIGNAL_L2_OTHER;
@@ -172,7 +172,7 @@ class tb_coverage;
     return SIGNAL_NONE;
   endfunction
 
-  // Take a start delivered by a restore
+  // Take a start
   function void start_seen(int unsigned channel, chan_cfg_t cfg, rep_profile_t profile);
     signal_of[channel] = signal_class(cfg, profile);
     doppler_sign[channel] = 0;
@@ -182,7 +182,7 @@ class tb_coverage;
     if (signal_of[channel] != SIGNAL_NONE) cg_signal_start.sample(signal_of[channel]);
   endfunction
 
-  // Follow the sign of each running channel's Doppler in the entries that restores present
+  // Follow the Doppler signs
   function void entry_seen(int unsigned channel, int unsigned band, longint carr_fcw);
     longint doppler = carr_fcw - band_fcw[band];
     int sign = doppler > 0 ? 1 : (doppler < 0 ? -1 : 0);
@@ -192,7 +192,7 @@ class tb_coverage;
     if (sign != 0) doppler_sign[channel] = sign;
   endfunction
 
-  // Count coasted rounds by block, so that a wholly coasted block shows
+  // Count coasted rounds
   function void coast_seen(longint unsigned block);
     cg_round.sample(0);
     if (block != coast_block) begin
@@ -203,7 +203,7 @@ class tb_coverage;
     if (coast_rounds == CH_PER_SLICE) cg_round.sample(1);
   endfunction
 
-  // Take one record as the board reads it
+  // Take one record
   function void record_seen(logic [AXI_DATA_W-1:0] beats[$]);
     logic [AXI_DATA_W-1:0] header = beats[0];
     int unsigned rec_type = header[7:0];
@@ -241,7 +241,7 @@ class tb_coverage;
     return i * i + q * q;
   endfunction
 
-  // Take a correlation record that matched the model
+  // Take a matched record
   function void corr_matched(int unsigned channel, logic [AXI_DATA_W-1:0] beats[$]);
     real prompt;
     real b61;
@@ -254,14 +254,15 @@ class tb_coverage;
     b61 = power_of(beats, CORR_B61);
     noise = power_of(beats, CORR_N);
 
-    // Four times the noise power keeps a channel without a BOC(6,1) part below the bin
+    // BOC(6,1) power bin
+    // Four times the noise power keeps a channel without a BOC(6,1) part below the bin.
     cg_signal_record.sample(signal,
                             (signal == SIGNAL_E1_CBOC || signal == SIGNAL_L1C_TMBOC) &&
                             b61 > 4.0 * noise && noise > 0.0,
                             noise > 0.0 && 16.0 * noise < prompt);
   endfunction
 
-  // Watch the memory port and the resets
+  // Watch the memory port
   task run();
     bit outstanding;
     bit flowing;
@@ -276,7 +277,7 @@ class tb_coverage;
         if (axi.bvalid === 1'b1 && axi.bready === 1'b1) outstanding = 1'b0;
       end
 
-      // Resets, with traffic meaning a record read within the last two blocks
+      // Resets in traffic
       flowing = last_record_cycle != 0 && last_record_cycle + 73_656 > pins.cycle;
       if (pins.rst_n === 1'b0 && !core_low) begin
         if (flowing) cg_reset.sample(0);
@@ -287,7 +288,7 @@ class tb_coverage;
         cg_reset.sample(1);
       end
 
-      // An access offered within two cycles of the release
+      // Early access
       if (pins.rst_n === 1'b1 && core_low) core_release_cycles = 0;
       if (pins.rst_sample_n === 1'b1 && sample_low) sample_release_cycles = 0;
       if (axil.arvalid === 1'b1 || axil.awvalid === 1'b1) begin

@@ -1,7 +1,8 @@
 `verilator_config
 
-// Count lines only in the top level, because the unit testbenches measure the lines of every
-// other RTL file and counting them again slows every top-level case. User cover points stay on.
+// Count top-level lines only
+// The unit testbenches measure every other RTL file, and counting it again slows every top-level
+// case.
 coverage_off -file "*dv/*"
 coverage_off -file "*rtl/acq/*"
 coverage_off -file "*rtl/code/*"

@@ -20,24 +20,25 @@ class tb_env;
   int unsigned duration_ms;
   longint unsigned watchdog_cycles;
 
-  // Time index of generator sample 0 and the samples held in the sample path
+  // Generator offset and held samples
   longint time_of_gen0;
   int unsigned path_latency = 4;
 
-  // Sample numbers count rising clk_sample edges from the sample-domain reset release, behind
-  // the top's reset synchronizer
+  // Sample numbering
+  // Sample numbers count clk_sample rises from the sample-domain reset release, behind the top's
+  // reset synchronizer.
   int unsigned sample_sync_edges = 2;
   longint unsigned release_edge;
 
-  // Time indices of the first samples after each break
+  // Break resume points
   longint breaks[$];
   longint break_estimate;
 
-  // Hold record checks while a break is unresolved, because the model computes whole blocks and
-  // must learn where the stream resumes before it runs into that block.
+  // Hold checks over a break
+  // The model computes whole blocks, so it must learn where the stream resumes first.
   bit break_pending;
 
-  // Record service, and a count of core resets so that a service cut by one is discarded
+  // Record service and resets
   bit dma_polling;
   int unsigned core_resets;
   int unsigned poll_interval = 3000;
@@ -72,15 +73,14 @@ class tb_env;
     coverage = new(pins, axil_vif, axi_vif);
   endfunction
 
-  // Fail the test if it runs past its cycle budget
+  // Cycle watchdog
   task watchdog();
     while (pins.cycle < watchdog_cycles) cycles(int'(watchdog_cycles - pins.cycle));
     tb_log::fail($sformatf("watchdog fired after %0d core cycles", pins.cycle));
     tb_log::finish();
   endtask
 
-  // Check that no ready output is high while the core has been in reset for a few cycles. The
-  // check sleeps while the core is out of reset.
+  // Check readies in reset
   task reset_port_check();
     forever begin
       int unsigned low_cycles = 0;
@@ -102,11 +102,12 @@ class tb_env;
     end
   endtask
 
-  // Core clock period, measured from two falling edges on first use
+  // Core clock period
   realtime core_period;
 
-  // Wait for a number of falling edges of the core clock. A long wait sleeps on one delay to a
-  // quarter period before its last edge, so that the thread does not wake on every edge.
+  // Wait for core edges
+  // A long wait sleeps to a quarter period before its last edge so that the thread does not wake on
+  // every edge.
   task cycles(int unsigned count);
     realtime first_edge;
     if (count < 16) begin
@@ -114,7 +115,7 @@ class tb_env;
       return;
     end
 
-    // Measure the period, or take one edge to start from
+    // Measure the period
     @(negedge pins.clk);
     count--;
     if (core_period == 0.0) begin
@@ -128,12 +129,12 @@ class tb_env;
     @(negedge pins.clk);
   endtask
 
-  // Estimate of the time index being popped now
+  // Time index estimate
   function longint time_now();
     return time_of_gen0 + rf.gen_next() - longint'(path_latency);
   endfunction
 
-  // Wait for the rise of a restore of a round, for at most two blocks
+  // Wait for a restore
   task wait_restore(int unsigned round);
     int unsigned seen = pins.restores;
     for (int unsigned cycle = 0; cycle < 2 * 36_828; cycle++) begin
@@ -145,9 +146,9 @@ class tb_env;
     tb_log::note($sformatf("no restore of round %0d in two blocks", round));
   endtask
 
-  // Wait until three dumps have entered the loop engine's queue within 100 cycles, the last one
-  // just now, for at most 12 blocks, which is longer than one 1 ms integration. The engine takes
-  // at most one of them in that time, because an update takes at least 140 cycles.
+  // Wait for a dump burst
+  // Three dumps within 100 cycles, for at most 12 blocks. The engine takes at most one of them,
+  // because an update takes at least 140 cycles.
   task wait_dump_burst();
     for (int unsigned cycle = 0; cycle < 12 * 36_828; cycle++) begin
       @(negedge pins.clk);
@@ -159,7 +160,7 @@ class tb_env;
     tb_log::note("no dump burst in 12 blocks");
   endtask
 
-  // Wait until the round in progress coasts, for at most 100 blocks
+  // Wait for a coast
   task wait_coasting();
     for (int unsigned cycle = 0; cycle < 100 * 36_828; cycle++) begin
       @(negedge pins.clk);
@@ -168,17 +169,17 @@ class tb_env;
     tb_log::note("no coasted round in 100 blocks");
   endtask
 
-  // Wait until the time base has passed a time index
+  // Wait for a time index
   task wait_time(longint time_index);
     while (time_now() < time_index) cycles(90);
   endtask
 
-  // Generator index of a sample number
+  // Generator index
   function longint gen_of_sample(longint unsigned sample_number);
     return rf.gen_at_edge(release_edge + sample_sync_edges + sample_number);
   endfunction
 
-  // Pair time index 0 with the first sample delivered after a core reset
+  // Pair time index 0
   task align_time();
     logic [31:0] sample_number;
     longint gen_first;
@@ -194,7 +195,7 @@ class tb_env;
                  "time index 0 is sample %0d, generator sample %0d", sample_number, gen_first));
   endtask
 
-  // Reset the sample domain alone and tell the model where the stream resumes
+  // Reset the sample domain
   task sample_break(int unsigned phase, int unsigned hold_edges);
     @(posedge pins.clk_sample);
     repeat (phase) @(posedge pins.clk);
@@ -208,7 +209,7 @@ class tb_env;
     release_edge = pins.sample_edge;
   endtask
 
-  // Read where the stream resumed once its first sample is through
+  // Read the resume point
   task resync_after_break();
     longint estimate = break_estimate;
     longint time_first;
@@ -240,7 +241,7 @@ class tb_env;
                  ));
   endtask
 
-  // Clear the model as a core reset clears the block, keeping the generator stream
+  // Clear the model
   task model_core_reset();
     logic [31:0] sample_number;
     longint gen_first;
@@ -260,9 +261,9 @@ class tb_env;
                  ));
   endtask
 
-  // Assert both resets, then release the core first and the sample domain after it. The pins
-  // fall from high so that flops with an asynchronous reset see an edge even when their random
-  // initial value already matched.
+  // Reset both domains
+  // The pins fall from high so that flops with an asynchronous reset see an edge even when their
+  // random initial value already matched.
   task reset_all(int unsigned core_cycles = 20);
     pins.rst_n = 1'b1;
     pins.rst_sample_n = 1'b1;
@@ -281,7 +282,7 @@ class tb_env;
     release_edge = pins.sample_edge;
   endtask
 
-  // Assert the core reset at an arbitrary point inside a cycle
+  // Assert the core reset
   task core_reset_assert();
     dma_polling = 1'b0;
     core_resets++;
@@ -291,7 +292,7 @@ class tb_env;
     mem.reset_hold = 1'b1;
   endtask
 
-  // Release the core reset on a falling edge, with the register port idle
+  // Release the core reset
   task core_reset_release(int unsigned hold_cycles);
     axil.idle_pins();
     axil.release_locks();
@@ -300,7 +301,7 @@ class tb_env;
     mem.reset_hold = 1'b0;
   endtask
 
-  // Read a register and return its value
+  // Read a register
   task automatic rd(input logic [19:0] addr, output logic [31:0] data);
     axil.read_expect(addr, data);
   endtask
@@ -309,7 +310,7 @@ class tb_env;
     axil.write_expect(addr, data);
   endtask
 
-  // Program the record buffer and start the DMA
+  // Start the DMA
   task dma_start(logic [39:0] base, longint unsigned size, logic [3:0] awcache = 4'h3);
     dma_size = size;
     mem.window_base = base;
@@ -324,23 +325,22 @@ class tb_env;
     wr(R_DMA_CTRL, {24'd0, awcache, 4'd1});
   endtask
 
-  // Stops taken from the round monitor, and updates of the lock interface passed to the model.
-  // A case holds the updates back while rounds coast, because the model runs a channel up to its
-  // next boundary when it takes an update, and could pass a coast that it has not been told of.
+  // Monitored stops and updates
+  // A case holds the updates back while rounds coast, because the model runs a channel to its next
+  // boundary when it takes an update and could pass a coast it has not been told of.
   bit hold_updates;
   int unsigned stop_events_read;
   longint stop_queue[MAX_CHANNELS][$];
   int unsigned updates_fed[MAX_CHANNELS];
 
-  // Tell whether the scheduler has begun the restore of a round of a block
+  // Tell whether a restore began
   function bit restore_passed(longint block, int unsigned round);
     if (pins.restores == 0) return 1'b0;
     if (longint'(pins.restore_block) != block) return longint'(pins.restore_block) > block;
     return pins.restore_round >= round;
   endfunction
 
-  // Pass every update of each channel to the model in order, which pairs each with the next
-  // update it makes
+  // Pass updates to the model
   function void feed_updates();
     string errors;
     for (int unsigned channel = 0; channel < num_channels; channel++) begin
@@ -367,7 +367,7 @@ class tb_env;
     tb_log::check(errors == "", $sformatf("model after the update reports: %s", errors));
   endfunction
 
-  // Check that the design has reported every update that the model has made
+  // Check every update reported
   function void check_updates_reported();
     feed_updates();
     for (int unsigned channel = 0; channel < num_channels; channel++) begin
@@ -378,7 +378,7 @@ class tb_env;
     end
   endfunction
 
-  // Queue the stops that the scheduler delivered, by channel, and pass each to the model in order.
+  // Pass stops to the model
   // A stop served at once to a started channel whose start restore went by without a start has
   // cancelled that start.
   function void feed_stops();
@@ -409,15 +409,15 @@ class tb_env;
     end
   endfunction
 
-  // Bring the model up to what the monitors have seen: the updates first, because an update can
-  // serve the stop that a restore then delivers, then the latest restore and the stops
+  // Catch the model up
+  // The updates go first, because an update can serve the stop that a restore then delivers.
   function void feed_monitors();
     if (!hold_updates) feed_updates();
     if (pins.restores > 0) void'(bbp_model_restore(model, longint'(pins.restore_block)));
     feed_stops();
   endfunction
 
-  // Check the records published so far and hand the space back to the DMA
+  // Check and free the records
   task dma_service();
     logic [31:0] write_index;
     int unsigned resets_before = core_resets;

@@ -1,9 +1,9 @@
-// Firmware tasks on the register port, mirrored into the model
+// Testbench firmware
 
 class firmware;
   tb_env env;
 
-  // Loop profile as the loop section names its fields
+  // Loop profile fields
   typedef struct {
     int unsigned mode;
     int          c_pll_a;
@@ -27,7 +27,7 @@ class firmware;
     int          cboc_w;
   } loop_profile_t;
 
-  // Bit and symbol synchronization settings of a channel
+  // Synchronization settings
   typedef struct {
     bit          bit_en;
     bit          bit_source;
@@ -43,7 +43,7 @@ class firmware;
     int unsigned sym_margin;
   } sync_t;
 
-  // What the testbench knows of each channel
+  // Channel bookkeeping
   typedef struct {
     bit          configured;
     int unsigned band;
@@ -73,7 +73,8 @@ class firmware;
     env = environment;
   endfunction
 
-  // Model settings, each checked so that a field the model does not know cannot pass silently
+  // Model settings
+  // Each is checked so that a field the model does not know cannot pass silently.
   function void model_loop_profile_set(int profile, string field, longint value);
     tb_log::check(bbp_model_loop_profile_set(env.model, profile, field, value) >= 0, $sformatf(
                   "model refused loop profile field %s", field));
@@ -103,12 +104,12 @@ class firmware;
     return 20'(R_CHAN + CHAN_PAGE * channel);
   endfunction
 
-  // Carrier word for a frequency in Hz at the sample rate
+  // Carrier word
   static function longint fcw_of(real hz);
     return longint'(hz / 40.92e6 * 281474976710656.0);
   endfunction
 
-  // Set a band's IF word in the loop engine and the model
+  // Set a band's IF
   task set_fcw_if(int unsigned band, longint fcw);
     logic [47:0] word = 48'(fcw);
     fcw_if[band] = fcw;
@@ -118,7 +119,7 @@ class firmware;
     model_fe_set(int'(band), "fcw_if", fcw);
   endtask
 
-  // Write a loop profile and give it to the model
+  // Write a loop profile
   task set_loop_profile(int unsigned profile, loop_profile_t lp);
     logic [19:0] base = 20'(20'h04100 + 20'h20 * profile);
     env.wr(base + 20'h00, {
@@ -155,11 +156,10 @@ class firmware;
     model_loop_profile_set(int'(profile), "cboc_w", lp.cboc_w);
   endtask
 
-  // Loop bandwidths in Hz. The PLL narrows with the integration time to keep its update rate
-  // well above its bandwidth. The FLL assist stays on while tracking, as wide as the PLL's
-  // proportional gain allows once its term is folded in (below), because it then removes a
-  // start error of 15 Hz in tens of milliseconds. The phase still takes 100 ms to 200 ms to
-  // settle. The wider pull-in FLL is used only for a hand-off from acquisition.
+  // Loop bandwidths in Hz
+  // The PLL narrows with the integration time to keep its update rate well above its bandwidth. The
+  // FLL assist stays on while tracking, because it removes a 15 Hz start error in tens of
+  // milliseconds. The wider pull-in FLL is used only after acquisition.
   static function real pll_bandwidth(real integration_s);
     return integration_s < 2.0e-3 ? 15.0 : integration_s < 8.0e-3 ? 10.0 : 5.0;
   endfunction
@@ -172,10 +172,9 @@ class firmware;
     return 1.0;
   endfunction
 
-  // Noise bandwidth in Hz of the second-order carrier loop with gains in Hz per cycle (and per
-  // update for the integral term). The loop is run on a phase impulse with its one-update delay,
-  // because the rates of a dump apply from the boundary after the next, and the bandwidth is
-  // taken from the NCO phase at the start of each integration.
+  // Carrier loop noise bandwidth
+  // The loop is run on a phase impulse with its one-update delay, because the rates of a dump apply
+  // from the boundary after the next.
   static function real pll_noise_bandwidth(real proportional, real integral, real period);
     int unsigned steps = int'(4.0 / period);
     real phase = 0.0;
@@ -196,8 +195,8 @@ class firmware;
     return sum / (2.0 * period);
   endfunction
 
-  // Coefficient and shift for a gain in output units per discriminator unit, with the
-  // coefficient in 15 significant bits, as T(d, c, s) = d c 2^(s - 16) takes them
+  // Gain to coefficient and shift
+  // The coefficient keeps 15 significant bits, as T(d, c, s) = d c 2^(s - 16) takes them.
   static function void coefficient_of(input real gain, output int c, output int unsigned s);
     int exponent = 0;
     if (gain <= 0.0) begin
@@ -216,15 +215,12 @@ class firmware;
     end
   endfunction
 
-  // Design a loop profile for an integration time. The PLL is second order with a damping of
-  // 0.707, and its natural frequency is found by bisection so that the delayed loop has the
-  // given noise bandwidth. The FLL assist is first order (4 B per second). Once phase is held
-  // its term equals a proportional term of the same gain, because dph is then the difference
-  // of two successive phase errors, so it is taken out of the PLL proportional gain and the
-  // locked loop keeps its design. A pull-in FLL with more gain than that leaves the
-  // proportional coefficient at 0 and a wider locked loop. The DLL is first order (4 B per second) on a discriminator
-  // of the given slope per chip. Gains are converted at 2^32 / fs FCW units per hertz and cycle
-  // and 2^33 / fs code rate units per chip per second.
+  // Design a loop profile
+  // The PLL is second order with a damping of 0.707, its natural frequency found by bisection for
+  // the given noise bandwidth of the delayed loop. The FLL assist and the DLL are first order
+  // (4 B per second). Once phase is held the FLL term equals a proportional term of the same gain,
+  // so it is taken out of the PLL's proportional gain. Gains convert at 2^32 / fs FCW units per
+  // hertz and cycle and 2^33 / fs code rate units per chip per second.
   static function loop_profile_t loop_design(real pll_hz, real fll_hz, real dll_hz,
                                              real integration_s, real slope, bit costas);
     loop_profile_t lp;
@@ -271,14 +267,14 @@ class firmware;
     return lp;
   endfunction
 
-  // Slope per chip of the normalized early-minus-late envelope discriminator near zero error,
-  // for an ideal correlation peak whose sides fall by a given amount per chip and an
-  // early-to-late spacing in chips (1 for BPSK, 3 for BOC(1,1))
+  // DLL discriminator slope
+  // The slope per chip is for an ideal peak whose sides fall by a given amount per chip, at an
+  // early-to-late spacing in chips.
   static function real code_slope(real side, real spacing);
     return 2.0 * side / (2.0 - side * spacing);
   endfunction
 
-  // Pilot profile of the E1-like channels, 4 ms and BOC(1,1) with early and late 0.2 chip apart
+  // E1 pilot profile
   static function loop_profile_t tracking_profile();
     return loop_design(
         pll_bandwidth(
@@ -296,7 +292,7 @@ class firmware;
     );
   endfunction
 
-  // Costas profile of the C/A-like and L5-like channels, 1 ms and BPSK with 0.5 chip spacing
+  // C/A and L5 Costas profile
   static function loop_profile_t costas_profile();
     return loop_design(
         pll_bandwidth(
@@ -314,8 +310,9 @@ class firmware;
     );
   endfunction
 
-  // Check the design against the unit testbench's 10 Hz loop at 1 ms (21053 shift 13 and
-  // 16891 shift 7), which was derived independently
+  // Check against the unit loop
+  // The unit testbench's 10 Hz loop at 1 ms (21053 shift 13 and 16891 shift 7) was derived
+  // independently.
   static function void check_loop_design();
     loop_profile_t lp = loop_design(10.0, 0.0, 1.0, 1.0e-3, 1.0, 1'b0);
     tb_log::check(lp.c_pll_p == 21053 && lp.s_pll_p == 13 && lp.c_pll_i == 16891 && lp.s_pll_i == 7,
@@ -346,14 +343,13 @@ class firmware;
                  ));
   endfunction
 
-  // Write the loop engine's copy of corr_rec_en
+  // Write corr_rec_en
   task set_corr_records(int unsigned channel, bit enable);
     env.wr(page(channel) + R_CHAN_CTRL, {31'd0, enable});
   endtask
 
-  // Place where the next command write is aimed: anywhere, at a restore of aim_round, at a dump
-  // burst or in a coasted round. The argument writes go first, so that only the command write
-  // waits.
+  // Command aim
+  // The argument writes go first, so that only the command write waits.
   typedef enum int {
     AIM_ANY,
     AIM_RESTORE,
@@ -363,7 +359,7 @@ class firmware;
   aim_e aim = AIM_ANY;
   int unsigned aim_round;
 
-  // Write a command word and return the response
+  // Write a command word
   task automatic command(input int unsigned channel, input int unsigned opcode,
                          output logic [1:0] resp);
     bit ok;
@@ -374,8 +370,9 @@ class firmware;
     env.axil.write(page(channel) + R_CMD, 32'(opcode), resp, ok);
   endtask
 
-  // Wait for a channel's command to complete and return its result. Polls are quick at first,
-  // for commands served at once, and slower later, for those that wait for the next update.
+  // Wait for a command result
+  // Polls are quick at first for commands served at once, and slower later for those that wait for
+  // the next update.
   task automatic wait_command(input int unsigned channel, input int unsigned max_polls,
                               output int result, output logic [31:0] status);
     result = -1;
@@ -390,14 +387,14 @@ class firmware;
     end
   endtask
 
-  // Give the model the update that completed a command, for a channel whose records do not tell
+  // Report a completing update
   task automatic report_command(int unsigned channel, logic [31:0] status);
     logic [31:0] epoch;
     env.rd(page(channel) + R_CMD_EPOCH, epoch);
     void'(bbp_model_command_report(env.model, int'(channel), longint'(status), longint'(epoch)));
   endtask
 
-  // Start a channel at a block, mirrored into the model at the time of the command write
+  // Start a channel
   task automatic start(input int unsigned channel, input longint start_block,
                        input int unsigned code_chip, input longint code_frac,
                        input int unsigned ovl_index, input longint carr_fcw,
@@ -454,8 +451,7 @@ class firmware;
     end
   endtask
 
-  // Name the overlay index that a channel must have at an epoch count. The overlay length is
-  // the usual one for the code length unless the caller names the configured one.
+  // Expected overlay index
   task automatic secondary(input int unsigned channel, input longint epoch,
                            input int unsigned index, output logic [1:0] resp,
                            input int unsigned overlay_len = 0);
@@ -473,7 +469,7 @@ class firmware;
     end
   endtask
 
-  // Switch a channel to another loop profile from the update after the one that serves it
+  // Switch loop profile
   task automatic profile_switch(input int unsigned channel, input int unsigned profile,
                                 output logic [1:0] resp);
     channel_t ch = channels[channel];
@@ -508,7 +504,7 @@ class firmware;
     return sync;
   endfunction
 
-  // Write a channel's synchronization settings, before its start, and give them to the model
+  // Write sync settings
   task automatic set_sync(int unsigned channel, sync_t sync);
     logic [19:0] base = page(channel);
     env.wr(base + R_SYNC_PATTERN, sync.pattern);
@@ -534,7 +530,7 @@ class firmware;
     model_channel_set(int'(channel), "sym_en", sync.sym_en);
   endtask
 
-  // Program the measurement grid and enable the latch
+  // Program the measurements
   task measure(int unsigned period_ms, int unsigned offset_blocks, int unsigned offset_sample);
     env.wr(R_MEAS_CTRL, 32'd0);
     env.wr(R_MEAS_PERIOD, 32'(period_ms));
@@ -552,7 +548,7 @@ class firmware;
                   "model refused a measurement setting");
   endtask
 
-  // Program the bands, the loop profiles, the replica profiles and the scheduler
+  // Program the block
   task bring_up(int unsigned band_mask);
     for (int unsigned band = 0; band < env.num_bands; band++) begin
       setup_band(band);
@@ -567,8 +563,8 @@ class firmware;
     env.wr(R_SCHED_CTRL, 32'd1);
   endtask
 
-  // Give a band its IF and noise and tell the model the front end's reset settings. The
-  // registers are left at their reset values, which apply from time index 0.
+  // Set up a band
+  // The registers stay at their reset values, which apply from time index 0.
   task setup_band(int unsigned band);
     band_if_hz[band] = 2.5e6 - 1.0e6 * real'(band);
     model_band_set(int'(band), "noise_rms", noise_rms);
@@ -584,7 +580,8 @@ class firmware;
     set_fcw_if(band, fcw_of(band_if_hz[band]));
   endtask
 
-  // Disable a band with its DC removal off, so that enabling it later needs no exact timing
+  // Disable a band
+  // DC removal is off, so enabling it later needs no exact timing.
   task park_band(int unsigned band);
     logic [19:0] ctrl = 20'(R_BAND_CTRL + 'h100 * band);
     env.wr(ctrl, 32'h0000_0001);
@@ -597,7 +594,7 @@ class firmware;
     env.wr(20'(R_BAND_CTRL + 'h100 * band), 32'h0000_0001);
   endtask
 
-  // Set replica profiles 0 for BPSK(1), 1 for BOC(1,1) and 2 for BPSK(10)
+  // Set replica profiles 0 to 2
   task setup_replica_profiles();
     rep_profile_t profile;
     profile = '0;
@@ -675,7 +672,7 @@ class firmware;
     model_profile_set(int'(index), "tap_very_late", longint'(profile.tap_very_late));
   endtask
 
-  // Copy a slot's stored words from the model into the code store window
+  // Load a slot's codes
   task load_codes(int unsigned slot);
     for (int unsigned word = 0; word < CODE_USED_WORDS; word++) begin
       env.wr(20'(R_CODE_WIN + 'h1000 * slot + 4 * word), bbp_model_code_word(
@@ -683,7 +680,7 @@ class firmware;
     end
   endtask
 
-  // Overlay settings that go with a code length
+  // Overlay settings
   static function int unsigned ovl_pilot_len(int unsigned code_len);
     return code_len == 4092 ? 25 : code_len == 10230 ? 20 : 0;
   endfunction
@@ -696,7 +693,7 @@ class firmware;
     return code_len == 10230 ? 1024 : 0;
   endfunction
 
-  // Write a channel's configuration to the scheduler and the model
+  // Configure a channel
   task configure_channel(int unsigned channel);
     channel_t ch = channels[channel];
     logic [19:0] base = page(channel);
@@ -734,12 +731,12 @@ class firmware;
     model_channel_set(int'(channel), "corr_rec_en", 1);
   endtask
 
-  // Registers of the band, scheduler, code store and channel configuration regions
+  // Configuration registers
   task region_checks();
     logic [31:0] data;
     logic [19:0] window;
 
-    // Band pages and the sample-path page
+    // Band and sample-path pages
     for (int unsigned band = 0; band < env.num_bands; band++) begin
       check_read(20'(R_BAND_CTRL + 'h100 * band), 32'h0000_0A01, "BAND_CTRL after reset");
       check_read(20'(R_BAND_THRESH + 'h100 * band), 32'h0028_1808, "BAND_THRESH after reset");
@@ -778,7 +775,7 @@ class firmware;
     check_read(R_CODE_WIN, 32'hFEDC_BA98, "code word after a partial write");
     check_error(20'h07FFC);
 
-    // Channel configuration of the last channel
+    // Last channel's configuration
     env.axil.write_expect(page(env.num_channels - 1) + 20'h004, 32'h0604_03FF);
     check_read(page(env.num_channels - 1) + 20'h004, 32'h0604_03FF, "CFG_CODE");
     env.axil.write_expect(page(0), 32'h0000_0003, AXI_RESP_SLVERR);
@@ -799,12 +796,12 @@ class firmware;
     env.axil.write_expect(addr, 32'h0, AXI_RESP_SLVERR);
   endtask
 
-  // Acquisition mixer word for a frequency in Hz
+  // Acquisition mixer word
   static function longint center_of(real hz);
     return longint'(hz / 40.92e6 * 4294967296.0);
   endfunction
 
-  // Point the acquisition engine at a band and mixer frequency
+  // Point the acquisition engine
   task acq_setup(int unsigned band, int unsigned shift, longint center);
     env.wr(R_ACQ_CONFIG, {24'd0, 4'(shift), 2'd0, 2'(band)});
     env.wr(R_ACQ_CENTER, 32'(center));
@@ -818,7 +815,7 @@ class firmware;
     time_index = {high, low};
   endtask
 
-  // Arm a capture between two reads of the time base
+  // Arm a capture
   task automatic acq_capture(output longint unsigned armed_before,
                              output longint unsigned armed_after, output logic [1:0] resp);
     bit ok;
@@ -835,7 +832,7 @@ class firmware;
                    }, resp, ok);
   endtask
 
-  // Poll STATUS until a bit reaches a level, every interval cycles
+  // Poll a STATUS bit
   task automatic acq_wait_status(input int unsigned bit_index, input bit level,
                                  input longint unsigned max_cycles, input int unsigned interval,
                                  output logic [31:0] status, output bit reached);
@@ -857,7 +854,7 @@ class firmware;
     end
   endtask
 
-  // Poll STATUS until the completed-search count reaches a value
+  // Poll the search count
   task automatic acq_wait_completed(input int unsigned count, input longint unsigned max_cycles,
                                     output logic [31:0] status, output bit reached);
     longint unsigned waited = 0;

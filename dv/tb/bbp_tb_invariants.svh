@@ -1,10 +1,10 @@
-// Invariant checks on the published records
+// Record invariants
 
 class invariants;
   record_board board;
   firmware fw;
 
-  // Spans in which a stopped channel may be missing from a set, because it waits for a restart
+  // Stopped channel spans
   typedef struct {
     int unsigned channel;
     longint first;
@@ -17,7 +17,7 @@ class invariants;
     fw = firmware_tasks;
   endfunction
 
-  // Correlation records of one channel, in boundary order
+  // One channel's records
   function void corr_records(int unsigned channel, ref record_board::record_t list[$]);
     list.delete();
     foreach (board.history[k]) begin
@@ -28,7 +28,7 @@ class invariants;
     list.sort() with (item.time_stamp);
   endfunction
 
-  // Every sample from the start on lies in exactly one integration
+  // Check the tiling
   function int unsigned check_tiling(int unsigned channel, real nominal, bit expect_complete);
     record_board::record_t list[$];
     longint start_sample = 4092 * fw.channels[channel].start_block;
@@ -37,7 +37,7 @@ class invariants;
     longint previous_time;
     longint previous_epoch;
 
-    // Take the integrations of the latest start only
+    // Take the latest start
     corr_records(channel, list);
     while (list.size() > 0 && longint'(list[0].time_stamp) <= start_sample) void'(list.pop_front());
     if (list.size() == 0) begin
@@ -45,7 +45,7 @@ class invariants;
       return 0;
     end
 
-    // The first integration runs from the start sample to the first boundary
+    // Check the first integration
     tb_log::check(list[0].flags[0] == 1'b1, $sformatf(
                   "channel %0d: first correlation record at %0d lacks the start flag",
                   channel,
@@ -61,7 +61,7 @@ class invariants;
         start_sample
         ));
 
-    // Later integrations follow each other with no gap and no overlap
+    // Check the later integrations
     previous_time  = longint'(list[0].time_stamp);
     previous_epoch = longint'(list[0].word1);
     for (int k = 1; k < list.size(); k++) begin
@@ -103,7 +103,7 @@ class invariants;
     return list.size();
   endfunction
 
-  // Let a channel be missing from the sets latched between a stop write and its restart
+  // Excuse stopped channels
   function void allow_absence(int unsigned channel, longint first, longint last);
     absence_t span;
     span.channel = channel;
@@ -112,7 +112,7 @@ class invariants;
     absences.push_back(span);
   endfunction
 
-  // Channels that must run at a latch, given the spans of stopped channels
+  // Channels due at a latch
   function int unsigned running_at(longint unsigned latch, int unsigned active_min);
     int unsigned count = active_min;
     bit excused[int unsigned];
@@ -125,7 +125,7 @@ class invariants;
     return count;
   endfunction
 
-  // Every channel record of a set carries the set's latch time, on the programmed grid
+  // Check the set latch times
   function int unsigned check_common_latch(int unsigned period_ms, int unsigned offset_blocks,
                                            int unsigned offset_sample, int unsigned active_min);
     record_board::record_t headers[$];
@@ -144,7 +144,7 @@ class invariants;
       longint unsigned block = latch / 4092;
       int last_channel = -1;
 
-      // Place of the latch on the grid
+      // Latch grid place
       tb_log::check(
           latch % 4092 == offset_sample && block >= offset_blocks &&
                     (block - offset_blocks) % (10 * period_ms) == 0,
@@ -194,7 +194,7 @@ class invariants;
     return sets;
   endfunction
 
-  // The delta range moves only by the carrier words in force between two latches
+  // Check the delta range
   function int unsigned check_delta_range(int unsigned channel, output int unsigned skipped);
     record_board::record_t latches[$];
     record_board::record_t boundaries[$];
@@ -220,7 +220,7 @@ class invariants;
       longint applies[$];
       logic [79:0] expected;
 
-      // Skip pairs across a restart, a slip, an overrun or a break
+      // Skip broken pairs
       if (latches[k].beats[0][51:48] != latches[k-1].beats[0][51:48] ||
           latches[k].beats[0][29] || latches[k].beats[0][24] || latches[k-1].beats[0][24] ||
           latches[k].beats[0][25]) begin
@@ -228,7 +228,7 @@ class invariants;
         continue;
       end
 
-      // Entries apply tap_prompt samples before their boundary
+      // Apply entries at tap_prompt
       foreach (boundaries[b]) begin
         longint m = longint'(boundaries[b].time_stamp) - longint'(tap);
         if (m > t1 && m <= t2) applies.push_back(m);

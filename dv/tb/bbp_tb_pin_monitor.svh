@@ -14,8 +14,8 @@ class pin_monitor;
     pins = port;
   endfunction
 
-  // Sample the outputs in the middle of each cycle, so a level seen in cycle k is the one that
-  // the register drove from the rising edge that began cycle k
+  // Sample mid-cycle
+  // A level seen in cycle k is then the one the register drove from the edge that began cycle k.
   task run();
     forever begin
       @(negedge pins.clk);
@@ -34,12 +34,12 @@ class pin_monitor;
       irq_level = pins.irq === 1'b1;
       pps_level = pins.pps_out === 1'b1;
 
-      // Sleep until a pin moves, because the next falling edge would find nothing new
+      // Sleep until a pin moves
       @(pins.irq or pins.pps_out or pins.rst_n);
     end
   endtask
 
-  // Wait for the interrupt line, giving up after a number of core cycles
+  // Wait for the interrupt
   task automatic wait_irq(input int unsigned max_cycles, output bit seen);
     seen = 1'b0;
     repeat (max_cycles) begin
@@ -51,7 +51,7 @@ class pin_monitor;
     end
   endtask
 
-  // Pulse time_mark_in at an arbitrary point inside a core cycle
+  // Pulse time_mark_in
   task automatic pulse_time_mark(input int unsigned high_cycles, output longint unsigned at_cycle);
     @(posedge pins.clk);
     #($urandom_range(2600, 1) * 1ps);

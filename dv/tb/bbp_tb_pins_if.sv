@@ -23,20 +23,19 @@ interface bbp_tb_pins_if;
   realtime sample_edge_time;
   real sample_period_scale = 1.0;
 
-  // Front-end samples of one band, kept by time index from fe_trace_from on
+  // Front-end samples of one band
   int unsigned fe_trace_band;
   longint unsigned fe_trace_from;
   longint unsigned fe_index;
   logic [SAMPLE_BITS-1:0] fe_trace[FE_TRACE_SAMPLES];
 
-  // Coasted rounds taken from the scheduler's round interface
+  // Coasted rounds
   int unsigned coasts;
   int unsigned coast_round[256];
   longint unsigned coast_block[256];
   logic [MAX_SLICES-1:0] coast_slices[256];
 
-  // Restores since the last core reset and the latest one, the latest start that a restore
-  // delivered to each channel, and every stop in the order of the restores that delivered them
+  // Restores, starts and stops
   int unsigned restores;
   int unsigned restore_round;
   longint unsigned restore_block;
@@ -46,16 +45,14 @@ interface bbp_tb_pins_if;
   int unsigned stop_channel[256];
   longint unsigned stop_block[256];
 
-  // Dumps taken by the loop engine's queue with the cycles of the latest ones, stop entries
-  // accepted by the scheduler, and whether the round in progress coasts
+  // Dumps, stop entries and coasts
   int unsigned dumps;
   longint unsigned dump_cycle[4];
   int unsigned stop_entries;
   int unsigned stop_entry_channel;
   bit coasting;
 
-  // Updates passed to the lock engine by channel, with the boundary times of the latest ones in
-  // order, at updates % UPDATE_KEEP
+  // Lock engine updates
   int unsigned updates[MAX_CHANNELS];
   longint unsigned update_time[MAX_CHANNELS][UPDATE_KEEP];
 endinterface

@@ -4,11 +4,9 @@ package bbp_tb_pkg;
   timeunit 1ps; timeprecision 1fs;
   import bbp_pkg::*;
 
-  // The class files are included here and named after the package, not after their classes.
-  // Testbench arithmetic mixes int, longint and register fields, and every value that matters
-  // is range-checked where it is used. Class members set or read by other classes look undriven
-  // or unused to lint, tasks check only some bits of the registers they read, and delays drawn
-  // at run time are never zero.
+  // Waive lint in the class files
+  // Members set by other classes look undriven or unused to lint, and run-time delays are never
+  // zero.
   /* verilator lint_off DECLFILENAME */
   /* verilator lint_off UNDRIVEN */
   /* verilator lint_off ZERODLY */

@@ -13,7 +13,7 @@ class record_board;
   int unsigned matched[REC_TYPES+1];
   int unsigned skipped[REC_TYPES+1];
 
-  // Decoded correlation records for the invariant checks
+  // Decoded correlation records
   typedef struct {
     int unsigned           channel;
     int unsigned           flags;
@@ -24,10 +24,10 @@ class record_board;
   record_t history[$];
   bit keep_history = 1'b1;
 
-  // Set when the design may drop records, so that older expected records are skipped
+  // Drops allowed
   bit allow_drops;
 
-  // Decoded acquisition result records, in buffer order
+  // Decoded result records
   typedef struct {
     int unsigned     slot;
     int unsigned     flags;
@@ -54,12 +54,13 @@ class record_board;
   } acq_result_t;
   acq_result_t acq_results[$];
 
-  // Acquisition surface records are kept whole for the scenario to decode
+  // Surface records
   typedef logic [AXI_DATA_W-1:0] beat_list_t[$];
   beat_list_t acq_surfaces[$];
   int unsigned acq_surface_arrival[$];
-  // Measurement records held back while the model waits for the design's choice of the update
-  // that serves a command, which the correlation records still to come will tell
+  // Held measurement records
+  // They wait for the design's choice of the update that serves a command, which later correlation
+  // records tell.
   record_t deferred[$];
   int unsigned deferred_total;
 
@@ -78,7 +79,7 @@ class record_board;
     return mem.read_word(base + AXI_ADDR_W'(offset % size));
   endfunction
 
-  // Consume the expected record at the head of a type and channel without a seen record
+  // Consume an unseen record
   function void skip_expected(int unsigned rec_type, int unsigned channel);
     bit [127:0] beat;
     int length = bbp_model_expect_beat(model, int'(rec_type), int'(channel), 0, beat);
@@ -90,7 +91,7 @@ class record_board;
     skipped[rec_type]++;
   endfunction
 
-  // Check one record at a buffer offset and return its length in bytes
+  // Check one record
   function longint unsigned check_record(longint unsigned offset, longint unsigned available);
     logic [AXI_DATA_W-1:0] header = beat_at(offset);
     int unsigned rec_type = header[7:0];
@@ -120,7 +121,8 @@ class record_board;
       tb_coverage::current.record_seen(beats);
     end
 
-    // Keep acquisition records aside, because the model does not predict them
+    // Keep acquisition records aside
+    // The model does not predict them.
     if (rec_type == ACQ_REC_RESULT || rec_type == ACQ_REC_SURFACE) begin
       beat_list_t beats;
       for (int unsigned k = 0; k < length; k++) beats.push_back(beat_at(offset + 16 * k));
@@ -135,8 +137,8 @@ class record_board;
       return 16 * length;
     end
 
-    // Skip expected records that the design dropped before this one. The model queues records
-    // only as far as it has run, so run it up to this record first.
+    // Skip dropped records
+    // The model queues records only as far as it has run, so it runs up to this record first.
     if (allow_drops) begin
       void'(bbp_model_run_to(model, longint'(header[127:64]) + 1));
       repeat (4096) begin
@@ -147,7 +149,7 @@ class record_board;
       end
     end
 
-    // Compare bit for bit with the model
+    // Compare with the model
     record.channel = channel;
     record.flags = header[31:24];
     record.word1 = header[63:32];
@@ -166,7 +168,7 @@ class record_board;
     return 16 * length;
   endfunction
 
-  // Compare one record with the model and report any command timing error it found
+  // Compare one record
   function void judge(record_t record);
     int unsigned rec_type = record.beats[0][7:0];
     string errors;
@@ -191,7 +193,7 @@ class record_board;
     if (keep_history) history.push_back(record);
   endfunction
 
-  // Tell whether the model holds the expected record, or holds it back for a command choice
+  // Tell whether the model has it
   function bit model_ready(record_t record);
     if (bbp_model_waiting(model) == 0) return 1'b1;
     return bbp_model_ready(
@@ -199,12 +201,12 @@ class record_board;
     ) == 1;
   endfunction
 
-  // Check the held measurement records, in order, as soon as the model has them
+  // Check held records
   function void release_deferred();
     while (deferred.size() > 0 && model_ready(deferred[0])) judge(deferred.pop_front());
   endfunction
 
-  // Fail on measurement records that are still held when the checks end, then compare them
+  // Fail on held records
   function void finish_deferred();
     release_deferred();
     tb_log::check(deferred.size() == 0, $sformatf(
@@ -213,7 +215,7 @@ class record_board;
                   ));
     while (deferred.size() > 0) judge(deferred.pop_front());
 
-    // Every stop that an update served has reached the scheduler by now
+    // Check served stops arrived
     for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
       longint block = bbp_model_status(model, channel, "stop_unseen");
       tb_log::check(block < 0, $sformatf(
@@ -224,7 +226,7 @@ class record_board;
     end
   endfunction
 
-  // Unpack a result record as the acquisition section lays it out
+  // Unpack a result record
   static function acq_result_t decode_acq_result(beat_list_t beats, longint unsigned offset);
     acq_result_t result;
     logic [AXI_DATA_W-1:0] beat0 = beats[0];
@@ -280,7 +282,7 @@ class record_board;
     );
   endfunction
 
-  // Check every record between the read index and a newly published write index
+  // Check new records
   function int unsigned consume(longint unsigned write_index);
     int unsigned count = 0;
     longint unsigned available = (write_index + size - read_index) % size;
@@ -293,7 +295,7 @@ class record_board;
     return count;
   endfunction
 
-  // Records checked since the counts were last cleared
+  // Records checked
   function int unsigned total();
     int unsigned sum = 0;
     for (int t = 1; t <= REC_TYPES; t++) sum += seen[t];

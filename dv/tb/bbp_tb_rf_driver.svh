@@ -5,7 +5,7 @@ class rf_driver;
   chandle model;
   int unsigned num_bands;
 
-  // Posedge number of clk_sample that captures generator sample 0
+  // Capture edge of sample 0
   longint edge_of_gen0;
   bit started;
 
@@ -15,12 +15,12 @@ class rf_driver;
     num_bands = bands;
   endfunction
 
-  // Generator index of the sample captured at a given clk_sample posedge number
+  // Generator index at an edge
   function longint gen_at_edge(longint unsigned edge_number);
     return longint'(edge_number) - edge_of_gen0;
   endfunction
 
-  // Generator index of the sample that the next posedge captures
+  // Generator index at the next edge
   function longint gen_next();
     return gen_at_edge(pins.sample_edge + 1);
   endfunction
@@ -33,7 +33,7 @@ class rf_driver;
       longint gen;
       @(negedge pins.clk_sample);
 
-      // Drive mid-cycle so the rising edge sees settled pins
+      // Drive mid-cycle
       if (!started) begin
         gen = bbp_model_rf_index(model);
         edge_of_gen0 = longint'(pins.sample_edge) + 1 - gen;

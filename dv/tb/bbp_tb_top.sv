@@ -10,8 +10,9 @@ module bbp_tb_top
 );
   timeunit 1ps; timeprecision 1fs;
 
-  // Core clock 368.28 MHz, sample clock 40.92 MHz unless +sample_mhz says otherwise. A case can
-  // stretch or shrink the sample period at run time through pins.sample_period_scale.
+  // Clocks
+  // The sample clock is 40.92 MHz unless +sample_mhz says otherwise, and a case can scale its
+  // period through pins.sample_period_scale.
   localparam realtime CORE_HALF_PERIOD = 1357.6626;
   realtime sample_half_period;
   realtime sample_phase;
@@ -20,7 +21,8 @@ module bbp_tb_top
   bbp_tb_axil_if axil (.clk(pins.clk));
   bbp_tb_axi_if axi (.clk(pins.clk));
 
-  // Generate the clocks. The half periods are computed at run time and are never zero.
+  // Generate the clocks
+  // The half periods are computed at run time and are never zero.
   /* verilator lint_off ZERODLY */
   initial begin
     real sample_mhz;
@@ -101,9 +103,9 @@ module bbp_tb_top
       .time_mark_in  (pins.time_mark_in)
   );
 
-  // Record every coasted round for the model. The scheduler decides a coast from the ring
-  // writer's position in the run cycle, which the model cannot predict, so the testbench reads
-  // the decision from the round interface and passes it on.
+  // Record coasted rounds
+  // The scheduler decides a coast from the ring writer's position in the run cycle, which the model
+  // cannot predict, so the decision is read here and passed on.
   initial pins.coasts = 0;
   always @(posedge pins.clk) begin
     if (pins.rst_n === 1'b1 && dut.round_link.run === 1'b1 && |dut.round_link.coast === 1'b1) begin
@@ -115,8 +117,8 @@ module bbp_tb_top
     end
   end
 
-  // Record the starts and stops that each restore delivers. The fields are stable from the rise of
-  // restore, so the rising edge is enough. Restores are counted from the last core reset.
+  // Record restores
+  // The fields are stable from the rise of restore. Restores are counted from the last core reset.
   logic restore_before;
   initial begin
     pins.restores = 0;
@@ -156,9 +158,8 @@ module bbp_tb_top
     end
   end
 
-  // Count the dumps that enter the loop engine's queue and the stop entries that the scheduler
-  // accepts, and follow the coast of the round in progress, so that a case can aim a command
-  // write at a dump burst, a stop in flight or a coasted round
+  // Count dumps and stop entries
+  // A case can then aim a command write at a dump burst, a stop in flight or a coasted round.
   initial begin
     pins.dumps = 0;
     pins.stop_entries = 0;
@@ -179,9 +180,9 @@ module bbp_tb_top
     end
   end
 
-  // Record every update that the loop engine passes to the lock engine. The model takes a full
-  // update only once the design has passed it on, so that a command written in between is open to
-  // exactly the updates the design made after the write.
+  // Record lock engine updates
+  // The model takes a full update only once the design has passed it on, so a command written in
+  // between sees exactly the updates made after the write.
   initial begin
     foreach (pins.updates[c]) pins.updates[c] = 0;
   end
@@ -194,8 +195,9 @@ module bbp_tb_top
           64'(dut.lock_link.boundary_time);
       pins.updates[channel] <= pins.updates[channel] + 1;
 
-      // Fail on a late update at once. The scheduler cannot restore a round before its updates
-      // at the rates of the top level, so the model is never told of one.
+      // Fail on a late update
+      // The scheduler cannot restore a round before its updates at top-level rates, so the model is
+      // never told of one.
       if (dut.lock_link.late !== 1'b0) begin
         tb_log::fail($sformatf(
                      "channel %0d: late update at boundary %0d passed to the lock engine",
@@ -206,8 +208,7 @@ module bbp_tb_top
     end
   end
 
-  // Count the front-end strobes since core reset as the time base does, and keep one band's
-  // samples over a window so that a case can compare them with the model's front end
+  // Count front-end strobes
   initial begin
     pins.fe_trace_band = 0;
     pins.fe_trace_from = '1;
@@ -226,7 +227,7 @@ module bbp_tb_top
     end
   end
 
-  // Run the scenario named on the command line
+  // Run the named scenario
   initial begin
     tb_env   env;
     tb_cases cases;
