@@ -23,13 +23,14 @@ def read_meta(path):
     return meta
 
 
-# Mix to baseband with the 64-phase table and resample to 4.096 Msps, in integers
+# Mix and resample in integers
+# The 64-phase table mixes to baseband and the resampler runs at 4.096 Msps.
 def snapshot(samples, meta):
     phase = int(meta["snap_phase"])
     center = int(meta["center"]) & 0xFFFFFFFF
     shift = int(meta["shift"])
 
-    # Count the mixer phase from the first sample of the snapshot
+    # Count the mixer phase
     index = np.arange(len(samples), dtype=np.int64)
     table = (index * center) & 0xFFFFFFFF
     p = (table >> 26).astype(np.float64)
@@ -181,7 +182,7 @@ def main():
     design = design.reshape(bins, POINTS)
     print(f"acq_surface: {len(samples)} input samples, {bins} bins from bin {first_bin}", flush=True)
 
-    # Compare the model's front-end samples with those the design took
+    # Compare front-end samples
     design_path = os.path.join(work, "fe_design.txt")
     if os.path.exists(design_path):
         delivered = np.loadtxt(design_path, dtype=np.int64).reshape(-1, 2)
@@ -196,8 +197,8 @@ def main():
         check(False, "design's front-end samples not written, comparison not run")
         delivered = samples
 
-    # Rebuild the snapshot from the samples the design took, then check the design's surfaces
-    # cell by cell against the bit-exact model of the specified arithmetic
+    # Check the surfaces bit for bit
+    # The snapshot is rebuilt from the samples the design took.
     blocks = snapshot(delivered, meta)
     exact = exact_surfaces(blocks, code_bits, meta["boc"] == "1", first_bin, bins)
     unequal = np.count_nonzero(exact != design)
@@ -220,7 +221,7 @@ def main():
     check(circular_distance(design_phase, model_phase) <= 1,
           f"peak code phase {design_phase}, NumPy {model_phase}")
 
-    # Compare ratios to the peak, each at the design's peak
+    # Compare ratios to the peak
     peak = design[design_bin, design_phase]
     model_peak = model[design_bin, design_phase]
     for offset in (-1, 1):
@@ -242,14 +243,14 @@ def main():
     check(abs(total - model_total) <= 0.05 * model_total,
           f"surface sum ratio {total:.2f}, NumPy {model_total:.2f}")
 
-    # Check the scale that the surface exponent gives the floating-point cells
+    # Check the exponent scale
     bound = SurfaceBound(blocks, reference)
     cells = model * 2.0**(6 - bound.exponent)
     scale = design.sum() / cells.sum()
     check(abs(scale - 1.0) <= 0.05,
           f"design over NumPy surface total {scale:.4f} with surface exponent {bound.exponent}")
 
-    # Check every cell of every bin against its own peak within the stated bound
+    # Check every cell's bound
     deviation = np.abs(design / peak - model / model_peak)
     limit = bound.ratio(cells, cells[design_bin, design_phase])
     used = deviation / limit
@@ -265,7 +266,7 @@ def main():
           f"against {limit[worst_bin, worst_phase]:.4f} in bin {first_bin + worst_bin} at code "
           f"phase {worst_phase} ({used.max():.2f} of the bound)")
 
-    # Compare every bin's largest cell with the peak
+    # Compare bin maxima with the peak
     worst = 0.0
     for index in range(bins):
         ratio = design[index].max() / peak

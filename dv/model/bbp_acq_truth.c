@@ -18,7 +18,7 @@ static const bbp_sat *find_sat(const bbp_model *model, int index) {
   return &model->sats[index];
 }
 
-/* Received pilot chip count at generator time n, in samples, as the generator forms it */
+/* Received pilot chip count */
 static double received_chip(const bbp_sat *sat, double n) {
   double t = n / BBP_SAMPLE_RATE;
   double f_chip = bbp_band_k(sat->band) * BBP_F0 / sat->chip_div;
@@ -32,7 +32,7 @@ static double chip_rate(const bbp_sat *sat, double n) {
   return (f_chip + (sat->doppler_hz + sat->doppler_rate * t) / sat->chip_div) / BBP_SAMPLE_RATE;
 }
 
-/* Input samples from generator sample n until the pilot next starts a primary period */
+/* Samples to the next pilot period */
 static double samples_to_epoch(const bbp_model *model, const bbp_sat *sat, double n) {
   const bbp_slot *slot = model->slots[sat->slot];
   double len = (slot != NULL && slot->pilot_len > 0) ? slot->pilot_len : 1.0;
@@ -40,15 +40,16 @@ static double samples_to_epoch(const bbp_model *model, const bbp_sat *sat, doubl
   double target = len * ceil(x / len);
   double tau = 0.0;
 
-  /* Refine by Newton steps, which settle at once without a Doppler rate */
+  /* Refine by Newton steps
+   * They settle at once without a Doppler rate. */
   for (int step = 0; step < 4; step++) {
     tau += (target - received_chip(sat, n + tau)) / chip_rate(sat, n + tau);
   }
   return tau;
 }
 
-/* Code phase n that a search should report for a snapshot starting at snap_index with resampler
- * phase snap_phase: the resampled position of the next pilot epoch, taken modulo one block. */
+/* Expected code phase of a search
+ * The resampled position of the next pilot epoch, modulo one block. */
 double bbp_model_acq_code_phase(void *handle, int sat_index, long long snap_index,
                                 int snap_phase) {
   bbp_model *model = MODEL(handle);
@@ -60,7 +61,7 @@ double bbp_model_acq_code_phase(void *handle, int sat_index, long long snap_inde
   return fmod(phase, ACQ_BLOCK);
 }
 
-/* Carrier of a satellite at a time index, in Hz from the acquisition mixer frequency */
+/* Carrier from the mixer frequency */
 double bbp_model_acq_doppler(void *handle, int sat_index, long long time_index,
                              long long center_word) {
   bbp_model *model = MODEL(handle);
@@ -74,8 +75,9 @@ double bbp_model_acq_doppler(void *handle, int sat_index, long long time_index,
 /* Nearest Doppler bin of a frequency offset */
 int bbp_model_acq_bin(double offset_hz) { return (int)floor(offset_hz / ACQ_BIN_HZ + 0.5); }
 
-/* Write count front-end samples of a band from time index first as signed byte pairs (I, Q), the
- * input of a snapshot for an independent recomputation. Returns the count written or -1. */
+/* Write snapshot input samples
+ * Samples go out as signed byte pairs (I, Q) for an independent recomputation. Returns the count
+ * written or -1. */
 int bbp_model_acq_dump(void *handle, int band, long long first, int count, const char *path) {
   bbp_model *model = MODEL(handle);
   if (model == NULL || path == NULL || count < 0) return -1;

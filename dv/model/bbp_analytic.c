@@ -10,13 +10,14 @@
 #define M_PI 3.14159265358979323846
 #endif
 
-/* Chip grid and spectrum size. Chip waveforms change only on twelfths of a chip, so the
- * cross-correlation sampled on this grid is exact and piecewise linear between points. */
+/* Chip grid and spectrum size
+ * Chip waveforms change only on twelfths of a chip, so the cross-correlation on this grid is exact
+ * and piecewise linear between points. */
 #define GRID 960
 #define LAGS (2 * GRID + 1)
 #define FFT_SIZE 16384
 
-/* Chip waveform basis: rectangle, BOC(1,1), BOC(6,1), first-half gate */
+/* Chip waveform basis */
 #define BASIS 4
 
 typedef struct {
@@ -48,7 +49,8 @@ static double basis_value(int basis, int j) {
   }
 }
 
-/* Tabulate C[a][b](m) = (1/GRID) sum_j g_a[j] g_b[j-m] for lags -GRID..GRID. */
+/* Tabulate the basis correlations
+ * C[a][b](m) = (1/GRID) sum_j g_a[j] g_b[j-m] for lags -GRID..GRID. */
 static void build_basis(void) {
   static double wave[BASIS][GRID];
   if (basis_ready) return;
@@ -101,7 +103,7 @@ static void fft(double *re, double *im, int n) {
   }
 }
 
-/* A cross-correlation function, exact on the grid and band-limited through its spectrum */
+/* Band-limited cross-correlation */
 typedef struct {
   double grid[LAGS];
   int bins;
@@ -163,7 +165,7 @@ static double corr_eval(const corr_func *f, double tau) {
   return sum / FFT_SIZE;
 }
 
-/* Signal and replica mixes per kind */
+/* Mixes per kind */
 
 static void set_all(double *w, double rect, double b11, double b61, double gate) {
   w[0] = rect;
@@ -183,8 +185,9 @@ static void build_mix(const bbp_analytic *an, chip_mix *mix) {
 
   switch (an->kind) {
     case BBP_SIG_CBOC: {
-      /* Early and late take TM6(alpha) with the pilot's negative BOC(6,1), prompt BOC(1,1).
-         B61 has no group sign, as in the slice, so it sees the pilot's BOC(6,1) negated. */
+      /* Pilot tap mixes
+       * Early and late take TM6(alpha) with the pilot's negative BOC(6,1), prompt BOC(1,1). B61 has
+       * no group sign, as in the slice, so it sees the pilot's BOC(6,1) negated. */
       mix->count = 2;
       for (int c = 0; c < 2; c++) {
         chip_class *cls = &mix->classes[c];
@@ -204,7 +207,7 @@ static void build_mix(const bbp_analytic *an, chip_mix *mix) {
       break;
     }
     case BBP_SIG_TMBOC: {
-      /* Match the pilot pattern, with alpha as its BOC(6,1) fraction */
+      /* Match the pilot pattern */
       mix->count = 2;
       for (int c = 0; c < 2; c++) {
         chip_class *cls = &mix->classes[c];
@@ -328,8 +331,8 @@ static corr_func signal_funcs[BBP_NUM_CORR];
 static double cache_key[5];
 static int cache_valid;
 
-/* Build the band-limited signal-replica functions of every correlator, unless the shape
- * parameters are those of the last build. */
+/* Build the correlation functions
+ * The build is skipped when the shape parameters are those of the last build. */
 static void build_signal_funcs(const bbp_analytic *an) {
   double key[5] = {(double)an->kind, an->cboc_v, an->cboc_w, an->alpha, an->cutoff_hz};
   if (cache_valid && !memcmp(key, cache_key, sizeof(key))) return;
@@ -345,7 +348,7 @@ static void build_signal_funcs(const bbp_analytic *an) {
   }
 }
 
-/* Return the complex correlation of the direct path plus reflection, unit amplitude. */
+/* Direct plus reflected correlation */
 static void correlate(const bbp_analytic *an, int corr, double tau, double *re, double *im) {
   double direct = corr_eval(&signal_funcs[corr], tau);
   *re = direct;
@@ -357,7 +360,7 @@ static void correlate(const bbp_analytic *an, int corr, double tau, double *re, 
   }
 }
 
-/* Factor the covariance of the pilot-code correlator noise. */
+/* Factor the noise covariance */
 static void build_cholesky(const bbp_analytic *an, const int *pilot, double chol[6][6]) {
   static corr_func f;
   chip_mix mix;
@@ -394,7 +397,7 @@ int bbp_model_analytic_run(void *handle) {
   double gain = an->scale * an->samples * amp * loss;
   double carrier = 2.0 * M_PI * an->phase;
 
-  /* Draw a data symbol for the data prompt, or for all correlators where the prompt has data */
+  /* Draw a data symbol */
   double symbol = 1.0;
   if (an->data_bits) symbol = (bbp_rng_next(&an->rng) >> 63) ? -1.0 : 1.0;
   int data_on_pilot = an->kind == BBP_SIG_BPSK1 || an->kind == BBP_SIG_L2CM;
@@ -413,7 +416,7 @@ int bbp_model_analytic_run(void *handle) {
     an->value[k][1] = sign * gain * share * (re * sin(carrier) + im * cos(carrier));
   }
 
-  /* Correlate the pilot-code noise across taps through the replica cross-correlation */
+  /* Correlate the tap noise */
   static const int pilot[6] = {BBP_CORR_VE, BBP_CORR_E, BBP_CORR_P, BBP_CORR_L, BBP_CORR_VL,
                                BBP_CORR_B61};
   static double chol[6][6];
@@ -459,8 +462,8 @@ double bbp_model_analytic_real(void *handle, int corr, int q) {
 
 /* Multipath error envelope */
 
-/* Return the early-minus-late envelope discriminator |E| - |L| at code error tau, the form the
- * loop engine normalizes. */
+/* Envelope discriminator
+ * |E| - |L| at code error tau, the form the loop engine normalizes. */
 static double discriminator(const bbp_analytic *an, double tau) {
   double er, ei, lr, li;
   correlate(an, BBP_CORR_E, tau - an->spacing / 2.0, &er, &ei);
@@ -476,7 +479,7 @@ double bbp_model_envelope(void *handle, double delay_chips, double mp_phase_cycl
   an.mp_phase = mp_phase_cycles;
   build_signal_funcs(&an);
 
-  /* Find the stable zero crossing nearest zero error */
+  /* Find the stable zero crossing */
   double step = an.spacing / 40.0;
   double best = NAN;
   double limit = 0.5;

@@ -1,4 +1,4 @@
-/* Bobr-BBP engine model: slices, latch and records */
+/* Bobr-BBP engine model */
 
 #include <limits.h>
 #include <stdio.h>
@@ -19,7 +19,7 @@ static const int sin_table[64] = {
     -2,  -5,  -8,  -10, -13, -16, -18, -21, -23, -25, -27, -28, -29, -30, -31, -31,
     -31, -31, -30, -29, -28, -27, -25, -23, -21, -18, -16, -13, -10, -8,  -5,  -2};
 
-/* Replica bits of one code NCO step */
+/* Replica bits of one step */
 enum {
   BIT_VALID = 1 << 0,
   BIT_PILOT = 1 << 1,
@@ -87,8 +87,8 @@ static uint64_t record_get(const bbp_record *record, int beat, int low_bit, int 
   return value;
 }
 
-/* Take back the queued measurement entries of a channel from time first on, and correct the
- * headers of their sets. */
+/* Take back queued measurements
+ * The headers of their sets are corrected. */
 void bbp_engine_withdraw(bbp_engine *engine, int channel, long long first) {
   bbp_record *prev = NULL;
   bbp_record *r = engine->records_head;
@@ -273,7 +273,7 @@ static int code_bit(const bbp_slot *slot, const uint8_t *bits, int chip) {
   return bits[chip] & 1;
 }
 
-/* Record the replica bits and counters of the step just reached. */
+/* Record the step */
 static void record_step(bbp_engine *engine, bbp_channel *ch) {
   const bbp_slot *slot = engine->model->slots[ch->cfg.slot];
   const bbp_rep_profile *prof = &engine->profiles[ch->cfg.rep_profile];
@@ -315,19 +315,19 @@ static int next_index(int index, int len) {
   return (index + 1) & 0x7ff;
 }
 
-/* Step both overlay indices at an epoch, each wrapping at its own length */
+/* Step both overlay indices */
 static void next_overlay(bbp_channel *ch) {
   ch->ovl_index = next_index(ch->ovl_index, ch->cfg.ovl_pilot_len);
   ch->ovl_data_index = next_index(ch->ovl_data_index, ch->cfg.ovl_data_len);
 }
 
-/* Derive the data index from a pilot index that is set */
+/* Derive the data index */
 static void set_overlay(bbp_channel *ch, int index) {
   ch->ovl_index = index;
   ch->ovl_data_index = ch->cfg.ovl_data_len ? index % ch->cfg.ovl_data_len : 0;
 }
 
-/* Advance the code NCO by one step and handle epoch, boundary and shadow apply. */
+/* Advance the code NCO */
 static void code_step(bbp_engine *engine, bbp_channel *ch, int channel) {
   const bbp_rep_profile *prof = &engine->profiles[ch->cfg.rep_profile];
   int div = ch->div ? ch->div : 1;
@@ -364,8 +364,8 @@ static void code_step(bbp_engine *engine, bbp_channel *ch, int channel) {
     return;
   }
 
-  /* Apply the presented entry at the boundary step. New overlay indices already hold for the
-   * replica bits of this step. */
+  /* Apply the presented entry
+   * New overlay indices already hold for the replica bits of this step. */
   if (ch->shadow_valid && ch->shadow.seq != ch->last_seq && ch->shadow.gen == ch->slice_gen) {
     ch->fcw = ch->shadow.carr_fcw;
     ch->rate_int = ch->shadow.rate_int;
@@ -397,16 +397,16 @@ static const int8_t *tap_value_at(const bbp_channel *ch, long long step) {
 
 /* Dumps */
 
-/* Return the last sample the slice can reach while a dump waits for the loop engine, which is
- * before the step of the next boundary, because the code period is at least 8,192 samples. */
+/* Last reachable sample
+ * A waiting dump holds the slice before the step of the next boundary, because the code period is
+ * at least 8,192 samples. */
 static long long dump_limit(const bbp_dump *dump) {
   return dump->boundary_time + 8192 - BBP_TAP_LINE;
 }
 
-/* Return the time at which the loop engine takes a dump. With the design's reports, a full
- * update waits for the report of its dump, while a flagged or stale dump changes nothing but its
- * record and is taken at once. Without them the engine takes each dump as late as the slice
- * allows. */
+/* Time the loop engine takes a dump
+ * With the design's reports a full update waits for the report of its dump, while a flagged or
+ * stale dump is taken at once. Without them each dump is taken as late as the slice allows. */
 static long long dump_due(const bbp_engine *engine, const bbp_channel *ch, const bbp_dump *dump) {
   if (!engine->design_reports) return dump_limit(dump);
   int stale = dump->gen != ch->loop_gen || ch->loop_state == BBP_LOOP_STOPPED;
@@ -416,8 +416,8 @@ static long long dump_due(const bbp_engine *engine, const bbp_channel *ch, const
   return LLONG_MAX;
 }
 
-/* Run the loop engine on the queued dumps of a channel due by time now, or with a boundary
- * before limit. Returns 1 when the next dump waits for the design's decision on a command. */
+/* Run the loop engine
+ * Returns 1 when the next dump waits for the design's decision on a command. */
 static int loop_process(bbp_engine *engine, int channel, long long now, long long limit) {
   bbp_channel *ch = &engine->channels[channel];
   while (ch->loop_count > 0 && (dump_due(engine, ch, &ch->loop_queue[0]) <= now ||
@@ -435,7 +435,7 @@ static int loop_catch_up(bbp_engine *engine, int channel, long long now) {
   return loop_process(engine, channel, now, -1);
 }
 
-/* Count the channels whose loop waits for the design's decision on a command */
+/* Count waiting channels */
 int bbp_engine_waiting(const bbp_engine *engine) {
   int count = 0;
   for (int c = 0; c < BBP_CHANNELS; c++) {
@@ -445,8 +445,9 @@ int bbp_engine_waiting(const bbp_engine *engine) {
   return count + engine->meas_waiting;
 }
 
-/* Take the queued dumps of a channel one by one while its command is pending and the design's
- * decision is known, so that its command status is complete */
+/* Drain a pending command's dumps
+ * They are taken one by one while the design's decision is known, so that the command status is
+ * complete. */
 void bbp_engine_settle(bbp_engine *engine, int channel) {
   bbp_channel *ch = &engine->channels[channel];
   while (ch->cmd_pending && ch->loop_count > 0) {
@@ -486,7 +487,7 @@ static void emit_dump(bbp_engine *engine, int channel, int overrun) {
   ch->dumps[slot] = dump;
   ch->dump_count++;
 
-  /* Hand it to the loop engine when replay has produced it */
+  /* Hand it on after replay */
   if (ch->loop_count < BBP_LOOP_QUEUE) ch->loop_queue[ch->loop_count++] = dump;
 }
 
@@ -516,7 +517,7 @@ long long bbp_engine_dump_get(bbp_engine *engine, const char *field, int corr) {
   return -1;
 }
 
-/* Channel start and stop in the slice */
+/* Start and stop in the slice */
 
 static void slice_start(bbp_engine *engine, int channel, long long s) {
   bbp_channel *ch = &engine->channels[channel];
@@ -558,7 +559,7 @@ static void slice_start(bbp_engine *engine, int channel, long long s) {
   ch->lfsr = 0x5EED0000u + (uint32_t)channel;
 }
 
-/* Integrate one sample of one channel. */
+/* Integrate one sample */
 static void slice_sample(bbp_engine *engine, int channel, long long n, int si, int sq, int disc) {
   bbp_channel *ch = &engine->channels[channel];
   const bbp_rep_profile *prof = &engine->profiles[ch->cfg.rep_profile];
@@ -575,7 +576,7 @@ static void slice_sample(bbp_engine *engine, int channel, long long n, int si, i
   int wi = si * c + sq * s;
   int wq = sq * c - si * s;
 
-  /* Form the replicas from the values kept per step */
+  /* Form the replicas */
   const int8_t *ve = tap_value_at(ch, n);
   const int8_t *e = tap_value_at(ch, n - prof->tap_early);
   const int8_t *p = tap_value_at(ch, n - prof->tap_prompt);
@@ -609,18 +610,18 @@ static void carrier_advance(bbp_channel *ch) {
 
 /* Coasting */
 
-/* Advance a channel over block s0 .. s0 + 4091 in closed form. */
+/* Advance over a coasted block */
 static void coast_block(bbp_engine *engine, int channel, long long s0) {
   bbp_channel *ch = &engine->channels[channel];
   const bbp_rep_profile *prof = &engine->profiles[ch->cfg.rep_profile];
   int div = ch->div ? ch->div : 1;
 
-  /* Step to s0, applying entries as usual */
+  /* Step to s0 */
   int boundary_seen = 0;
   while (ch->step < s0) code_step(engine, ch, channel);
   if (ch->boundary_pending) boundary_seen = 1;
 
-  /* Jump to s0 + 4092 with the block terms */
+  /* Jump over the block */
   int t = ch->rem + ch->block_rem;
   int carry = 0;
   if (t >= div) {
@@ -651,7 +652,7 @@ static void coast_block(bbp_engine *engine, int channel, long long s0) {
   /* Advance the carrier by 4092 words */
   for (int k = 0; k < BBP_BLOCK_SAMPLES; k++) carrier_advance(ch);
 
-  /* Report a boundary inside the coasted span with zero sums */
+  /* Report a coasted boundary */
   if (boundary_seen) {
     memset(ch->sum_i, 0, sizeof(ch->sum_i));
     memset(ch->sum_q, 0, sizeof(ch->sum_q));
@@ -660,7 +661,7 @@ static void coast_block(bbp_engine *engine, int channel, long long s0) {
   }
   ch->integ_overrun = 1;
 
-  /* Restart the tap line at the very-early tap */
+  /* Restart the tap line */
   ch->step = s0 + BBP_BLOCK_SAMPLES;
   ch->first_step = ch->step;
   memset(ch->tap_bits, 0, sizeof(ch->tap_bits));
@@ -671,11 +672,11 @@ static void coast_block(bbp_engine *engine, int channel, long long s0) {
 
 /* Front-end samples, computed once for every band */
 
-/* Compute up to the sample asked for and no further, so a break can still be mapped at any later
- * sample. The ring replays every break on its own sample, but a word of six samples that holds two
- * or more breaks is replayed flagged as a whole. A second break in a word therefore flags the
- * word's earlier samples too, which a channel may already have integrated; two breaks within six
- * samples come only from a sample clock beyond its limit or resets close together. */
+/* Compute no further than asked
+ * A break can then still be mapped at any later sample. A word of six samples that holds two or
+ * more breaks is replayed flagged as a whole, so a second break flags the word's earlier samples
+ * too. Two breaks within six samples come only from a sample clock beyond its limit or resets close
+ * together. */
 static int fe_ensure(bbp_engine *engine, long long t) {
   bbp_model *model = engine->model;
   if (t < engine->fe_time - (long long)BBP_HIST_SIZE) return -1;
@@ -710,7 +711,7 @@ static int fe_ensure(bbp_engine *engine, long long t) {
   return 0;
 }
 
-/* Run the front end until a band has completed a window, then read it. */
+/* Read a completed window */
 int bbp_engine_fe_stat(bbp_engine *engine, int band, long long window, const char *field,
                        long long *value) {
   while (bbp_fe_windows(engine->fe, band) <= window) {
@@ -723,7 +724,7 @@ int bbp_engine_fe_stat(bbp_engine *engine, int band, long long window, const cha
 
 long long bbp_engine_fe_time(const bbp_engine *engine) { return engine->fe_time; }
 
-/* Return the front-end output of a band at a time index, packed as the history holds it. */
+/* Front-end output at a time index */
 int bbp_engine_fe_sample(bbp_engine *engine, int band, long long t) {
   if (band < 0 || band >= engine->model->num_bands || t < 0) return -1;
   if (fe_ensure(engine, t) < 0) return -1;
@@ -736,7 +737,7 @@ static long long latch_time(const bbp_engine *engine, long long index) {
   return engine->meas_first + index * engine->meas_step;
 }
 
-/* Return the next latch the channel must capture, or -1. */
+/* Next latch of a channel */
 static long long channel_latch(const bbp_engine *engine, const bbp_channel *ch) {
   if (!engine->meas_enable) return -1;
   if (engine->meas_last >= 0 && ch->snap_next > engine->meas_last) return -1;
@@ -773,7 +774,7 @@ static void take_snapshot(bbp_engine *engine, int channel) {
   }
 }
 
-/* Turn the snapshots of a stopped channel from time first on into those of an inactive one. */
+/* Inactivate stopped snapshots */
 void bbp_engine_unlatch(bbp_engine *engine, int channel, long long first) {
   bbp_channel *ch = &engine->channels[channel];
   for (int k = 0; k < BBP_SNAP_KEEP; k++) {
@@ -807,7 +808,7 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
   while (ch->time < target) {
     long long n = ch->time;
 
-    /* Start, stop and coast at block edges */
+    /* Start, stop and coast */
     if (n % BBP_BLOCK_SAMPLES == 0) {
       long long block = n / BBP_BLOCK_SAMPLES;
       if (ch->active && ch->stop_block >= 0 && block >= ch->stop_block) {
@@ -831,7 +832,7 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
       }
     }
 
-    /* Skip ahead while the channel does not run */
+    /* Skip idle spans */
     if (!ch->active) {
       loop_catch_up(engine, channel, n);
       long long next = (n / BBP_BLOCK_SAMPLES + 1) * BBP_BLOCK_SAMPLES;
@@ -849,8 +850,8 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
       continue;
     }
 
-    /* Integrate up to the next block edge or the target, and no further than a boundary step
-     * that needs an entry still waiting for a decision */
+    /* Integrate to the next edge
+     * The run stops early at a boundary step whose entry still waits for a decision. */
     long long end = (n / BBP_BLOCK_SAMPLES + 1) * BBP_BLOCK_SAMPLES;
     if (end > target) end = target;
     loop_catch_up(engine, channel, n);
@@ -879,7 +880,7 @@ static int advance_channel(bbp_engine *engine, int channel, long long target) {
         }
       }
 
-      /* Leave the rest to the inactive path once an update stops the channel behind m */
+      /* Hand over after a stop */
       if (!ch->active) break;
       uint8_t packed = samples[m & (BBP_HIST_SIZE - 1)];
       int si = (packed & 4) ? (packed & 7) - 8 : (packed & 7);
@@ -973,8 +974,8 @@ static void emit_meas_set(bbp_engine *engine, long long index) {
   engine->meas_prev_latch = latch;
 }
 
-/* Emit the armed set once every channel has passed its latch sample. */
-/* Return the time by which the loop engine has taken every dump up to the latch block. */
+/* Emit the armed set */
+/* Dump deadline of a latch */
 static long long meas_done_time(long long latch) {
   return BBP_BLOCK_SAMPLES * (latch / BBP_BLOCK_SAMPLES + 2);
 }
@@ -992,9 +993,9 @@ static void meas_poll(bbp_engine *engine) {
       if (engine->channels[c].time <= done) return;
     }
 
-    /* Take every dump up to the latch block, as done_block guarantees. With the design's
-     * reports the set waits until every such dump has been reported, so that no dump is taken
-     * ahead of a command written before the design took it. */
+    /* Take the dumps up to the latch
+     * With the design's reports the set waits for every such report, so that no dump is taken ahead
+     * of a command written before the design took it. */
     long long block_end = BBP_BLOCK_SAMPLES * (latch / BBP_BLOCK_SAMPLES + 1);
     engine->meas_waiting = 0;
     for (int c = 0; c < BBP_CHANNELS; c++) {
@@ -1044,8 +1045,9 @@ int bbp_engine_meas_set(bbp_engine *engine, const char *field, long long value) 
 
 /* Running */
 
-/* Keep every channel within three blocks of the one that leads, so snapshots wait in their
- * rings only briefly and a coast reported during replay still comes in time. */
+/* Keep the channels together
+ * No channel runs more than three blocks ahead, so snapshots wait in their rings only briefly and a
+ * coast reported during replay still comes in time. */
 static int pull_others(bbp_engine *engine, long long time_index) {
   long long trail = time_index - BBP_TRAIL_SAMPLES;
   if (trail <= 0) return 0;
@@ -1076,11 +1078,12 @@ int bbp_engine_run_to(bbp_engine *engine, long long time_index) {
   return 0;
 }
 
-/* Run until the record a check needs exists, or past its sample time. */
+/* Run until a record exists */
 int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long sample_time) {
   if (engine->loop_only) return 0;
 
-  /* Refuse a sample time far beyond the model, such as a corrupted header */
+  /* Refuse far sample times
+   * A corrupted header would otherwise run the model far ahead. */
   long long latest = 0;
   for (int c = 0; c < BBP_CHANNELS; c++) {
     if (engine->channels[c].time > latest) latest = engine->channels[c].time;
@@ -1090,8 +1093,9 @@ int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long samp
     bbp_channel *ch = &engine->channels[channel];
     if (pull_others(engine, sample_time) < 0) return -1;
 
-    /* Take the dump of this boundary now, because its record shows that the design has taken
-     * it. A record that the model places later is looked for up to two blocks on. */
+    /* Take the dump now
+     * Its record shows that the design has taken it. A record that the model places later is looked
+     * for up to two blocks on. */
     if (bbp_engine_pending(engine, type, channel) == 0) {
       if (advance_channel(engine, channel, sample_time + 1) < 0) return -1;
       loop_process(engine, channel, -1, sample_time + 1);
@@ -1112,8 +1116,8 @@ int bbp_engine_prepare(bbp_engine *engine, int type, int channel, long long samp
 
 /* Update reports */
 
-/* Pair the updates the design reported with those the model made, in boundary order. Both come
- * in order, so the earlier of two unequal heads has no partner. */
+/* Pair the reported updates
+ * Both lists come in boundary order, so the earlier of two unequal heads has no partner. */
 static void pair_updates(bbp_engine *engine, int channel) {
   bbp_channel *ch = &engine->channels[channel];
   char text[200];
@@ -1188,7 +1192,7 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
   bbp_channel *ch = &engine->channels[channel];
   int opcode;
 
-  /* Record a coast decided by the scheduler */
+  /* Record a coast */
   if (!strcmp(kind, "coast")) {
     if (ch->time > value * BBP_BLOCK_SAMPLES) return -2;
     if (ch->coast_count >= BBP_COAST_KEEP) return -1;
@@ -1196,14 +1200,14 @@ int bbp_engine_command(bbp_engine *engine, int channel, long long time_index, co
     return 0;
   }
 
-  /* Record a stop that the scheduler delivered at the restore of a block */
+  /* Record a delivered stop */
   if (!strcmp(kind, "stopped")) {
     if (engine->loop_only) return -1;
     return bbp_loop_stopped(engine, channel, value);
   }
 
-  /* Record an update that the design passed to the lock engine. Every update is reported, in
-   * order, so each must pair with the next one the model makes. */
+  /* Record a reported update
+   * Every update is reported in order, so each must pair with the next one the model makes. */
   if (!strcmp(kind, "updated")) {
     if (engine->loop_only) return -1;
     if (value <= ch->design_done) {

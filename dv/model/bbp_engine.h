@@ -13,11 +13,11 @@ extern "C" {
 #define BBP_TAP_LINE 128
 #define BBP_WORD_SAMPLES 6
 #define BBP_DUMP_KEEP 64
-/* Lock results kept per channel for the measurement sets. A set waits while any channel's update
- * waits for the design's command choice, and the other channels' reported updates go on meanwhile,
- * so the answer at its latch can be many updates old. */
+/* Lock results for measurement sets
+ * A set waits while any update waits for a command choice, and other channels' updates go on, so
+ * the answer at its latch can be many updates old. */
 #define BBP_RESULTS_KEEP 64
-/* Lock results that the design keeps per channel and a direct query searches */
+/* Lock results for direct queries */
 #define BBP_RESULTS_DESIGN 2
 #define BBP_COAST_KEEP 64
 #define BBP_RUN_LIMIT (1ll << 25)
@@ -28,14 +28,14 @@ extern "C" {
 #define BBP_STOP_KEEP 4
 #define BBP_REPORT_KEEP 256
 
-/* How far a channel of the model may have run past the time of a command write. A record check
- * or a measurement set can take the model up to two blocks past the time base, and a command
- * depends on the time of its write only through the design's choice and the window check. */
+/* Command write slack
+ * A record check or a measurement set can take the model up to two blocks past the time base. */
 #define BBP_COMMAND_LEAD (2 * 4092)
 #define BBP_DECISIONS 64
 
-/* Updates at which the model last completed a command, kept so that a correlation record of one
- * of them, checked after the next command was written, is not taken for that command's choice */
+/* Last command updates
+ * A correlation record of one of them, checked after the next command write, must not count as that
+ * command's choice. */
 #define BBP_SERVED_KEEP 8
 #define BBP_SYNC_MAX 32
 
@@ -113,7 +113,7 @@ typedef struct {
   int sign_dp;
 } bbp_lock_input;
 
-/* Synchronization settings of a channel, as SYNC_CTRL to SYNC_SYM_THRESH hold them */
+/* Synchronization settings */
 typedef struct {
   int bit_en;
   int bit_source;
@@ -147,7 +147,7 @@ typedef struct {
   int sym_index;
 } bbp_sync_state;
 
-/* What the design did with a pending command at the update of one dump */
+/* Pending command outcome */
 typedef struct {
   int valid;
   int gen;
@@ -296,13 +296,13 @@ typedef struct {
   int boundary_ovl;
   int boundary_seq;
 
-  /* Dumps waiting for the loop engine, and the latest boundary whose update the design reported */
+  /* Waiting dumps */
   bbp_dump loop_queue[BBP_LOOP_QUEUE];
   int loop_count;
   int loop_blocked;
   long long design_done;
 
-  /* Boundaries of the updates the design reported and the model made, not yet paired */
+  /* Unpaired update boundaries */
   long long reported[BBP_REPORT_KEEP];
   int reported_count;
   long long made[BBP_REPORT_KEEP];

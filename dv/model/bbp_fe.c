@@ -103,7 +103,7 @@ static int32_t saturate(int64_t v, int bits) {
 
 static int sign(int64_t v) { return (v > 0) - (v < 0); }
 
-/* Return n for a field named notchn_..., else -1. */
+/* Notch index of a field */
 static int notch_index(const char *field) {
   if (strncmp(field, "notch", 5) != 0) return -1;
   if ((field[5] != '0' && field[5] != '1') || field[6] != '_') return -1;
@@ -131,7 +131,7 @@ static int notch_set(bbp_notch *n, const char *field, long long value) {
   return 0;
 }
 
-/* Run one complex sample through an enabled notch filter. */
+/* Run one notch filter */
 static void notch_step(bbp_notch *n, int32_t *xi, int32_t *xq) {
   int s = n->pole_shift;
   int64_t a = (int64_t)n->zre * n->fi - (int64_t)n->zim * n->fq;
@@ -143,7 +143,7 @@ static void notch_step(bbp_notch *n, int32_t *xi, int32_t *xq) {
   int32_t yi = saturate(*xi - ci, 10);
   int32_t yq = saturate(*xq - cq, 10);
 
-  /* Step the zero with the pole state from before the sample */
+  /* Step the zero */
   if (n->step_shift <= 13) {
     int dre = sign(yi) * sign(n->fi) + sign(yq) * sign(n->fq);
     int dim = sign(yq) * sign(n->fi) - sign(yi) * sign(n->fq);
@@ -204,7 +204,7 @@ int bbp_fe_set(void *handle, int band, const char *field, long long value) {
   return 0;
 }
 
-/* Remove DC from one component, returning y in 1/16 LSB. */
+/* Remove DC */
 static int32_t remove_dc(bbp_fe_band *band, int index, int x) {
   int32_t d = band->dc[index];
   int64_t y = 16 * x - shift_floor((int64_t)d + 2048, 12);
@@ -214,7 +214,7 @@ static int32_t remove_dc(bbp_fe_band *band, int index, int x) {
   return (int32_t)y;
 }
 
-/* Requantize one component to the levels counted against the thresholds. */
+/* Requantize one component */
 static int requantize(const bbp_fe_band *band, int32_t v) {
   int32_t magnitude = v < 0 ? -v : v;
   int level = (magnitude >= band->thresh[0]) + (magnitude >= band->thresh[1]) +
@@ -222,7 +222,7 @@ static int requantize(const bbp_fe_band *band, int32_t v) {
   return v < 0 ? -level : level;
 }
 
-/* Count the window statistics of one delivered sample. */
+/* Count window statistics */
 static void window_add(bbp_fe_band *b, int rf_i, int rf_q, int out_i, int out_q) {
   b->window_power += rf_i * rf_i + rf_q * rf_q;
   b->window_hist[out_i < 0 ? -out_i : out_i]++;

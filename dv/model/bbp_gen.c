@@ -52,7 +52,8 @@ double bbp_rng_uniform(bbp_rng *rng) {
   return (double)(bbp_rng_next(rng) >> 11) * (1.0 / 9007199254740992.0);
 }
 
-/* Use Box-Muller without caching so that a stream is consumed two words per draw. */
+/* Draw a Gaussian pair
+ * Box-Muller is used without caching so that a stream is consumed two words per draw. */
 double bbp_rng_gauss(bbp_rng *rng) {
   double u1 = bbp_rng_uniform(rng);
   double u2 = bbp_rng_uniform(rng);
@@ -67,7 +68,8 @@ int bbp_band_k(int band) {
   return (band >= 0 && band < BBP_MAX_BANDS) ? k[band] : 154;
 }
 
-/* Place BOC(6,1) on slots 0, 4, 6 and 29 of every 33 chips, as the L1C pilot does. */
+/* Place L1C BOC(6,1) slots
+ * Slots 0, 4, 6 and 29 of every 33 chips. */
 #define BBP_TMBOC_MASK ((1ull << 0) | (1ull << 4) | (1ull << 6) | (1ull << 29))
 
 void bbp_gen_sat_defaults(bbp_sat *sat, int band, int kind) {
@@ -109,8 +111,8 @@ void bbp_gen_sat_defaults(bbp_sat *sat, int band, int kind) {
 
 /* Band-limiting filter */
 
-/* Design a 31-tap Hamming-windowed sinc low-pass with unit gain at DC. It is applied
- * zero-phase, centred on the output sample, so it adds no delay to the signal. */
+/* Design the band-limiting filter
+ * A 31-tap Hamming-windowed sinc with unit gain at DC, applied zero-phase so that it adds no delay. */
 void bbp_gen_design_fir(double *taps, double cutoff_hz) {
   double fc = cutoff_hz / BBP_SAMPLE_RATE;
   double sum = 0.0;
@@ -157,7 +159,7 @@ static double boc11(double frac) { return (frac < 0.5) ? 1.0 : -1.0; }
 
 static double boc61(double frac) { return (((int)floor(frac * 12.0)) & 1) ? -1.0 : 1.0; }
 
-/* Return the unit-power complex envelope of one path, offset extra_delay chips later. */
+/* Envelope of one path */
 static void path_envelope(const bbp_model *model, const bbp_sat *sat, double t, double extra_delay,
                           double *re, double *im) {
   const bbp_slot *slot = model->slots[sat->slot];
@@ -241,7 +243,7 @@ static void path_envelope(const bbp_model *model, const bbp_sat *sat, double t, 
   *im = data_gain * data * sin(data_angle);
 }
 
-/* Return the envelope of direct and reflected path, before the carrier. */
+/* Envelope of both paths */
 void bbp_gen_envelope(const bbp_model *model, const bbp_sat *sat, double t, double *re,
                       double *im) {
   path_envelope(model, sat, t, 0.0, re, im);
@@ -256,7 +258,7 @@ void bbp_gen_envelope(const bbp_model *model, const bbp_sat *sat, double t, doub
   }
 }
 
-/* Scale a unit-power satellite to its C/N0 against the band noise. */
+/* Scale to the C/N0 */
 double bbp_gen_amplitude(const bbp_model *model, const bbp_sat *sat) {
   double sigma = model->bands[sat->band].noise_rms;
   double cn0 = pow(10.0, sat->cn0_dbhz / 10.0);
@@ -287,7 +289,8 @@ void bbp_gen_free(bbp_model *model) {
   }
 }
 
-/* Sum the satellites of one band at one sample, averaged over four sub-samples. */
+/* Sum a band's satellites
+ * Each sample is averaged over four sub-samples. */
 static void clean_signal(const bbp_model *model, int band, long long n, double *re, double *im) {
   const bbp_gen_band *gb = &model->bands[band];
   double sum_re = 0.0;
@@ -323,7 +326,7 @@ static int quantize(double x) {
   return (int)r;
 }
 
-/* Produce generator sample n on every band. */
+/* Produce the next sample */
 static void generate_one(bbp_model *model) {
   long long n = model->gen_count;
 
@@ -392,7 +395,7 @@ static void generate_one(bbp_model *model) {
   model->gen_count++;
 }
 
-/* Refuse to run so far ahead of the RF stream that its next samples would be overwritten. */
+/* Refuse to overrun the history */
 int bbp_gen_ensure(bbp_model *model, long long gen_index) {
   if (gen_index < model->gen_count - (long long)BBP_HIST_SIZE) return -1;
   long long limit = model->rf_cursor + (long long)BBP_HIST_SIZE - 1;

@@ -43,7 +43,7 @@ static int fold(int a) {
   return a;
 }
 
-/* Scale a 16-bit discriminator value by a profile coefficient and shift. */
+/* Scale a discriminator value */
 static int64_t filter_term(int d, int c, int s) {
   int64_t product = (int64_t)d * c;
   int64_t v = (s >= 16) ? product * ((int64_t)1 << (s - 16)) : floor_shift(product, 16 - s);
@@ -192,7 +192,7 @@ static void lock_update(bbp_channel *ch, const bbp_loop_profile *prof, long long
   ch->results[0] = result;
 }
 
-/* Report a slip once, to the first query whose answer carries a new slip count. */
+/* Report a slip once */
 bbp_lock_result bbp_lock_query(bbp_engine *engine, int channel, long long time_index, int depth) {
   bbp_channel *ch = &engine->channels[channel];
   bbp_lock_result none;
@@ -273,8 +273,9 @@ void bbp_loop_start(bbp_engine *engine, int channel, long long time_index, long 
   lock_clear(ch);
 }
 
-/* Stop a channel that the slices still run, going back to the stop block if the model has
- * already passed it. A snapshot taken since then becomes that of an inactive channel. */
+/* Stop a running channel
+ * If the model has passed the stop block it goes back, and a snapshot taken since then becomes that
+ * of an inactive channel. */
 static void stop_running(bbp_engine *engine, int channel, long long block) {
   bbp_channel *ch = &engine->channels[channel];
   long long first = block * 4092;
@@ -288,9 +289,9 @@ static void stop_running(bbp_engine *engine, int channel, long long block) {
   bbp_engine_unlatch(engine, channel, first);
 }
 
-/* Stop the channel at the restore that follows an on-time update of its dump in block k, which is
- * that of block k + 1. The model may have run the channel past that edge while it waited for the
- * design's choice, so it goes back. A stop the round monitor has already shown must agree. */
+/* Stop at the next restore
+ * A dump in block k stops the channel at the restore of block k + 1. The model may have run past
+ * that edge while it waited for the design's choice, so it goes back. */
 static void stop_served(bbp_engine *engine, int channel, long long block) {
   bbp_channel *ch = &engine->channels[channel];
   char text[192];
@@ -314,15 +315,15 @@ static void stop_served(bbp_engine *engine, int channel, long long block) {
   stop_running(engine, channel, block);
 }
 
-/* Take a stop that the round monitor saw at the restore of a block. It resolves a stop served at
- * once to a starting channel, checks a stop served by an update, or waits for that update. */
+/* Take a monitored stop */
 int bbp_loop_stopped(bbp_engine *engine, int channel, long long block) {
   bbp_channel *ch = &engine->channels[channel];
   char text[192];
   if (ch->stop_open >= 0) {
     long long open = ch->stop_open;
-    /* Rounds end one to three blocks after the time base leaves their block, so the restore
-     * after a write in block kw belongs to one of blocks kw - 3 to kw */
+    /* Find the restore of a write
+     * Rounds end one to three blocks after the time base leaves their block, so the restore after a
+     * write in block kw belongs to one of blocks kw - 3 to kw. */
     long long first = ch->stop_open_write / 4092 - 3;
     if (block < ch->stop_open || block < first || block > first + 3) {
       snprintf(text, sizeof(text),
@@ -358,19 +359,18 @@ int bbp_loop_stopped(bbp_engine *engine, int channel, long long block) {
   return 0;
 }
 
-/* Return the block of the oldest stop served by an update that the round monitor has not shown,
- * or -1 */
+/* Oldest unshown stop */
 long long bbp_loop_stop_unseen(const bbp_engine *engine, int channel) {
   const bbp_channel *ch = &engine->channels[channel];
   return ch->stop_expect_count > 0 ? ch->stop_expect[0] : -1;
 }
 
-/* Return the start block of a stop served at once whose restore is not known yet, or -1 */
+/* Unresolved immediate stop */
 long long bbp_loop_stop_open(const bbp_engine *engine, int channel) {
   return engine->channels[channel].stop_open;
 }
 
-/* Serve a stop to a starting channel: write SH_STOP and let the slice stop at its next restore */
+/* Stop a starting channel */
 int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index) {
   bbp_channel *ch = &engine->channels[channel];
   bbp_shadow entry;
@@ -383,8 +383,9 @@ int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index)
   ch->loop_state = BBP_LOOP_STOPPED;
   ch->start_pending = 0;
 
-  /* Leave the block to the round monitor once the start sample has passed, because the
-   * scheduler either cancels the start or stops the channel at the restore after the write */
+  /* Leave it to the monitor
+   * Once the start sample has passed, the scheduler either cancels the start or stops the channel
+   * at the restore after the write. */
   if (ch->active) {
     if (engine->loop_only) {
       stop_running(engine, channel, time_index / 4092);
@@ -395,8 +396,8 @@ int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index)
   }
   complete(ch, BBP_CMD_STOP, 1, 0, entry.seq, 0);
 
-  /* The round monitor may have shown the stop before the design's report said how it was
-   * served */
+  /* Allow an early monitor
+   * The round monitor may show the stop before the design's report says how it was served. */
   if (ch->stop_seen >= 0) {
     long long block = ch->stop_seen;
     ch->stop_seen = -1;
@@ -405,8 +406,8 @@ int bbp_loop_stop_at_once(bbp_engine *engine, int channel, long long time_index)
   return 1;
 }
 
-/* Tell whether the design may already have taken a dump of the starting generation: one is
- * queued in the model and its block was complete at the write. */
+/* Tell whether a dump may be taken
+ * A dump of the starting generation is queued and its block was complete at the write. */
 static int first_dump_may_be_taken(const bbp_channel *ch, long long time_index) {
   for (int k = 0; k < ch->loop_count; k++) {
     const bbp_dump *d = &ch->loop_queue[k];
@@ -435,8 +436,8 @@ int bbp_loop_command(bbp_engine *engine, int channel, long long time_index, int 
   ch->cmd_periods = ch->cfg.int_periods ? ch->cfg.int_periods : 1;
   ch->report_valid = 0;
 
-  /* Stop a channel that has not been updated yet at once, unless the design may have taken its
-   * first dump already; the design's report or record then tells. */
+  /* Stop an unstarted channel
+   * The design's report or record decides when its first dump may already be taken. */
   if (opcode == BBP_CMD_STOP && ch->loop_state == BBP_LOOP_STARTING) {
     if (engine->loop_only || !first_dump_may_be_taken(ch, time_index)) {
       return bbp_loop_stop_at_once(engine, channel, time_index);
@@ -453,7 +454,7 @@ int bbp_loop_command(bbp_engine *engine, int channel, long long time_index, int 
 
 /* Design decisions */
 
-/* Tell whether the model completed a command of this opcode at the update of a dump */
+/* Tell whether the model completed it */
 static int served_at(const bbp_channel *ch, const bbp_decision *d) {
   for (int k = 0; k < BBP_SERVED_KEEP; k++) {
     const bbp_decision *s = &ch->served[k];
@@ -471,10 +472,10 @@ void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch,
   d->epoch = epoch;
   d->opcode = opcode & 7;
 
-  /* The model takes a dump before a command write only when the design has reported its update
-   * by then. A command served by such a dump shows here rather than as a wrong record. Skip an
-   * update at which the model itself completed the earlier command, because its record can be
-   * checked after the next command was written. */
+  /* Check for an early report
+   * A command served by a dump taken before the write shows here rather than as a wrong record. An
+   * update at which the model completed the earlier command is skipped, because its record can be
+   * checked after the next write. */
   if (d->opcode && ch->cmd_pending && ch->taken_valid && d->gen == ch->taken_gen &&
       (int32_t)(ch->taken_epoch - epoch) >= 0 && !served_at(ch, d)) {
     char text[192];
@@ -485,7 +486,7 @@ void bbp_loop_decision(bbp_engine *engine, int channel, int gen, uint32_t epoch,
   }
 }
 
-/* Return the opcode the design completed at the update of a dump, 0 for none, -1 if not known */
+/* Opcode the design completed */
 static int decision_of(const bbp_channel *ch, const bbp_dump *dump) {
   uint32_t epoch = (uint32_t)dump->epoch;
   for (int k = 0; k < BBP_DECISIONS; k++) {
@@ -521,7 +522,8 @@ int bbp_loop_report(bbp_engine *engine, int channel, long long status, long long
   return 0;
 }
 
-/* Secondary index outcome at an update whose dump has epoch count e: 1 done, 3 refused, 0 wait */
+/* Secondary index outcome
+ * 1 done, 3 refused, 0 wait. */
 static int secondary_outcome(const bbp_channel *ch, uint32_t e, int *index) {
   int n = ch->cmd_periods;
   int len = ch->cmd_ovl_len;
@@ -575,7 +577,7 @@ static void corr_record(bbp_engine *engine, int channel, const bbp_dump *dump, i
   bbp_engine_push_record(engine, rec);
 }
 
-/* CBOC-matched prompt from the BOC(1,1) and BOC(6,1) prompts */
+/* CBOC-matched prompt */
 static int32_t cboc_prompt(int64_t p, int64_t b, int v, int w) {
   int64_t sum = (int64_t)v * (int32_t)p + (int64_t)w * (int32_t)b;
   return (int32_t)wrap_signed(floor_shift(sum, 15), 32);
@@ -601,14 +603,14 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   extra.c_q = cboc_prompt(dump->sum_q[BBP_CORR_P], dump->sum_q[BBP_CORR_B61], prof->cboc_v,
                           prof->cboc_w);
 
-  /* Record flagged dumps without an update, and without C */
+  /* Record flagged dumps */
   if (dump_flags & 0xe) {
     extra.use_c = 0;
     if (ch->corr_rec_en) corr_record(engine, channel, dump, dump_flags | 0x40, &extra);
     return 0;
   }
 
-  /* Learn whether the design took the pending command at this update */
+  /* Learn the design's choice */
   int late = ch->late_next;
   int considered = ch->cmd_pending && !late;
   int design_op = 0;
@@ -646,7 +648,7 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
   else if (abs_num >= den) e = num < 0 ? -32767 : 32767;
   else e = (int)((num < 0 ? -1 : 1) * ((abs_num << 15) / den));
 
-  /* Decide what the pending command does at this update */
+  /* Decide the pending command */
   int kind = 0;
   int result = 0;
   int new_index = 0;
@@ -693,7 +695,7 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
     }
   }
 
-  /* Discard a late update but keep its lock update and record */
+  /* Discard a late update */
   ch->taken_valid = 1;
   ch->taken_gen = dump->gen & 15;
   ch->taken_epoch = (uint32_t)dump->epoch;
@@ -757,7 +759,7 @@ int bbp_loop_dump(bbp_engine *engine, int channel, const bbp_dump *dump) {
     }
   }
 
-  /* Pass the update to the lock engine with this update's profile */
+  /* Pass the update on */
   bbp_lock_input in;
   memset(&in, 0, sizeof(in));
   in.ph = ph;

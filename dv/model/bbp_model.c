@@ -75,7 +75,7 @@ int bbp_model_slot_codes(void *handle, int slot, int pilot_len, int data_len, in
   s->ovl_data_len = ovl_data_len;
   s->ovl_data_base = ovl_data_base;
 
-  /* Draw every bit from its own stream */
+  /* Seed every bit stream */
   bbp_rng rng;
   bbp_rng_seed(&rng, model->seed, 0x1000 + slot);
   for (int k = 0; k < pilot_len; k++) s->pilot[k] = bbp_rng_next(&rng) >> 63;
@@ -287,7 +287,7 @@ int bbp_model_record_check(void *handle) {
   uint64_t time_bits = ((uint64_t)model->observed[0][3] << 32) | model->observed[0][2];
   long long sample_time = (long long)time_bits;
 
-  /* Learn from a correlation record which command, if any, its update completed */
+  /* Learn a record's command */
   if (type == BBP_REC_CORR && length == 6 && beats >= 6 && channel < BBP_CHANNELS) {
     int gen = (int)((model->observed[5][0] >> 8) & 15);
     int opcode = (int)((model->observed[5][0] >> 24) & 7);
@@ -439,7 +439,8 @@ long long bbp_model_shadow_get(void *handle, int channel, const char *field) {
 int bbp_model_lock_query(void *handle, int channel, long long time_index) {
   bbp_model *model = MODEL(handle);
   if (model == NULL || channel < 0 || channel >= BBP_CHANNELS) return -1;
-  /* Search only the results the design keeps, because a direct query is made at once */
+  /* Search the kept results
+   * A direct query is made at once. */
   model->engine->lock_answer = bbp_lock_query(model->engine, channel, time_index, BBP_RESULTS_DESIGN);
   return model->engine->lock_answer.valid;
 }

@@ -101,8 +101,8 @@ int bbp_model_time_map(void *model, long long time_index, long long gen_index);
 
 /* Set a front-end register field of a band: enable, dc_shift, t1, t2, t3, blank_thresh,
  * blank_hold, window_log2, or whole band_ctrl, band_thresh, band_blank, band_agc_ctrl,
- * notch0_ctrl, notch0_zero, notch1_ctrl and notch1_zero words, as in the sample path section, or
- * fcw_if (the band's FCW_IF loop register). */
+ * notch0_ctrl, notch0_zero, notch1_ctrl and notch1_zero words, or fcw_if (the band's FCW_IF loop
+ * register). */
 int bbp_model_fe_set(void *model, int band, const char *field, long long value);
 
 /* Set a replica profile field, named as in rep_profile_t (early_late_mode, early_late_neg,
@@ -110,7 +110,8 @@ int bbp_model_fe_set(void *model, int band, const char *field, long long value);
  * tap_prompt, tap_late, tap_very_late). */
 int bbp_model_profile_set(void *model, int profile, const char *field, long long value);
 
-/* Set a loop profile field, named as in the loop and lock section. */
+/* Set a loop profile field by its register field name in lower case (mode, c_pll_p, s_pll_p,
+ * cn0_shift and so on). */
 int bbp_model_loop_profile_set(void *model, int profile, const char *field, long long value);
 
 /* Set a channel configuration field, named as in chan_cfg_t (band, slot, code_len, data_en,

@@ -29,11 +29,11 @@ extern "C" {
 #define BBP_SAMPLE_RATE 40.92e6
 #define BBP_F0 10.23e6
 
-/* History depth of generated RF samples, per band */
+/* RF history depth per band */
 #define BBP_HIST_BITS 23
 #define BBP_HIST_SIZE (1u << BBP_HIST_BITS)
 
-/* Lookahead of the zero-phase band-limiting filter */
+/* Filter lookahead */
 #define BBP_FIR_TAPS 31
 #define BBP_FIR_HALF 15
 #define BBP_SIG_RING 64
@@ -133,7 +133,7 @@ typedef struct {
   int tap_very_late;
 } bbp_rep_profile;
 
-/* Channel configuration as firmware writes it */
+/* Channel configuration */
 typedef struct {
   int band;
   int slot;

@@ -23,7 +23,8 @@ int bbp_sync_set(bbp_sync_settings *cfg, const char *field, long long value) {
   return 0;
 }
 
-/* Take the largest entry (lowest index on a tie) and the largest of the others. */
+/* Find the two largest
+ * Ties go to the lowest index. */
 static void best_two(const int *values, int count, int *best_index, int *best, int *second) {
   int index = 0;
   for (int k = 1; k < count; k++) {
@@ -49,12 +50,12 @@ static void bit_update(const bbp_sync_settings *cfg, bbp_sync_state *st, const b
   }
   if (!st->prev_valid || in->epoch != st->prev_epoch + 1u) return;
 
-  /* Count a sign change in the bin of this epoch */
+  /* Count a sign change */
   int j = (int)(in->epoch % 20u);
   if (sign != st->prev_sign[cfg->bit_source] && st->bins[j] < 127) st->bins[j]++;
   st->bit_count++;
 
-  /* Decide at the end of a window */
+  /* Decide at the window end */
   int window = cfg->bit_window ? cfg->bit_window : 1;
   if (st->bit_count < window) return;
   int index, best, second;
@@ -79,7 +80,7 @@ static void sym_update(const bbp_sync_settings *cfg, bbp_sync_state *st, const b
   int x = in->ovl_index == 0 ? n - 1 : in->ovl_index - 1;
   x %= n;
 
-  /* Remove the replica's overlay bit and compare with every offset */
+  /* Compare every offset */
   int r = sign ^ (int)((cfg->pattern >> x) & 1u);
   for (int k = 0; k < n; k++) {
     int expected = (int)((cfg->pattern >> ((x + k) % n)) & 1u);
@@ -89,14 +90,14 @@ static void sym_update(const bbp_sync_settings *cfg, bbp_sync_state *st, const b
     st->period_sum[k] = v;
   }
 
-  /* Close the overlay period that ends with this integration */
+  /* Close the overlay period */
   int closing = n - 1 - x;
   int magnitude = st->period_sum[closing] < 0 ? -st->period_sum[closing] : st->period_sum[closing];
   st->score[closing] += magnitude;
   if (st->score[closing] > 2047) st->score[closing] = 2047;
   st->period_sum[closing] = 0;
 
-  /* Decide at the end of a window */
+  /* Decide at the window end */
   st->sym_count++;
   int window = cfg->sym_window ? cfg->sym_window : 1;
   if (st->sym_count < window) return;
@@ -119,7 +120,7 @@ void bbp_sync_update(const bbp_sync_settings *cfg, bbp_sync_state *state, const 
   bit_update(cfg, state, in, signs[cfg->bit_source]);
   sym_update(cfg, state, in, signs[cfg->sym_source]);
 
-  /* Keep this update's sign and epoch for the next comparison */
+  /* Keep the sign and epoch */
   state->prev_valid = 1;
   state->prev_epoch = in->epoch;
   state->prev_sign[0] = in->sign_p;

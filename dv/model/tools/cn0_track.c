@@ -1,4 +1,5 @@
 /* C/N0 of a tracked BOC(1,1) channel */
+
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -37,7 +38,7 @@ static void loop_profile(void *model, int profile, int pull_in) {
   bbp_model_loop_profile_set(model, profile, "slip_threshold", 8000);
 }
 
-/* Take every queued record of one type and channel as a check would */
+/* Take a channel's records */
 static int take(void *model, int type, int channel, uint32_t beats[][4], int max_beats) {
   int length = 0;
   while (bbp_model_pending(model, type, channel) > 0) {
@@ -69,7 +70,7 @@ int main(int argc, char **argv) {
   const int channel = 0, slot = 5;
   const double if_hz = 2.5e6;
 
-  /* Hand-off of seed 4103 as its log gives it */
+  /* Hand-off of seed 4103 */
   const double doppler = 4382.6, code0 = 2985.796;
   const long long gen0 = 10, start_block = 238;
   const double start_code = 2781.4968, start_hz = 2504372.1;
@@ -78,7 +79,7 @@ int main(int argc, char **argv) {
   printf("cn0_track: seed %lld, %.1f dB-Hz, pilot share %.2f, cutoff %.0f Hz, %d ms, %s profile\n",
          seed, cn0, share, cutoff, ms, pull_in ? "pull-in" : "tracking");
 
-  /* Band and front end as the testbench brings them up */
+  /* Band and front end */
   void *model = bbp_model_create(seed, 1);
   bbp_model_band_set(model, 0, "noise_rms", 2.0);
   bbp_model_band_set(model, 0, "if_hz", if_hz);
@@ -100,7 +101,7 @@ int main(int argc, char **argv) {
   bbp_model_sat_set(model, sat, "pilot_share", share);
   bbp_model_time_map(model, 0, gen0);
 
-  /* BOC(1,1) replica with early and late 0.2 chip apart */
+  /* BOC(1,1) replica */
   bbp_model_profile_set(model, 1, "early_late_mode", 1);
   bbp_model_profile_set(model, 1, "prompt_mode", 1);
   bbp_model_profile_set(model, 1, "data_mode", 1);
@@ -134,7 +135,7 @@ int main(int argc, char **argv) {
   bbp_model_meas_set(model, "enable_time", 0);
   bbp_model_meas_set(model, "enable", 1);
 
-  /* Run and gather one reading a millisecond and the prompt and noise powers of every dump */
+  /* Run and gather readings */
   static double reading[MAX_MS + 1];
   static int have[MAX_MS + 1];
   double rate = (1.023e6 + doppler / 1540.0) / FS;

@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# C/N0 readings of the hand-off channel on the model
+# Model C/N0 readings
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 dir=${BUILD:-$root/build}/cn0_track
 mkdir -p "$dir"
 
-# Build the driver against the model
+# Build the driver
 echo "cn0_track: building in $dir"
 model=()
 for file in "$root"/dv/model/*.c; do
@@ -14,7 +14,9 @@ done
 cc -std=c11 -O2 -Wall -I"$root/dv/model" -o "$dir/cn0_track" "$root/dv/model/tools/cn0_track.c" \
   "${model[@]}" -lm
 
-# Run the hand-off's seed with and without the data half and the band limit, then other seeds
+# Run the seeds
+# The hand-off's seed runs with and without the data half and the band limit, then other seeds
+# follow.
 runs=("seed=4103" "seed=4103 share=1.0" "seed=4103 share=1.0 cutoff=0")
 for seed in ${SEEDS:-1 2 3 4 5 6 7 8 9 10}; do runs+=("seed=$seed"); done
 for run in "${runs[@]}"; do
