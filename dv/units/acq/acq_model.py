@@ -50,7 +50,7 @@ def fft_vectors(work):
     frames.append(noise)
     kinds.append(0)
 
-    # Inverse transform of a random spectrum through the swap identity
+    # Inverse via the swap identity
     spectrum = rng.integers(-20000, 20001, POINTS) + 1j * rng.integers(-20000, 20001, POINTS)
     frames.append(spectrum)
     kinds.append(1)
@@ -63,7 +63,7 @@ def fft_vectors(work):
             for value in frame:
                 handle.write(f"{int(value.real)} {int(value.imag)}\n")
 
-    # NumPy's transform, then the bit-exact core model, on each line
+    # NumPy, then the bit-exact model
     with open(os.path.join(work, "fft_expect.txt"), "w", encoding="ascii") as handle:
         for frame, kind in zip(frames, kinds):
             if kind == 0:
@@ -138,7 +138,7 @@ def signal(args):
         sign *= 1.0 - 2.0 * np.mod(half_chips, 2)
     sign *= 1.0 - 2.0 * overlay[np.mod(epoch, len(overlay))]
 
-    # Carrier, amplitude for the C/N0 and unit noise per component
+    # Carrier, amplitude and noise
     amplitude = np.sqrt(10.0 ** (args.cn0 / 10.0) * 2.0 / INPUT_RATE)
     carrier = np.exp(1j * (2.0 * np.pi * (IF_HZ + doppler) * n / INPUT_RATE + phase0))
     noise = rng.normal(0.0, 1.0, INPUT_SAMPLES) + 1j * rng.normal(0.0, 1.0, INPUT_SAMPLES)
@@ -201,13 +201,14 @@ def resample(samples, start, phase, shift, exact=False, requantize=True):
             return cumulative[whole] + (t - whole) * x[whole]
 
         return (integral(centres + 0.5 * span) - integral(centres - 0.5 * span)) / 2.0**shift
-    # The mixer starts at phase 0 with the first sample of the snapshot
+    # Start the mixer at phase 0
     index = (((n - start) * center_fcw()) % 2**32) >> 26
     angle = 2.0 * np.pi * np.arange(64) / 64
     cosine = np.floor(MIXER_AMPLITUDE * np.cos(angle) + 0.5)[index]
     sine = np.floor(MIXER_AMPLITUDE * np.sin(angle) + 0.5)[index]
     x = (i * cosine + q * sine) + 1j * (q * cosine - i * sine)
-    # Output m ends at the input sample where the phase 512 (k + 1) + phase first reaches 5115
+    # Find each output's last input
+    # Output m ends where the phase 512 (k + 1) + phase first reaches 5115.
     k = np.arange(x.shape[0])
     dumps = np.nonzero(((phase + RATE_UP * (k + 1)) // RATE_DOWN) >
                        ((phase + RATE_UP * k) // RATE_DOWN))[0]
@@ -296,14 +297,14 @@ def core_fft(frame):
         im = im.reshape(-1, 2, span)
         a_re, a_im, b_re, b_im = re[:, 0], im[:, 0], re[:, 1], im[:, 1]
 
-        # Multiply the second input by -j in odd groups of the second stage of a pair
+        # Multiply by -j in odd groups
         if stage % 2 == 1:
             odd = (np.arange(re.shape[0]) % 2 == 1)[:, None]
             b_re, b_im = np.where(odd, b_im, b_re), np.where(odd, -b_re, b_im)
         re = np.stack([halve(a_re + b_re), halve(a_re - b_re)], 1).reshape(-1)
         im = np.stack([halve(a_im + b_im), halve(a_im - b_im)], 1).reshape(-1)
 
-        # Rotate by W^(n3 (k1 + 2 k2)) after every pair but the last
+        # Rotate after every pair but the last
         if stage % 2 == 1 and stage < stages - 1:
             pair = (stage - 1) // 2
             sub_bits = stages - 2 - 2 * pair
@@ -364,7 +365,8 @@ class Search:
     def block_power(self, block, rotated):
         product = self.spectra[block] * np.conj(rotated)
         if 'store' in self.steps:
-            # Align to the largest block exponent, rounding half to even
+            # Align to the largest exponent
+            # Rounding is half to even.
             shift = self.top - self.exponents[block]
             if shift:
                 product = (round_fraction(product.real.astype(np.int64), shift) +
@@ -433,7 +435,8 @@ def refine(search, metric, delay):
     reported_phase = int(np.floor((code + 128) / 256)) % POINTS
     chosen = overlay_choice(metric)
     if chosen == 1:
-        # Both neighbours of the peak bin, the offset held within half a bin
+        # Both neighbours of the peak bin
+        # The offset stays within half a bin.
         above = metric[2] >= metric[0]
         strong, weak = (metric[2], metric[0]) if above else (metric[0], metric[2])
         roots = np.sqrt(strong) + np.sqrt(weak)
@@ -512,14 +515,14 @@ def check(args):
     truth_bin, truth_phase = truth(meta, args.start, args.phase, args.short)
     period = SHORT_PERIOD_SAMPLES if args.short else POINTS
     if args.surface_bin is not None:
-        # Each cell of the bin over the peak, and the bound of the Surface accuracy section
+        # Peak bin cells and their bound
         index = args.surface_bin - args.first_bin
         bound = SurfaceBound(snapshot.reshape(BLOCKS, POINTS), np.fft.fft(replica(code, args.short)))
         cells = search.surfaces[index] * 2.0**(6 - bound.exponent)
         peak_cell = peak * 2.0**(6 - bound.exponent)
         limit = bound.ratio(cells, peak_cell)
 
-        # Bit-exact cells of the same bin, with every fixed-point step of the specification
+        # Bit-exact peak bin cells
         fixed = Search(snapshot, code, args.short, ("store", "halve"))
         exact = fixed.surface(args.surface_bin)
         np.savetxt(os.path.join(args.work, "surface.txt"),
@@ -532,7 +535,8 @@ def check(args):
               f"{int(exact.max())} at code phase {int(np.argmax(exact))}, block alignment "
               f"shifts {shifts}")
 
-    # Ideal search: exact resampling, no requantization, float FFT, same grid and rule
+    # Ideal search
+    # Exact resampling, no requantization and a float FFT, on the same grid and rule.
     ideal = Search(resample(samples, args.start, args.phase, args.shift, exact=True), code,
                    args.short).run(args.first_bin, args.bins)
     ideal_bin, _, ideal_error, ideal_hit = judge(ideal, ideal.overlay_metric(), truth_bin,

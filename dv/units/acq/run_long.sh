@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Acquisition hit count over seeds 1001 to 1050 at 40 dB-Hz, split across parallel jobs
+# Acquisition hit count over seeds
 set -euo pipefail
 
 jobs=${JOBS:-5}
@@ -54,7 +54,7 @@ done
 
 echo "hits ${hits} of ${runs} at 40 dB-Hz (target ${target} of ${seeds}), ideal search ${ideal} of ${runs}"
 
-# Summarize the refined code phase and Doppler against the truth
+# Summarize the refined estimates
 python3 - "${build}"/job*.log <<'PY'
 import re
 import sys

@@ -101,7 +101,8 @@ module tb_acq_bench #(
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Find the model script from the repository root or from a build folder below it
+  // Find the model script
+  // It is looked up from the repository root or from a build folder below it.
   function automatic string find_model();
     string candidates[6] = '{".", "..", "../..", "../../..", "../../../..", "../../../../.."};
     string path;
@@ -199,7 +200,8 @@ module tb_acq_bench #(
     end
   end
 
-  // Record host: ready may drop only before a header, and only result records are counted
+  // Record host
+  // Ready may drop only before a header, and only result records are counted.
   logic [REC_W-1:0] beats[$];
   int records_seen;
   bit in_record;
@@ -319,7 +321,7 @@ module tb_acq_bench #(
     feed_index = 0;
     feeding = 1'b1;
 
-    // Set the mixer while samples already flow, as firmware would after reset
+    // Set the mixer in traffic
     while (feed_index < CENTER_AT) @(posedge clk);
     reg_write(OFS_CENTER, 32'd262400250, err);
     while (feed_index < PREROLL) @(posedge clk);
@@ -347,7 +349,7 @@ module tb_acq_bench #(
         "snapshot starts on a resampler dump boundary just after the command");
   endtask
 
-  // Search one slot and compare with the NumPy surface and the truth
+  // Search one slot
   task automatic search_and_check(input int first_bin, input int bin_count, input longint start,
                                   input int phase, input bit short_code, input string label,
                                   output bit hit, output longint search_cycles,
@@ -472,8 +474,9 @@ module tb_acq_bench #(
         "%s: refined phase design %.3f NumPy %.3f, refined Doppler design %.3f NumPy %.3f bins, surface peak phase design %0d NumPy %0d",
         label, dut_refined_phase, numpy_refined_phase, dut_refined_doppler, numpy_refined_doppler,
         dut_peak_phase, numpy_phase);
-    // A near tie between two bins may put the surface peak in either, and the flag and the
-    // ratios to the peak then describe different bins.
+    // Allow a near tie
+    // A near tie between two bins may put the surface peak in either, and the flag and ratios then
+    // describe different bins.
     if (ratio_runner > 1.1) begin
       check(header[26] == (numpy_bin != numpy_scan_bin), {
             label, ": overlay flag set exactly when the rule moves the bin"});
@@ -527,8 +530,9 @@ module tb_acq_bench #(
               ) <= REFINED_PHASE_TOLERANCE, $sformatf(
               "%s: refined code phase within %.2f sample of NumPy", label, REFINED_PHASE_TOLERANCE
               ));
-        // Neighbour metrics closer than the fixed-point error may pick either side, so only the
-        // size of the offset is compared then.
+        // Allow either neighbour
+        // Metrics closer than the fixed-point error may pick either side, so only the size of the
+        // offset is compared then.
         if (numpy_side_margin < SIDE_MARGIN && dut_bin == numpy_bin) begin
           check(abs_real(
                 abs_real(
@@ -574,7 +578,7 @@ module tb_acq_bench #(
             label, ": neighbour, second-peak and sum ratios within tolerance of NumPy"});
     end
 
-    // Right means the nearest bin and the code phase within one sample
+    // Judge the search
     difference = wrap_phase(real'(dut_phase) - truth_phase, period);
     hit = (dut_bin == truth_bin) && (difference <= 1.0) && (difference >= -1.0);
     $display("%s: ideal search bin %0d, %0s; without refinement %0s", label, ideal_bin,
@@ -591,7 +595,7 @@ module tb_acq_bench #(
     return phase;
   endfunction
 
-  // Check the surface records in front of the result record
+  // Check the surface records
   task automatic check_surfaces(input int first_bin, input int bin_count, input string label);
     logic [REC_W-1:0] result_header;
     logic [REC_W-1:0] result_body;
@@ -674,7 +678,7 @@ module tb_acq_bench #(
     check(headers_right, {
           label, ": surface record headers carry type, slot, bin, slot order and exponent"});
 
-    // The scan peak is the largest surface entry, and its neighbours match the result record
+    // Check the scan peak
     neighbours_right = 1'b0;
     for (int r = 0; r < record_count; r++) begin
       if (r / int'(SURFACE_RECORDS) == largest_bin) begin
@@ -696,7 +700,7 @@ module tb_acq_bench #(
           largest_phase
           ));
 
-    // Compare the middle bin with NumPy, both scaled to the search peak
+    // Compare the middle bin
     file = $fopen({work, "/surface.txt"}, "r");
     if (file == 0) $fatal(1, "%s: no NumPy surface", label);
     worst = 0.0;
@@ -720,7 +724,7 @@ module tb_acq_bench #(
     end
     $fclose(file);
 
-    // Count the blocks whose products the search shifts for alignment
+    // Count shifted blocks
     file = $fopen({work, "/shifts.txt"}, "r");
     if (file == 0) $fatal(1, "%s: no block shifts from the model", label);
     aligned_blocks = 0;
@@ -790,7 +794,7 @@ module tb_acq_bench #(
     check(err && data == 32'h0000_0061, "band beyond NUM_BANDS answers SLVERR and changes nothing");
   endtask
 
-  // Fill the queue behind a running search and see every search finish
+  // Queue behind a running search
   task automatic queue_test();
     bit err;
     bit refused;
@@ -833,7 +837,7 @@ module tb_acq_bench #(
           "queue drained, engine idle, one interrupt per search");
   endtask
 
-  // Reset in the middle of a search, then access a register in the first cycle after reset
+  // Reset in mid-search
   task automatic reset_during_search();
     bit err;
     int waited;
@@ -928,7 +932,7 @@ module tb_acq_bench #(
       end
       check(irq_count == 1, "one done interrupt per search");
 
-      // Surface records of three bins around the truth, then optionally of all 81 bins
+      // Surface records around the truth
       search_and_check(SURFACE_FIRST_BIN, 3, start, phase, 1'b0, "surfaces, 3 bins", hit,
                        search_cycles, 1'b1);
       check(hit, "surface search still reports the true bin and code phase");
@@ -941,7 +945,7 @@ module tb_acq_bench #(
                  real'(search_cycles) / 368280.0);
       end
 
-      // Gain step inside the snapshot, so that later blocks carry smaller exponents
+      // Gain step in the snapshot
       load_signal(QUICK_SEED, 40.0, {"--gain-step ", GAIN_STEP});
       pulse_reset();
       capture(start, phase);
@@ -955,7 +959,7 @@ module tb_acq_bench #(
         queue_test();
         reset_during_search();
 
-        // Overlay bits 010101 with the epoch at mid-block and the Doppler on bin 4
+        // Overlay edges at mid-block
         extra = $sformatf(
             "--overlay 010101 --doppler %.1f --chip0 %.1f",
             OVERLAY_DOPPLER,
@@ -967,7 +971,7 @@ module tb_acq_bench #(
         search_and_check(-8, 17, start, phase, 1'b0, "overlay 010101", hit, search_cycles);
         check(hit, "overlay 010101 at mid-block reports the true bin");
 
-        // Short BPSK code on band 1 with a discontinuity inside the snapshot
+        // Break in a short BPSK code
         load_signal(SHORT_SEED, 45.0, $sformatf("--short --doppler %.1f", SHORT_DOPPLER));
         pulse_reset();
         feed_band = 1;

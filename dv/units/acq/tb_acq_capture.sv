@@ -141,7 +141,7 @@ module tb_acq_capture;
     writing = 1'b1;
     wait (blocks_one == 3'd1 && blocks_two == 3'd1);
 
-    // Read it back in both forms at the resampled rate of block 1
+    // Read back both forms
     $display("capture: reading block 0 in both forms while block 1 is written");
     slow = 1'b1;
     for (int unsigned p = 0; p < BLOCK; p++) begin

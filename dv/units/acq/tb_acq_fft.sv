@@ -197,7 +197,8 @@ module tb_acq_fft;
     end
   end
 
-  // Find the model script from the repository root or from a build folder below it
+  // Find the model script
+  // It is looked up from the repository root or from a build folder below it.
   function automatic string find_model();
     string candidates[6] = '{".", "..", "../..", "../../..", "../../../..", "../../../../.."};
     string path;

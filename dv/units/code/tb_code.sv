@@ -1,7 +1,8 @@
 // Code store unit testbench
 
-// The models keep their state in blocking assignments inside clocked processes, and the tallies
-// start from declared initial values.
+// Waive lint for the models
+// They keep state in blocking assignments inside clocked processes and start from declared initial
+// values.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 
@@ -198,7 +199,8 @@ module tb_code;
               item.address % SLOT_WORDS >= CODE_USED_WORDS) begin
             check(fetch.rdata == '0, "fetch outside the slot map returns zero");
           end else begin
-            // A fetch granted before a write returns the old word, even after the write's ack
+            // Old word before a write
+            // A fetch granted before a write returns the old word, even after the write's ack.
             logic [CODE_WORD_W-1:0] expected;
             expected = (item.grant < last_write_grant[item.address]) ?
                 overwritten[item.address] : memory[item.address];

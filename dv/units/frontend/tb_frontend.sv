@@ -9,7 +9,8 @@ module tb_frontend
   localparam int unsigned SEED_RF = 32'h0fe0_0001;
   localparam int unsigned SEED_TEST = 32'h0fe0_0002;
   localparam realtime CLK_HALF = 1.3575;
-  // The sample clock runs 0.1% fast, so the pop pattern slides across the sample edges.
+  // Run the sample clock 0.1% fast
+  // The pop pattern then slides across the sample edges.
   localparam realtime SAMPLE_HALF = 12.205;
   localparam realtime FAST_HALF = 8.02 * CLK_HALF;
   localparam realtime OVERFLOW_HALF = 7.9 * CLK_HALF;
@@ -415,7 +416,7 @@ module tb_frontend
     while (out_queue.size() != 0) @(posedge clk);
   endtask
 
-  // Stop the sample clock, let the FIFOs drain, and apply a new band configuration
+  // Stop, drain and reconfigure
   task automatic reconfigure(input int unsigned band, input band_config_t cfg);
     if (band >= NUM_BANDS) return;
     sample_run = 1'b0;
@@ -431,7 +432,7 @@ module tb_frontend
     sample_run = 1'b1;
   endtask
 
-  // Compare the DC estimates with the model while the sample clock is stopped
+  // Compare the DC estimates
   task automatic check_dc();
     sample_run = 1'b0;
     repeat (20 * CYCLES_PER_SAMPLE) @(posedge clk);
@@ -452,7 +453,7 @@ module tb_frontend
     sample_run = 1'b1;
   endtask
 
-  // Reset the sample domain for a number of sample edges
+  // Reset the sample domain
   task automatic sample_reset(input int unsigned cycles);
     @(posedge clk_sample);
     rst_sample_n <= 1'b0;
@@ -464,7 +465,7 @@ module tb_frontend
     rst_sample_n <= 1'b1;
   endtask
 
-  // Reset the core in mid-traffic and access it in the first cycle after
+  // Reset the core in traffic
   task automatic core_reset(input int unsigned cycles);
     logic [31:0] value;
     while (bus_busy) @(posedge clk);
@@ -646,9 +647,9 @@ module tb_frontend
     $display("blanking: %0d samples, %0d blanked on band 0, %0d passed, %0d failed", delivered,
              state_model[0].blanked, passed, failed);
 
-    // Sample-domain resets at every phase of the pop pattern
-    // Pops follow the writes closely, so the sample period is stepped from 9 to 17 cycles to
-    // move the reset across the cycles between two deliveries.
+    // Reset at every pop phase
+    // Pops follow the writes closely, so the sample period steps from 9 to 17 cycles to move the
+    // reset across the cycles between two deliveries.
     for (int round = 0; round < 3; round++) begin
       for (int period = 9; period < 18; period++) begin
         sample_half = (real'(period) + 0.31 * real'(round)) * CLK_HALF;

@@ -9,8 +9,8 @@ module tb_notch
   localparam int unsigned JAMMERS = 2;
   localparam int unsigned SEED_BAND[NUM_BANDS] = '{32'h0a0f_0101, 32'h0a0f_0202, 32'h0a0f_0303};
   localparam realtime CLK_HALF = 1.3575;
-  // Run the sample clock just inside the rate limit, so most samples are popped 8 cycles apart
-  // and meet the notch terms just in time.
+  // Run at the rate limit
+  // Most samples are popped 8 cycles apart and meet the notch terms just in time.
   localparam realtime SAMPLE_HALF = 8.02 * CLK_HALF;
   localparam int unsigned PHASE_SAMPLES = 16000;
   localparam real TWO_PI = 6.283185307179586;
@@ -330,7 +330,7 @@ module tb_notch
     y_i = clip(x_i - cancel_i, -512, 511);
     y_q = clip(x_q - cancel_q, -512, 511);
 
-    // Zero, sign-sign step on the output and the old state
+    // Sign-sign zero step
     if (step <= 13) begin
       d_re = sign_of(y_i) * sign_of(st.state_i) + sign_of(y_q) * sign_of(st.state_q);
       d_im = sign_of(y_q) * sign_of(st.state_i) - sign_of(y_i) * sign_of(st.state_q);
@@ -497,7 +497,7 @@ module tb_notch
     end
   end
 
-  // Run a phase of delivered samples and wait for them to be checked
+  // Run a checked phase
   task automatic run_phase(input int unsigned count);
     longint unsigned target;
     phase_count  = 0;
@@ -825,7 +825,7 @@ module tb_notch
     check_frequency("frozen", 1, 0, 0.13);
     $display("seeds and settings: %0d samples, %0d passed, %0d failed", delivered, passed, failed);
 
-    // Disable both notches and enable them again, then reset the core
+    // Toggle the notches, then reset
     begin
       config_t cfg;
       cfg = notch_config(5, 10, 1'b0);

@@ -1,8 +1,8 @@
 // Host unit testbench
 
-// The models keep their state in blocking assignments inside clocked processes, start from
-// declared initial values, mix 32- and 64-bit arithmetic freely and ignore unused interface
-// lanes, so these lint rules are off for the testbench only.
+// Waive lint for the models
+// They keep state in blocking assignments inside clocked processes, start from declared initial
+// values, mix 32- and 64-bit arithmetic and ignore unused interface lanes.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off WIDTHEXPAND */
@@ -355,7 +355,7 @@ module tb_host;
     end
   end
 
-  // Region map as the specification gives it
+  // Region map
   function automatic int expected_bus(logic [19:0] addr);
     int unsigned channel;
     if (addr >= 20'h8_0000) return 5;
@@ -385,7 +385,8 @@ module tb_host;
   longint unsigned last_read_resp_cycle;
   longint unsigned last_write_resp_cycle;
 
-  // Log responses, and follow which kind went last as the port's choice rule needs it
+  // Log responses
+  // The last kind is tracked for the port's choice rule.
   typedef struct {
     bit              write;
     longint unsigned cycle;
@@ -409,7 +410,8 @@ module tb_host;
     end
   end
 
-  // With skew, either the address or the data is offered up to two cycles after the other
+  // Skew address and data
+  // With skew, either is offered up to two cycles after the other.
   task automatic axil_write(input logic [19:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp, input bit skew = 1'b1);
     int unsigned aw_lag;
@@ -709,7 +711,7 @@ module tb_host;
     end
   end
 
-  // Tracking producers wait at most one record of each other producer
+  // Tracking producers wait one record
   int unsigned header_wait [NUM_PROD];
   int unsigned longest_wait[NUM_PROD];
 
@@ -944,7 +946,7 @@ module tb_host;
     mem_ok_cycle.delete();
   endtask
 
-  // Check that every taken record was written or counted as dropped
+  // Account for every record
   int unsigned total_fifo_drops;
   int unsigned total_buffer_drops;
 
@@ -1227,7 +1229,7 @@ module tb_host;
       logic [31:0] old_value;
       bit write_first;
 
-      // Make either kind go last, so that the other one wins the pair
+      // Set the last kind
       mask = (pairs[i] == A_IRQ_ENABLE) ? 32'hFFF : 32'hFFFF_FFFF;
       if (rnd_range(0, 1) == 0) begin
         old_value = rnd() & mask;
@@ -1335,7 +1337,7 @@ module tb_host;
     clear_drop_counters();
   endtask
 
-  // Surface records wait while the tracking share would be touched, and tracking goes on
+  // Hold surfaces for the tracking share
   task automatic test_surface_share();
     record_item surface;
     record_item fitting;
@@ -1346,7 +1348,8 @@ module tb_host;
     model_free  = FIFO_BEATS;
     model_exact = 1'b1;
 
-    // Leave 452 free beats, four short of a surface record and its share
+    // Leave 452 free beats
+    // This is four short of a surface record and its share.
     for (int i = 0; i < 12; i++) offer(make_record(0, REC_CORR, 5));
     wait_offers_done();
     wait_cycles(10);
@@ -1363,7 +1366,7 @@ module tb_host;
           "tracking record taken while a surface record waits");
     check(!taken_by_serial.exists(surface.serial), "surface record still held");
 
-    // Start again with exactly 457 free beats, where a surface record fits
+    // Start with 457 free beats
     model_exact = 1'b0;
     reg_write(A_DMA_CTRL, 32'h31);
     wait_offers_done();
@@ -1408,7 +1411,7 @@ module tb_host;
     wait_offers_done();
     wait_dma_idle();
 
-    // Firmware never read, so the model fills the buffer once
+    // Fill the buffer once
     model_position = 0;
     model_written  = 0;
     model_dropped  = 0;
@@ -1513,7 +1516,7 @@ module tb_host;
     reg_read(A_IRQ_STATUS, data);
     check(data[IRQ_DMA_ERROR], "IRQ_DMA_ERROR not set");
 
-    // A restart before the outstanding responses are in is ignored
+    // Ignore an early restart
     reg_read(A_DMA_STATUS, data);
     if (!data[1]) begin
       reg_write(A_DMA_STATUS, 32'h1);
@@ -1727,7 +1730,7 @@ module tb_host;
     reg_write(A_DMA_WR_INDEX, 32'h0);
   endtask
 
-  // Requests are held while the port serves another, and a read held behind a write goes next
+  // Hold requests and alternate
   task automatic test_held_requests();
     longint unsigned write_take[3];
     longint unsigned read_take;
@@ -1781,7 +1784,7 @@ module tb_host;
         s_axil_arvalid <= 1'b0;
       end
 
-      // Hold the responses off for a while, then take them in order
+      // Hold the responses off
       begin
         int unsigned b_count;
         bit r_seen;
@@ -1825,7 +1828,7 @@ module tb_host;
     reg_expect(A_SCRATCH, 32'h3333_3333, "SCRATCH after the held writes");
   endtask
 
-  // Streams of one kind with a waiting request of the other
+  // Streams with a waiting request
   localparam int unsigned STREAM_LENGTH = 24;
   localparam int unsigned ACCESS_CYCLES = 3;
   localparam int unsigned FAIR_WAIT_CYCLES = 7;
@@ -1835,7 +1838,8 @@ module tb_host;
   longint unsigned write_take_cycle[$];
   longint unsigned read_take_cycle[$];
 
-  // Start a clean log one edge after the last response, which the log process may still see
+  // Start a clean log
+  // It starts one edge after the last response, which the log process may still see.
   task automatic reset_streams();
     @(posedge clk);
     port_log.delete();
@@ -1845,7 +1849,7 @@ module tb_host;
     reads_taken  = 0;
   endtask
 
-  // Offer writes of SCRATCH back to back, each with its own data
+  // Write SCRATCH back to back
   task automatic stream_writes(int unsigned count, logic [31:0] first_data);
     for (int i = 0; i < count; i++) begin
       bit aw_done;
@@ -1865,7 +1869,7 @@ module tb_host;
         if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
         if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
 
-        // Hold back the channel already taken while the other one waits
+        // Hold back the taken channel
         if (aw_done && !w_done) s_axil_awvalid <= 1'b0;
         if (w_done && !aw_done) s_axil_wvalid <= 1'b0;
       end
@@ -1904,7 +1908,7 @@ module tb_host;
     s_axil_arvalid <= 1'b0;
   endtask
 
-  // Check responses, data and spacing of the logged accesses to SCRATCH
+  // Check the logged accesses
   function automatic void check_port_log(logic [31:0] start_value, logic [31:0] first_data,
                                          int unsigned writes, int unsigned reads, string what);
     logic [31:0] scratch;
@@ -1944,7 +1948,8 @@ module tb_host;
           ));
   endfunction
 
-  // Check that the one request of the waiting kind passed at most one access of the other kind
+  // Check the waiting request
+  // It may pass at most one access of the other kind.
   function automatic void check_waiting(bit waiting_write, longint unsigned take_cycle,
                                         int unsigned stream_total, string what);
     int answer;
@@ -1987,7 +1992,7 @@ module tb_host;
           ));
   endfunction
 
-  // A held request of one kind waits for at most one access of the other
+  // Bound the wait of a held request
   task automatic test_fair_port();
     logic [31:0] start_value;
     $display("[%0d] fair choice between held writes and reads", cycle);
@@ -2110,7 +2115,8 @@ module tb_host;
     w_ready_pct = 100;
     b_delay_max = 2;
 
-    // Offer a read in the first cycle out of reset, which the registered ready takes a cycle later
+    // Read out of reset
+    // The registered ready takes the read a cycle later.
     s_axil_araddr  <= A_SCRATCH;
     s_axil_arvalid <= 1'b1;
     rst_n          <= 1'b1;

@@ -139,7 +139,7 @@ module tb_afifo;
     rinc <= (next_random(rng_read) % 100) < read_percent;
   end
 
-  // Run a phase and confirm that the FIFO keeps moving
+  // Run a phase
   task automatic run_phase(input string name, input realtime duration);
     int unsigned reads_before;
     reads_before = reads;
@@ -191,7 +191,7 @@ module tb_afifo;
     // Sample-rate writes into a fast reader
     run_phase("slow writer", 20us);
 
-    // Fast writer against a slow, random reader keeps the FIFO full
+    // Fast writer, slow reader
     wclk_half = 1.65;
     rclk_half = 3.95;
     read_percent = 60;
@@ -232,7 +232,7 @@ module tb_afifo;
     pulse_resets(1'b0, 1'b1, 6, 6);
     run_phase("slow reader resets", 4us);
 
-    // Write resets with a reader far slower than the writer
+    // Write resets, slow reader
     wclk_half = 1.1;
     rclk_half = 23.3;
     pulse_resets(1'b1, 1'b0, 6, 1);

@@ -153,7 +153,7 @@ module tb_lib;
     $display("level synchronizer: %0d passed, %0d failed", passed, failed);
   endtask
 
-  // Check both RAMs against a model, the 1R1W RAM in its bench beside the one-port RAM
+  // Check both RAMs
   task automatic test_rams();
     logic [WIDTH-1:0] sp_model[DEPTH];
     logic [WIDTH-1:0] sp_expect;

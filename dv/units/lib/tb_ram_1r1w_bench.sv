@@ -91,7 +91,7 @@ module tb_ram_1r1w_bench #(
       model[index] = wdata;
     end
 
-    // Mix reads, whole and masked writes, and reads of the address being written
+    // Mix reads and writes
     for (int operation = 0; operation < int'(OPERATIONS); operation++) begin
       @(negedge clk);
       if (known) check(rdata == expect_q, "read data");

@@ -6,7 +6,7 @@ module tb_ram_macro;
   localparam int unsigned OPERATIONS = 3000;
   localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  // One flop array and one tiling of each fakeregfile shape
+  // Shapes under test
   localparam int unsigned CONFIGS = 4;
   localparam int unsigned DEPTHS[CONFIGS] = '{64, 256, 64, 32};
   localparam int unsigned WIDTHS[CONFIGS] = '{12, 100, 120, 130};

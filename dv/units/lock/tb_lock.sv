@@ -1,8 +1,8 @@
 // Lock engine synchronization testbench
 
-// The reference model keeps its state in blocking assignments, starts from declared initial
-// values, mixes integer widths freely and leaves the estimator inputs unchecked, so these lint
-// rules are off for the testbench only.
+// Waive lint for the model
+// It keeps state in blocking assignments, starts from declared initial values, mixes integer widths
+// and leaves the estimator inputs unchecked.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off WIDTHEXPAND */
@@ -43,7 +43,8 @@ module tb_lock;
     return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
   endfunction
 
-  // Draw a bit that is 1 with the given probability in parts per thousand
+  // Draw a biased bit
+  // The probability is in parts per thousand.
   function automatic bit chance(int unsigned per_mille);
     return (rnd() % 1000) < per_mille;
   endfunction
@@ -83,7 +84,7 @@ module tb_lock;
       .query(query)
   );
 
-  // Settings and state of one channel as the specification gives them
+  // Channel settings and state
   typedef struct {
     bit          bit_en;
     bit          bit_source;
@@ -120,7 +121,8 @@ module tb_lock;
   model_t model[NUM_CHANNELS];
   longint unsigned next_time = 1000;
 
-  // Rank a list: largest first with the lowest index on ties, then the largest of the rest
+  // Rank a list
+  // Ties go to the lowest index.
   function automatic void rank(input int unsigned values[SYM_MAX_LEN], input int unsigned count,
                                output int unsigned best, output int unsigned index,
                                output int unsigned second);
@@ -286,7 +288,7 @@ module tb_lock;
         });
   endtask
 
-  // Send one update as the loop engine would and follow it in the model
+  // Send one update
   task automatic send_update(int unsigned channel, int unsigned epoch, int unsigned ovl_index,
                              bit sign_p, bit sign_dp);
     @(posedge clk);
@@ -321,7 +323,7 @@ module tb_lock;
     model_clear(channel);
   endtask
 
-  // Query the newest result of a channel once the engine is idle
+  // Query the newest result
   task automatic query_newest(int unsigned channel, output lock_state_t state);
     @(posedge clk);
     while (!lk.ready) @(posedge clk);
@@ -334,7 +336,7 @@ module tb_lock;
     @(posedge clk);
   endtask
 
-  // Compare the engine's view of a channel with the model
+  // Compare the channel view
   task automatic compare(int unsigned channel, string what);
     lock_state_t state;
     logic [31:0] status;
@@ -342,7 +344,7 @@ module tb_lock;
     logic [31:0] index;
     model_t m = model[channel];
 
-    // Let the last update be written before its result is read
+    // Let the last update land
     @(posedge clk);
     while (!lk.ready) @(posedge clk);
     query_newest(channel, state);
@@ -377,7 +379,7 @@ module tb_lock;
           ));
   endtask
 
-  // Run a C/A-like channel with 20 ms bits and check the found edge
+  // Find a 20 ms bit edge
   task automatic test_bit_sync();
     int unsigned channel = 3;
     int unsigned truth = 7;
@@ -402,7 +404,7 @@ module tb_lock;
     send_clear(channel);
     apply_settings(channel);
 
-    // Bits with 3 % sign errors and an occasional gap of dropped dumps
+    // Noisy bits with gaps
     for (int n = 0; n < 4200; n++) begin
       if (epoch % 20 == truth) data = 1'(rnd());
       if (n % 700 == 350) epoch += 1 + rnd() % 3;
@@ -415,7 +417,7 @@ module tb_lock;
           "bit sync found edge %0d (sync %0d), truth %0d", state.bit_offset, state.bit_sync, truth
           ));
 
-    // Lose sync on a signal without data edges at a fixed phase
+    // Lose sync without edges
     $display("bit sync: random signs until sync is lost");
     for (int n = 0; n < 2100; n++) begin
       send_update(channel, epoch, 0, 1'(rnd()), 1'(rnd()));
@@ -432,7 +434,7 @@ module tb_lock;
     compare(channel, "bit sync disabled");
   endtask
 
-  // Run a channel with an overlay, find its offset, align the replica and confirm offset 0
+  // Find and align an overlay
   task automatic test_symbol(int unsigned channel, string name, logic [31:0] pattern,
                              int unsigned length, bit data_source, bit with_data,
                              int unsigned window, int unsigned min_score, int unsigned margin,
@@ -466,7 +468,7 @@ module tb_lock;
     send_clear(channel);
     apply_settings(channel);
 
-    // Integrate periods with the replica's overlay applied at its own index
+    // Integrate with the overlay
     for (int n = 0; n < 6 * window; n++) begin
       int unsigned signal = (replica + truth) % length;
       bit sign;
@@ -484,7 +486,7 @@ module tb_lock;
           "%s found offset %0d (lock %0d), truth %0d", name, state.sym_offset, state.sym_lock, truth
           ));
 
-    // Take the hand-off as firmware would and check the index it gives
+    // Check the hand-off index
     reg_read(channel, O_SYNC_STATUS, status);
     reg_read(channel, O_SYM_EPOCH, sym_epoch);
     reg_read(channel, O_SYM_INDEX, sym_index);
@@ -498,7 +500,7 @@ module tb_lock;
           (replica + 5 + truth) % length
           ));
 
-    // Apply the secondary index at the named epoch and run two more windows
+    // Apply the secondary index
     for (int n = 0; n < 2 * window + 5; n++) begin
       int unsigned signal = (replica + truth) % length;
       bit sign;
@@ -537,7 +539,7 @@ module tb_lock;
     compare(channel, $sformatf("%s disabled", name));
   endtask
 
-  // Check settings read back, strobes and offsets that answer SLVERR
+  // Check settings and strobes
   task automatic test_registers();
     logic [31:0] data;
     bit err;
@@ -575,7 +577,7 @@ module tb_lock;
     check(data == '0, "SYNC_STATUS of a channel not started reads 0");
   endtask
 
-  // Drive drained blocks against updates in progress and back to back
+  // Drained blocks against updates
   task automatic test_done_handover();
     int unsigned delay;
     int unsigned worst = 0;
@@ -605,7 +607,7 @@ module tb_lock;
       end
     join
 
-    // Keep valid high all the time and move the block every 37 cycles
+    // Hold valid and move the block
     fork
       begin
         for (int n = 0; n < 40; n++) begin

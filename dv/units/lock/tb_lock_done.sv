@@ -1,8 +1,8 @@
 // Drained block tracker testbench
 
-// The bench keeps its bookkeeping in blocking assignments, starts from declared values, names
-// its interface like the unit does and mixes integer widths, so these
-// lint rules are off for the testbench only.
+// Waive lint for the bench
+// It keeps bookkeeping in blocking assignments, starts from declared values, names its interface
+// like the unit does and mixes integer widths.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off VARHIDDEN */
@@ -104,7 +104,7 @@ module tb_lock_done;
       .done_block   (done_block)
   );
 
-  // Slice buffers of two dumps each, changed only at clock edges
+  // Slice buffers
   longint unsigned buffer_time[NUM_SLICES][2];
   int unsigned buffer_count[NUM_SLICES];
   logic [NUM_SLICES-1:0] push_request = '0;
@@ -139,13 +139,13 @@ module tb_lock_done;
   assign pop = rst_n && !busy && not_empty;
   assign finished = busy && (busy_left == 1);
 
-  // Move dumps, serve entries and check publications, one edge at a time
+  // Step one edge
   always @(posedge clk) begin
     if (rst_n) begin
       automatic longint unsigned times[NUM_SLICES][2] = buffer_time;
       automatic int unsigned counts[NUM_SLICES] = buffer_count;
 
-      // Check a new publication against the dumps still in flight
+      // Check a new publication
       if (done_valid && (done_block != last_published || published == 0)) begin
         automatic int unsigned k = done_block;
         last_published = k;
@@ -167,7 +167,7 @@ module tb_lock_done;
         end
       end
 
-      // Hand granted dumps to the queue and take new ones from the slices
+      // Move dumps to the queue
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (dump.valid[s] && dump.ready[s]) begin
           granted_block.push_back(int'(times[s][0] / 4092));
@@ -207,7 +207,7 @@ module tb_lock_done;
     end
   end
 
-  // Run rounds back to back, every slice dumping once per round
+  // Run rounds back to back
   task automatic run_blocks(int unsigned first, bit burst);
     for (int unsigned k = first; k < first + BLOCKS; k++) begin
       @(posedge clk);

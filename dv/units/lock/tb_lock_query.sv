@@ -1,7 +1,7 @@
 // Lock results store and query testbench
 
-// The bench keeps its model in blocking assignments, starts from declared values and mixes
-// integer widths, so these lint rules are off for the testbench only.
+// Waive lint for the bench
+// It keeps its model in blocking assignments, starts from declared values and mixes integer widths.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off WIDTHEXPAND */
@@ -81,13 +81,13 @@ module tb_lock_query;
       .reported_slips(reported_slips)
   );
 
-  // Model of the kept results as the specification gives them
+  // Kept results model
   lock_pair_t model_pair[NUM_CH];
   bit model_started[NUM_CH];
   logic [7:0] model_reported[NUM_CH];
 
-  // Boundary and latch times cluster around a carry into the high word, so both halves of the
-  // 64-bit compare decide some answers.
+  // Cluster times at a carry
+  // Both halves of the 64-bit compare then decide some answers.
   function automatic logic [TIME_W-1:0] random_time();
     logic [31:0] high;
     logic [31:0] low;
@@ -130,7 +130,7 @@ module tb_lock_query;
 
   logic [7:0] picked_slips = '0;
 
-  // Answer of a query from the channel as it stood in the read cycle
+  // Expected answer
   function automatic lock_state_t expected_answer(
       lock_pair_t pair, bit is_started, logic [7:0] reported, logic [TIME_W-1:0] time_index);
     lock_state_t answer;
@@ -178,13 +178,13 @@ module tb_lock_query;
   int unsigned race_pct = 0;
   bit queried_restarts_only = 1'b0;
 
-  // Snapshot of the queried channel before the writes of the read cycle
+  // Queried channel snapshot
   lock_pair_t snap_pair = '0;
   bit snap_started = 1'b0;
   logic [7:0] snap_reported = '0;
   bit restart_in_window = 1'b0;
 
-  // Traffic on the queried channel by kind (write, restart, status read) and query cycle
+  // Traffic on the queried channel
   localparam int unsigned RACE_WRITE = 0;
   localparam int unsigned RACE_RESTART = 1;
   localparam int unsigned RACE_READ = 2;
@@ -195,9 +195,9 @@ module tb_lock_query;
   int unsigned restarts_kept = 0;
   int unsigned unstarted_restarts = 0;
 
-  // Hold req through the ack cycle as the measurement unit does, then raise the next query or
-  // drop it. The cycle in which req rises is query cycle 0, the store is read in cycle 1, and ack
-  // arrives in cycle 4.
+  // Hold req through ack
+  // The cycle in which req rises is query cycle 0, the store is read in cycle 1, and ack arrives in
+  // cycle 4.
   always @(negedge clk) begin
     lock_state_t expected;
     int unsigned channel;
@@ -269,7 +269,7 @@ module tb_lock_query;
         query.req <= 1'b0;
       end
 
-      // Write, restart and read any channel, the queried one by choice in a race
+      // Race traffic against a query
       pair_we <= 1'b0;
       clear   <= 1'b0;
       if ((rnd() % 100) < write_pct) begin
@@ -313,7 +313,7 @@ module tb_lock_query;
     end
   end
 
-  // Check status reads and flags, then apply the cycle's write to the model
+  // Check reads and apply writes
   bit status_due = 1'b0;
   lock_tally_t status_expected;
   int unsigned status_channel_q = 0;
@@ -390,7 +390,8 @@ module tb_lock_query;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // Fill the store before the first read, so no read returns unwritten contents
+    // Fill the store first
+    // No read then returns unwritten contents.
     $display("store: %0d channels written without a start", NUM_CH);
     while (fill_index < NUM_CH) @(posedge clk);
     repeat (2) @(posedge clk);
@@ -398,7 +399,7 @@ module tb_lock_query;
     running = 1'b1;
     run_phase("unstarted", QUERIES / 20, 20, 0, 30, 30);
     check(answers_found == 0, $sformatf("%0d answers before any start", answers_found));
-    // Start channels only beside their own queries, so that many first starts race a query
+    // Race first starts with queries
     queried_restarts_only = 1'b1;
     run_phase("first starts", QUERIES / 20, 40, 40, 30, 100);
     queried_restarts_only = 1'b0;
@@ -408,7 +409,7 @@ module tb_lock_query;
     running = 1'b0;
     repeat (10) @(posedge clk);
 
-    // Report and check the traffic on the queried channel in every query cycle
+    // Report the race traffic
     for (int a = 0; a < RACE_CYCLES; a++) begin
       $display("query cycle %0d: %0d writes, %0d restarts, %0d status reads of the queried channel",
                a, race_hits[RACE_WRITE][a], race_hits[RACE_RESTART][a], race_hits[RACE_READ][a]);

@@ -393,7 +393,8 @@ module tb_loop;
     return c;
   endfunction
 
-  // Reference dump processing; returns 1 when the dump is expected to give a full update
+  // Reference dump processing
+  // Returns 1 when the dump is expected to give a full update.
   function automatic bit model_dump(input dump_t d, input bit late, input bit rec_en);
     int ch;
     loop_profile_t prof;
@@ -694,7 +695,7 @@ module tb_loop;
         ));
   endtask
 
-  // Issue a secondary-index command and note it in the model
+  // Issue a secondary-index command
   task automatic secondary_index(input int ch, input longint epoch, input int index,
                                  input int length, input int periods);
     mch[ch].pending_op = OP_SECONDARY;
@@ -735,7 +736,7 @@ module tb_loop;
     end
   endtask
 
-  // Build a dump with a prompt at a given phase
+  // Build a dump
   function automatic dump_t make_dump(input int ch, input longint boundary_time,
                                       input int amplitude, input real phase_cycles,
                                       input real code_error);
@@ -766,7 +767,7 @@ module tb_loop;
     return d;
   endfunction
 
-  // Queue a dump on its slice and predict its outputs
+  // Queue a dump
   task automatic send_dump(input dump_t d, input bit late = 1'b0);
     int ch = int'(d.channel);
     void'(model_dump(d, late, chan_rec_en[ch]));
@@ -884,7 +885,7 @@ module tb_loop;
     end
   end
 
-  // Take records like the host, one beat per cycle once granted
+  // Take records like the host
   beat_t record_beats[$];
   bit record_granted = 1'b0;
 
@@ -1023,7 +1024,7 @@ module tb_loop;
     loop_read(int'(REG_LOOP_BASE) + 'h104, value);
     check(value == {11'd0, track.pll_p.shift, track.pll_p.coef}, "profile readback");
 
-    // Honour byte strobes in flops, in the argument RAM and on the command register
+    // Honour byte strobes
     $display("step: byte strobes");
     loop_write(page(9, 'h11C), 32'h1122_3344);
     strobe = 4'b0010;
@@ -1042,7 +1043,7 @@ module tb_loop;
     loop_write(page(NUM_CH, 'h100), 32'd0, 1'b1);
     expect_status(9, 1'b0, 0, 0, "no command after a strobe-less command write");
 
-    // Reject a command to a stopped channel, then start it
+    // Reject, then start
     $display("step: command to a stopped channel, then start");
     cmd_irqs_before = cmd_irqs;
     command(5, OP_RETUNE);
@@ -1095,7 +1096,7 @@ module tb_loop;
     expect_status(5, 1'b0, OP_PROFILE, 1, "profile served");
     expect_served(5, 1'b1, "profile switch served by an update");
 
-    // Secondary index: wait for its boundary, then convert the index
+    // Convert a secondary index
     $display("step: secondary index");
     secondary_index(5, t / 4092 + 10 + 25, 3, 4, 10);
     for (int k = 0; k < 2; k++) begin
@@ -1139,7 +1140,7 @@ module tb_loop;
     drain("secondary index too far ahead");
     expect_status(5, 1'b0, OP_SECONDARY, 3, "secondary index too far ahead refused");
 
-    // CBOC-matched prompt for the PLL and for C/N0, then for C/N0 alone
+    // CBOC-matched prompt
     $display("step: CBOC-matched prompt");
     cboc = track;
     cboc.prompt_pll = 1'b1;
@@ -1211,7 +1212,7 @@ module tb_loop;
     expect_status(40, 1'b0, OP_RETUNE, 2, "retune after stop rejected");
     expect_served(40, 1'b0, "rejected command clears the served update");
 
-    // Refuse a start too close to the block in replay
+    // Refuse a late start
     $display("step: refused start");
     start_channel(41, BASE_BLOCK + 1, 48'sh0123_4567, 1, 115, 0, 0, 0, 0, 1'b0);
     repeat (300) @(negedge clk);

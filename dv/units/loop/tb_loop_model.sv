@@ -94,7 +94,7 @@ module tb_loop_model;
     end
   endfunction
 
-  // Read the entry the model presents and queue it when it is new
+  // Queue a new entry
   function automatic void take_model_entry(input int ch);
     shadow_t entry;
     if (bbp_model_shadow_get(model, ch, "valid") == 0) return;

@@ -32,18 +32,20 @@ module tb_loop_targets #(
   localparam longint FCW_IF = 64'sd28147497671066;  // 4.092 MHz
   localparam int K_BAND = BAND_K_L1E1;
   localparam int CODE_DIV = 1540;
-  // Use a 1 ms code so that every integration is exactly one epoch of the target runs
+  // Use a 1 ms code
+  // Every integration is then exactly one epoch.
   localparam int CODE_LEN = 1023;
   localparam int TAP_PROMPT = 20;
-  // Scale the sums by the wipe-off table amplitude of 31, so they have the slice's magnitude
+  // Scale to the slice's magnitude
+  // The wipe-off table amplitude is 31.
   localparam real NOISE_RMS = 2.0;
   localparam real SUM_SCALE = 31.0;
   localparam real CUTOFF_HZ = 12.0e6;
   localparam real SPACING = 0.05;
   localparam real MP_AMP = 0.5;
 
-  // Loop profile for B_PLL 10 Hz at 1 ms. The DLL coefficient for B_DLL follows from the
-  // discriminator slope at start-up.
+  // Loop profile at 1 ms
+  // B_PLL is 10 Hz. The DLL coefficient for B_DLL follows from the discriminator slope at start-up.
   localparam int C_PLL_P = 21053;
   localparam int S_PLL_P = 13;
   localparam int C_PLL_I = 16891;
@@ -58,7 +60,8 @@ module tb_loop_targets #(
   localparam int SLIP_THRESHOLD = 16384;
   localparam real B_PLL = 10.0;
 
-  // CBOC weights matched to the E1 pilot, V BOC(1,1) - W BOC(6,1), with V^2 + W^2 = 2^30
+  // Matched CBOC weights
+  // V BOC(1,1) - W BOC(6,1) with V^2 + W^2 = 2^30.
   localparam int CBOC_V = 31243;
   localparam int CBOC_W = -9880;
   localparam real CBOC_NOISE_GAIN = 0.99999889;
@@ -88,7 +91,8 @@ module tb_loop_targets #(
   };
   localparam real MP_BOUND_M = 0.02;
 
-  // Exact NCO units: one chip or cycle is 2^48, and the code NCO counts in 1/D of that
+  // Exact NCO units
+  // One chip or cycle is 2^48, and the code NCO counts in 1/D of that.
   localparam logic signed [127:0] UNIT48 = 128'sd1 <<< 48;
   localparam logic signed [127:0] NOMINAL_STEP = UNIT48 / 4 * K_BAND;
   localparam logic signed [127:0] EPOCH_SPAN = UNIT48 * CODE_LEN * CODE_DIV;
@@ -150,7 +154,7 @@ module tb_loop_targets #(
   assign rounds.profile = '0;
   assign rounds.shadow = '0;
 
-  // Count late updates, command completions, dumps taken and shadow entries
+  // Loop event counts
   int late_pulses;
   int done_pulses;
   int dump_count;
@@ -291,7 +295,7 @@ module tb_loop_targets #(
       @(negedge clk);
       rounds.saved = '0;
 
-      // Deliver the dump of this round and wait for its update
+      // Deliver the round's dump
       if (r == ROUND && dump_due) deliver_dump(entry);
     end
     block_now++;
@@ -310,8 +314,8 @@ module tb_loop_targets #(
     end
     dumps.valid[SLICE] = 1'b0;
 
-    // Hold the next restore until the update is written, because these rounds are far
-    // shorter than real ones
+    // Hold the next restore
+    // These rounds are far shorter than real ones, so the update must be written first.
     waited = 0;
     while (shadow_count == shadows_before) begin
       @(negedge clk);
@@ -421,7 +425,7 @@ module tb_loop_targets #(
     threshold = '0;
 
     for (int k = 0; k < epochs; k++) begin
-      // Find the next prompt epoch with the applied code rate
+      // Find the next prompt epoch
       advance = $signed({80'h0, applied.code_rate_int}) * CODE_DIV + 128'(applied.code_rate_rem);
       threshold = threshold + EPOCH_SPAN;
       span = threshold - code_acc;
@@ -451,7 +455,8 @@ module tb_loop_targets #(
       void'(bbp_model_analytic_set(model, "code_chips", code_mid));
       void'(bbp_model_analytic_run(model));
 
-      // Advance the NCOs to the boundary, with the new carrier word for the last prompt-tap samples
+      // Advance the NCOs
+      // The new carrier word applies for the last prompt-tap samples.
       phase_acc = phase_acc + $signed(128'(fcw_applied)) * $signed(128'(samples - TAP_PROMPT)) +
           $signed(128'(fcw_presented)) * TAP_PROMPT;
       code_acc = code_acc + advance * samples;
@@ -480,7 +485,7 @@ module tb_loop_targets #(
         entry.sums[c].q = bbp_model_analytic_sum(model, c, 1);
       end
 
-      // Run the blocks up to the boundary's block and deliver the dump there
+      // Run to the boundary
       while (longint'(block_now) < longint'(boundary / 64'(BLOCK_SAMPLES))) run_idle_blocks(1);
       run_block(1'b1, entry);
       if (shadow_last.kind != SH_UPDATE || shadow_last.gen != gen
@@ -518,9 +523,9 @@ module tb_loop_targets #(
     return $sqrt(sum / (count - 1));
   endfunction
 
-  // Count whole-cycle changes of the lock point and find the largest excursion.
-  // A slip is taken when the error strays more than half a cycle from its lock point, which is
-  // the atan2 discriminator's reach.
+  // Count slips
+  // A slip is taken when the error strays more than half a cycle from its lock point, the atan2
+  // discriminator's reach.
   task automatic count_slips(input int first, input int count, output int slips,
                              output real excursion);
     real reference = mean_of(phase_error, first - 100, 100);
@@ -547,10 +552,10 @@ module tb_loop_targets #(
              cn0, real'(cn0[15:0]) / 256.0, lock_bits, counts);
   endtask
 
-  // Total C/N0 that puts the PLL's prompt at a given C/N0.
-  // Formula (13) is compared at the C/N0 of the prompt that the coherent PLL correlates, which
-  // leaves out the data share and the prompt's CBOC and band-limit losses. The CBOC-matched
-  // prompt is the weighted sum of P and B61, whose noise has the gain CBOC_NOISE_GAIN.
+  // Total C/N0 for a prompt C/N0
+  // Formula (13) is compared at the C/N0 of the prompt the PLL correlates, which leaves out the
+  // data share and the prompt's CBOC and band-limit losses. The CBOC-matched prompt's noise has the
+  // gain CBOC_NOISE_GAIN.
   function automatic real total_for_prompt(input real prompt_dbhz, input bit use_cboc);
     real prompt, cn0_prompt;
     void'(bbp_model_analytic_set(model, "cn0_dbhz", 45.0));
@@ -578,7 +583,7 @@ module tb_loop_targets #(
     reg_write(loop_reg('h200 + 'h4 * PROFILE), {16'(CBOC_W), 16'(CBOC_V)});
   endtask
 
-  // Measure the phase noise at 45 dB-Hz and count slips at 27 dB-Hz on one prompt
+  // Phase noise and slips
   task automatic carrier_runs(input bit use_cboc, input string name);
     scenario_t sc;
     real total_45, total_27;
@@ -636,8 +641,8 @@ module tb_loop_targets #(
           "%s: no cycle slip over %0d epochs (%0d seen)", label, MEASURE_EPOCHS, slips_27));
   endtask
 
-  // Slope per chip of the normalized early-minus-late discriminator at zero code error, from the
-  // analytic model's noise-free early and late sums of the configured signal and spacing
+  // DLL discriminator slope
+  // It comes from the analytic model's noise-free early and late sums.
   function automatic real discriminator_slope();
     real step = 0.002;
     real value[2];
@@ -662,11 +667,10 @@ module tb_loop_targets #(
     return (value[0] - value[1]) / (2.0 * step);
   endfunction
 
-  // DLL coefficient and shift for a noise bandwidth. The discriminator e = slope * tau is in
-  // units of 2^-15, the term T(e, c, s) = e c 2^(s - 16) adds to the code rate in 2^-48 chip
-  // per sample, so the first-order loop's gain is slope c 2^s fs / 2^49 per second. Its noise
-  // bandwidth is a quarter of that, which gives c 2^s = 4 B 2^49 / (slope fs), with c kept in
-  // 15 significant bits.
+  // DLL coefficient and shift
+  // With e = slope * tau in units of 2^-15 and T(e, c, s) = e c 2^(s - 16) in 2^-48 chip per
+  // sample, the loop gain is slope c 2^s fs / 2^49 per second and B is a quarter of it, so c 2^s =
+  // 4 B 2^49 / (slope fs).
   task automatic dll_coefficient(input real bandwidth, input real slope, output int coefficient,
                                  output int unsigned shift);
     real gain = 4.0 * bandwidth * (2.0 ** 49) / (slope * FS);
@@ -753,13 +757,14 @@ module tb_loop_targets #(
     reg_write(loop_reg('h11C + 'h20 * PROFILE), {16'h0, 16'(SLIP_THRESHOLD)});
     run_idle_blocks(2);
 
-    // Carrier phase noise and slips on the pilot prompt, then on the CBOC-matched prompt
+    // Pilot, then CBOC-matched
     carrier_runs(1'b0, "pilot prompt");
     carrier_runs(1'b1, "CBOC prompt");
     select_prompt(1'b0);
 
-    // DLL noise bandwidth from the decay of a code step without noise, between epochs where the
-    // carrier loop has settled and the error is still well above the CORDIC's resolution
+    // DLL bandwidth from a step
+    // The decay is measured where the carrier loop has settled and the error is still well above
+    // the CORDIC's resolution.
     sc = '{
         cn0_total: 45.0,
         mp_delay: 0.0,
@@ -808,7 +813,7 @@ module tb_loop_targets #(
     check(worst_m <= MP_BOUND_M, $sformatf(
           "DLL bias within 2 cm of the envelope at %0d cases: worst %.4f m", cases, worst_m));
 
-    // Every update must have been on time for the runs to count
+    // Require on-time updates
     if (late_pulses != 0) harness_error($sformatf("%0d late updates", late_pulses));
 
     bbp_model_destroy(model);

@@ -2,7 +2,8 @@
 
 module tb_loop_targets_quick;
 
-  // Widen the phase bound, because the deviation of 3,000 correlated epochs scatters by about 9%
+  // Widen the phase bound
+  // The deviation of 3,000 correlated epochs scatters by about 9%.
   tb_loop_targets #(
       .SETTLE_EPOCHS  (500),
       .MEASURE_EPOCHS (3000),

@@ -118,7 +118,7 @@ module tb_loop_track;
     $fatal(1, "watchdog");
   end
 
-  // Feed one dump and return the DLL term of its update
+  // Feed a dump, return the DLL term
   task automatic update_code(input int gen, input longint boundary_time,
                              input logic [CODE_FRAC_W-1:0] rate_ref, output longint dll);
     logic [CODE_FRAC_W-1:0] difference;
@@ -128,7 +128,7 @@ module tb_loop_track;
     dll = longint'($signed(difference));
   endtask
 
-  // Feed one dump and return the carrier FCW of its update
+  // Feed a dump, return the FCW
   task automatic update(input int gen, input longint boundary_time, output longint fcw);
     dump_t d;
     int waited = 0;
@@ -157,7 +157,7 @@ module tb_loop_track;
     void'(taken.pop_front());
   endtask
 
-  // Track a carrier and measure the phase error at each boundary
+  // Track a carrier
   task automatic track(input real cn0_dbhz, input real doppler_hz, input real start_error_hz,
                        output real sigma_cycles, output int slips);
     longint fcw_start, fcw_active, fcw_pending, fcw_new;
@@ -223,7 +223,7 @@ module tb_loop_track;
   endtask
 
 
-  // Close the code loop on a multipath-distorted discriminator and return the converged error
+  // Close the code loop
   task automatic track_code(input real delay, input real mp_phase, input real start_error,
                             output real code_error);
     longint fcw;
@@ -306,7 +306,7 @@ module tb_loop_track;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
-    // Profile 0: 10 Hz second-order PLL at 1 ms, atan2 discriminator
+    // 10 Hz PLL profile
     $display("step: program a 10 Hz PLL");
     loop_write(int'(REG_LOOP_BASE) + 'h100, 32'd0);
     loop_write(int'(REG_LOOP_BASE) + 'h104, {11'd0, 5'd13, 16'd22416});

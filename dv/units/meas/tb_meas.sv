@@ -1,8 +1,8 @@
 // Measurement unit testbench
 
-// The models keep their state in blocking assignments inside clocked processes, start from
-// declared initial values, mix 32- and 64-bit arithmetic freely and ignore unused interface
-// lanes, so these lint rules are off for the testbench only.
+// Waive lint for the models
+// They keep state in blocking assignments inside clocked processes, start from declared initial
+// values, mix 32- and 64-bit arithmetic and ignore unused interface lanes.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off WIDTHEXPAND */
@@ -231,7 +231,7 @@ module tb_meas;
     return snap;
   endfunction
 
-  // Emit one snapshot per channel once the latch block has been replayed
+  // Emit the snapshots
   int unsigned reset_count = 0;
 
   always @(negedge rst_n) reset_count++;
@@ -439,7 +439,7 @@ module tb_meas;
     beats[2][127:96] = snap.epoch;
   endfunction
 
-  // Latch grid as the specification gives it
+  // Latch grid
   int unsigned grid_period_ms = 1;
   int unsigned grid_offset_blocks = 3;
   int unsigned grid_offset_sample = 1234;
@@ -580,12 +580,13 @@ module tb_meas;
     reg_write(A_PPS_CTRL, 32'h0);
   endtask
 
-  // A negative offset_blocks places the grid that many blocks before the current block
+  // Grid before the current block
   task automatic enable_latches(int unsigned period_ms, int offset_blocks,
                                 int unsigned offset_sample, output longint unsigned first_block);
     longint unsigned enable_block;
 
-    // Enable well inside a block so the current block is unambiguous
+    // Enable mid-block
+    // The current block is then unambiguous.
     while (samples % BLOCK_SAMPLES < 200 || samples % BLOCK_SAMPLES > 3800) @(posedge clk);
     enable_block = samples / BLOCK_SAMPLES;
     grid_period_ms = period_ms;
@@ -833,7 +834,7 @@ module tb_meas;
       wait_cycles(rnd_range(1, 8));
     end
 
-    // A mark while the previous one is unread is missed
+    // Miss an unread mark
     mark_edge_at(0.5, capture_cycle);
     reg_read(A_MARK_LO, first_low);
     irqs = 0;

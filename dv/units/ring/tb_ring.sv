@@ -78,7 +78,8 @@ module tb_ring;
     endcase
   endfunction
 
-  // Write at the highest sample rate, one sample every 8 cycles, with a few longer gaps
+  // Write at the highest rate
+  // One sample every 8 cycles, with a few longer gaps.
   always @(posedge clk) begin
     if (!rst_n) begin
       wait_cycles <= 0;
@@ -127,7 +128,7 @@ module tb_ring;
     end
   end
 
-  // Expected break flags of one block
+  // Expected break flags
   // A word with one break flags that sample, and a word with two or more flags all six.
   task automatic block_flags(input int unsigned block, output bit flags[BLOCK_SAMPLES],
                              output int unsigned breaks);
@@ -194,8 +195,9 @@ module tb_ring;
     check(flag_errors == 0, $sformatf(
           "block %0d: %0d break flags wrong for %0d breaks", block, flag_errors, breaks));
 
-    // Give each break of the triple block its own integration, as three channels with
-    // boundaries between the breaks would, and require every integration to see its break.
+    // Isolate each break
+    // Each break of the triple block gets its own integration, as three channels with boundaries
+    // between the breaks would.
     if (block == TRIPLE_BLOCK) begin
       int unsigned windows[3][2] = '{'{0, 1000}, '{1500, 2500}, '{2600, BLOCK_SAMPLES}};
       for (int w = 0; w < 3; w++) begin
@@ -221,7 +223,7 @@ module tb_ring;
     while (replay.blocks_complete <= block) @(posedge clk);
   endtask
 
-  // Wait until the writer reaches a position of a block
+  // Wait for a write position
   task automatic wait_writer(input int unsigned block, input int unsigned pos);
     while (written.size() < block * BLOCK_SAMPLES + pos) @(posedge clk);
   endtask
@@ -236,7 +238,7 @@ module tb_ring;
     fe.sample = '0;
     fe.discontinuity = 1'b0;
 
-    // Leave reset and write from the first cycle after it
+    // Write from the first cycle
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     write_run <= 1'b1;
@@ -244,7 +246,7 @@ module tb_ring;
     check(!replay.busy && !replay.valid, "idle after reset");
     check(replay.writer_block == 0 && replay.blocks_complete == 0, "block counters after reset");
 
-    // Eight rounds on every block, as the scheduler runs them
+    // Eight rounds per block
     for (block = 0; block < 7; block++) begin
       wait_complete(block);
       for (int round = 0; round < int'(ROUNDS_PER_BLOCK); round++) begin
@@ -254,7 +256,7 @@ module tb_ring;
                flags_seen, passed, failed);
     end
 
-    // Fall behind: a block whose slot the writer has entered is seen as overrun
+    // Fall behind
     wait_writer(11, 10);
     for (int late = 7; late < 11; late++) begin
       bit overrun;
@@ -265,7 +267,7 @@ module tb_ring;
     end
     $display("overrun: %0d passed, %0d failed", passed, failed);
 
-    // Start a block just before the writer enters its slot
+    // Start just ahead of the writer
     wait_writer(13, BLOCK_SAMPLES - 3);
     check(replay.writer_block == 13, "writer still in block 13");
     replay_block(11);

@@ -1,7 +1,8 @@
 // Scheduler unit testbench
 
-// The models keep their state in blocking assignments inside clocked processes, and the tallies
-// start from declared initial values.
+// Waive lint for the models
+// They keep state in blocking assignments inside clocked processes and start from declared initial
+// values.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 
@@ -68,7 +69,7 @@ module tb_sched;
     end
   endfunction
 
-  // Channel configuration words as the register map defines them
+  // Channel configuration words
   function automatic chan_cfg_t cfg_pack(input logic [3:0][31:0] words);
     chan_cfg_t value;
     value.band = words[0][1:0];
@@ -246,7 +247,7 @@ module tb_sched;
         if (round.run) begin
           round.ready[s] <= 1'b0;
           check(ready_raised[s], $sformatf("run after slice %0d ready", s));
-          // Like the real slice, decide from this slice's own coast bit
+          // Decide from this slice's coast bit
           if (!round.coast[s]) begin
             wait_last[s] = 1'b1;
           end else begin
@@ -432,7 +433,7 @@ module tb_sched;
     return diff < 0;
   endfunction
 
-  // Check every restore, run and round end against the model
+  // Check against the model
   always @(posedge clk) begin
     bit any_late;
     cycle <= cycle + 1;
@@ -535,7 +536,7 @@ module tb_sched;
         exp_block = (round.round == 3'd7) ? round.block + 1 : round.block;
       end
 
-      // Run: final coast decision and replay start
+      // Run cycle
       // The scheduler sees the writer's block as it was two cycles before the run cycle.
       if (round.run) begin
         mon_coast = (writer_history[1] - mon_block) >= 3 &&

@@ -1,10 +1,11 @@
 // Tracking slice unit testbench
 
-// The reference widens int arithmetic to longint and passes whole ints to helpers that use a
-// few bits, which Verilator reports as width and unused-bit warnings.
+// Waive width and unused lint
+// The reference widens int arithmetic to longint and passes whole ints to helpers that use a few
+// bits.
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off UNUSEDSIGNAL */
-// The reference model class lives beside the testbench module in this file.
+// Reference model class
 /* verilator lint_off DECLFILENAME */
 
 module tb_slice;
@@ -143,7 +144,7 @@ module tb_slice;
     return e;
   endfunction
 
-  // Reference model, continuous and written from the specification
+  // Continuous reference model
   class channel_model;
     int channel;
     plan_t p;
@@ -235,7 +236,7 @@ module tb_slice;
       return rec;
     endfunction
 
-    // Data index that a start or a set gives for a pilot index
+    // Data index from a pilot index
     function bit [10:0] data_index_of(bit [10:0] index);
       return (p.cfg.ovl_data_len == 0) ? 11'd0 : 11'(32'(index) % 32'(p.cfg.ovl_data_len));
     endfunction
@@ -603,7 +604,8 @@ module tb_slice;
     end
   end
 
-  // Behavioural code store: grant after a random wait, data two cycles later
+  // Behavioural code store
+  // Grant comes after a random wait and data two cycles later.
   int unsigned                   handshake_state = HANDSHAKE_SEED;
   int                            grant_wait;
   int                            rdata_delay;
@@ -639,7 +641,7 @@ module tb_slice;
     end
   end
 
-  // Loop stand-in: take dumps and post the next shadow entry
+  // Loop stand-in
   dump_t     got_dumps[NUM_CHANNELS][$];
   snapshot_t got_snaps[NUM_CHANNELS][$];
   posted_t   posted   [NUM_CHANNELS][$];
@@ -687,7 +689,7 @@ module tb_slice;
   int max_coast_wait = 0;
   int max_save_wait = 0;
 
-  // Scheduler stand-in: one round with the replay stream
+  // Scheduler stand-in
   task automatic run_round(int block, int ch, int reset_at = -1, bit release_reset = 0);
     bit active;
     bit start;
@@ -782,7 +784,7 @@ module tb_slice;
     plan[ch].profile.tap_very_late = 7'(very_late);
   endfunction
 
-  // Start a channel so that its first prompt epoch falls exactly k samples after the start
+  // Start k samples before an epoch
   function automatic void plan_channel(int ch, int start_block, int band, int slot, int code_len,
                                        int code_div, bit [47:0] rate, longint k);
     bit [61:0] start_phase;
@@ -852,7 +854,8 @@ module tb_slice;
       plan[c].cfg.code_len = 14'(code_len);
       plan[c].cfg.data_en = draw(2) == 1;
       plan[c].cfg.ovl_pilot_len = (draw(3) == 0) ? 12'd0 : 12'(1 + draw(60));
-      // Draw the data length apart from the plan stream, so that it need not divide the pilot's
+      // Draw the data length apart
+      // It then need not divide the pilot's length.
       plan[c].cfg.ovl_data_len = (draw(2) == 0) ? 12'd0 :
           12'(1 + mix32(INDEX_SEED ^ 32'hDA7A_0000 ^ 32'(c)) % 60);
       plan[c].cfg.ovl_data_base = 11'(draw(2048));
@@ -898,7 +901,7 @@ module tb_slice;
                             ))) * 4092 + longint'(draw(4092)));
     end
 
-    // Draw three breaks in one block and a few scattered ones
+    // Draw the breaks
     begin
       longint base;
       base = longint'(RANDOM_FIRST + 6 + int'(draw(RANDOM_BLOCKS - 6))) * 4092;
@@ -909,7 +912,7 @@ module tb_slice;
     end
   endfunction
 
-  // Breaks of the triple block that fall in [first, last]
+  // Triple block breaks in range
   function automatic int triple_breaks(longint first, longint last);
     int mask;
     mask = 0;
@@ -940,7 +943,8 @@ module tb_slice;
       plan[c].start_entry = '0;
     end
 
-    // Channel 0: E1-like TMBOC replica, boundary across a round edge, stopped at block 14
+    // Channel 0, E1-like TMBOC
+    // The boundary crosses a round edge and the channel stops at block 14.
     plan[0].used = 1;
     plan[0].start_block = 1;
     plan[0].stop_block = 14;
@@ -980,7 +984,8 @@ module tb_slice;
     end
     plan[0].start_entry.code_block_int = 60'(4092) * 60'(plan[0].start_entry.code_rate_int);
 
-    // Channel 1: CBOC prompt, BOC(6,1) early-late, coasted over blocks 7 and 8
+    // Channel 1, CBOC prompt
+    // BOC(6,1) early-late, coasted over blocks 7 and 8.
     plan[1].used = 1;
     plan[1].start_block = 2;
     plan[1].coast_first = 7;
@@ -1017,8 +1022,9 @@ module tb_slice;
     // Channel 2 never runs and only answers latches
     plan[2].cfg.band = 2'd0;
 
-    // Channel 3: L5-like BPSK(10) with a 20-bit pilot and a 10-bit data overlay, boundary on the
-    // first sample of a round, Doppler through zero
+    // Channel 3, L5-like BPSK(10)
+    // A 20-bit pilot and 10-bit data overlay, the boundary on a round's first sample and Doppler
+    // through zero.
     plan_channel(3, 3, 1, 11, 2100, 115, 48'h3FF0_0000_0000, 2 * 4092);
     plan[3].fcw_step = -400_000;
     plan[3].start_entry.carr_fcw = 48'sd900_000;
@@ -1032,7 +1038,8 @@ module tb_slice;
     plan[3].profile.data = '{mode: SC_NONE, boc61_neg: 1'b0};
     set_taps(3, 1, 2, 3, 5);
 
-    // Channel 4: TM6 replica, boundary on the last sample of a round
+    // Channel 4, TM6 replica
+    // The boundary is on the last sample of a round.
     plan_channel(4, 2, 0, 12, 4092, 1540, 48'h3333_3333_3333, 3 * 4092 - 1);
     plan[4].profile.early_late = '{mode: SC_TMUX, boc61_neg: 1'b1};
     plan[4].profile.prompt = '{mode: SC_BOC11, boc61_neg: 1'b0};
@@ -1044,12 +1051,13 @@ module tb_slice;
     plan[4].cfg.data_en = 1'b1;
     set_taps(4, 1, 2, 3, 4);
 
-    // It has a 13-bit data overlay and no pilot overlay, and its area wraps past bit 2047
+    // Wrap the data overlay
+    // A 13-bit data overlay and no pilot overlay, with the area wrapping past bit 2047.
     plan[4].cfg.ovl_data_len = 12'd13;
     plan[4].cfg.ovl_data_base = 11'd2040;
     plan[4].start_entry.ovl_index = 11'd30;
 
-    // Channel 5: coasted block whose first step applies an entry
+    // Channel 5, entry on a coast
     plan_channel(5, 2, 1, 13, 2100, 115, 48'h1999_9999_9999, 4 * 4092 + 5);
     plan[5].coast_first = 6;
     plan[5].coast_last = 6;
@@ -1057,7 +1065,7 @@ module tb_slice;
     plan[5].profile.prompt = '{mode: SC_BOC61, boc61_neg: 1'b0};
     set_taps(5, 2, 5, 8, 11);
 
-    // Channel 6: coasted block whose boundary step lies in the priming span
+    // Channel 6, priming on a coast
     plan_channel(6, 3, 0, 14, 2996, 1540, 48'h1999_9999_9999, 4 * 4092 - 2 + 4);
     plan[6].coast_first = 7;
     plan[6].coast_last = 7;
@@ -1067,7 +1075,7 @@ module tb_slice;
     plan[6].profile.cboc_w = 4'd15;
     set_taps(6, 2, 4, 6, 8);
 
-    // Channel 7: started in a coasted round, three periods per integration
+    // Channel 7, started coasted
     plan_channel(7, 4, 1, 15, 2100, 115, 48'h3F00_0000_0000, 777);
     plan[7].coast_first = 4;
     plan[7].coast_last = 5;
@@ -1087,15 +1095,15 @@ module tb_slice;
     latch_times.push_back(12 * 4092);
     latch_times.push_back(20 * 4092 + 4091);
 
-    // Place one early break and three in one block
+    // Place the breaks
     // Channel 6 has a boundary between the first two and channel 7 one between the latch and the
-    // last, so each of the three is the only one of its block in some integration or snapshot.
+    // last, so each of the three is alone in some integration or snapshot.
     break_at.delete();
     break_at[DISC_SAMPLE] = 1;
     foreach (TRIPLE_POS[i]) break_at[longint'(TRIPLE_BLOCK)*4092+longint'(TRIPLE_POS[i])] = 1;
   endfunction
 
-  // Plans whose entries set the overlay index at chosen steps
+  // Overlay index plans
   function automatic void make_set_plans();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       plan[c].used = 0;
@@ -1113,7 +1121,8 @@ module tb_slice;
       plan[c].start_entry = '0;
     end
 
-    // Channel 0: the set step is the first step of a block, so priming repeats it
+    // Channel 0, set on a block start
+    // Priming repeats the set step.
     plan_channel(0, SET_FIRST, 0, 20, 2996, 1540, 48'h1999_9999_9999, 2 * 4092 + 4);
     plan[0].cfg.data_en = 1'b1;
     plan[0].cfg.ovl_pilot_len = 12'd25;
@@ -1125,8 +1134,8 @@ module tb_slice;
     plan[0].set_entry = 1;
     plan[0].set_ovl   = 11'd24;
 
-    // Channel 1: the dump of the set boundary is the first sample of a block, with E5a-like
-    // overlays of 100 pilot and 20 data bits
+    // Channel 1, set dump on a block start
+    // E5a-like overlays of 100 pilot and 20 data bits.
     plan_channel(1, SET_FIRST, 1, 21, 2100, 115, 48'h1999_9999_9999, 2 * 4092);
     plan[1].cfg.data_en = 1'b1;
     plan[1].cfg.ovl_pilot_len = 12'd100;
@@ -1136,7 +1145,7 @@ module tb_slice;
     plan[1].set_entry = 1;
     plan[1].set_ovl   = 11'd87;
 
-    // Channel 2: the set step lies inside the priming span, pilot overlay only
+    // Channel 2, set while priming
     plan_channel(2, SET_FIRST, 0, 22, 4092, 1200, 48'h2000_0000_0000, 2 * 4092 - 2);
     plan[2].cfg.ovl_pilot_len = 12'd25;
     plan[2].profile.early_late = '{mode: SC_TMUX, boc61_neg: 1'b0};
@@ -1146,7 +1155,7 @@ module tb_slice;
     plan[2].set_entry = 1;
     plan[2].set_ovl   = 11'd3;
 
-    // Channel 3: a data overlay shorter than the pilot's, whose area wraps past bit 2047
+    // Channel 3, short wrapped overlay
     plan_channel(3, SET_FIRST, 1, 23, 2100, 115, 48'h1999_9999_9999, 4092 + 2000);
     plan[3].cfg.data_en = 1'b1;
     plan[3].cfg.ovl_pilot_len = 12'd20;
@@ -1156,7 +1165,8 @@ module tb_slice;
     plan[3].set_entry = 1;
     plan[3].set_ovl   = 11'd19;
 
-    // Channel 4: the set step is the checkpoint step itself, and the new index is 0
+    // Channel 4, set on the checkpoint
+    // The new index is 0.
     plan_channel(4, SET_FIRST, 0, 24, 2996, 1540, 48'h1999_9999_9999, 2 * 4092);
     plan[4].cfg.data_en = 1'b1;
     plan[4].cfg.ovl_pilot_len = 12'd25;
@@ -1166,7 +1176,8 @@ module tb_slice;
     plan[4].set_entry = 1;
     plan[4].set_ovl   = 11'd0;
 
-    // Channel 5: the landing boundary is coasted, so the next entry's index is set instead
+    // Channel 5, coasted landing
+    // The next entry's index is set instead.
     plan_channel(5, SET_FIRST, 1, 25, 2100, 115, 48'h1999_9999_9999, 2 * 4092 + 1500);
     plan[5].coast_first = SET_FIRST + 2;
     plan[5].coast_last = SET_FIRST + 2;
@@ -1176,7 +1187,7 @@ module tb_slice;
     set_taps(5, 2, 5, 8, 11);
     plan[5].set_every = 1;
 
-    // Channel 6: the set step is repeated in the priming of a coasted round
+    // Channel 6, set in coasted priming
     plan_channel(6, SET_FIRST, 0, 26, 2996, 1540, 48'h1999_9999_9999, 2 * 4092 + 2);
     plan[6].coast_first = SET_FIRST + 2;
     plan[6].coast_last = SET_FIRST + 2;
@@ -1188,7 +1199,7 @@ module tb_slice;
     plan[6].set_entry = 1;
     plan[6].set_ovl   = 11'd11;
 
-    // Channel 7: every other entry sets an index, with a shorter data overlay and a coast
+    // Channel 7, sets with a coast
     plan_channel(7, SET_FIRST, 1, 27, 2100, 120, 48'h4000_0000_0000, 1000);
     plan[7].coast_first = SET_FIRST + 7;
     plan[7].coast_last = SET_FIRST + 7;
@@ -1227,7 +1238,7 @@ module tb_slice;
     return total;
   endfunction
 
-  // Compare one channel's records of one kind with its reference
+  // Compare one record kind
   class record_check #(
       type T = dump_t
   );
@@ -1249,7 +1260,7 @@ module tb_slice;
     end
   endtask
 
-  // The first dump carries the new indices at the placed boundary
+  // Check the placed indices
   task automatic check_first_set(int c, longint boundary, int index, int data_index, bit overrun);
     check(
         models[c].dumps.size() > 1 && models[c].dumps[0].boundary_time == 64'(boundary) &&
@@ -1373,7 +1384,7 @@ module tb_slice;
           models[7].dumps[0].flags.overrun,
         "channel 7 starts in a coasted round");
 
-    // Each break of the triple block is alone in some channel's integration or snapshot
+    // Check each break is alone
     begin
       bit alone[3];
       int latch_index;
@@ -1415,7 +1426,7 @@ module tb_slice;
         "tb_slice: longest wait from restore to ready %0d cycles, from run to saved in a coast %0d, from the last sample to saved %0d",
         max_ready_wait, max_coast_wait, max_save_wait);
 
-    // Reset in mid-round, then restart a channel in the first cycle after reset
+    // Reset in mid-round
     $display("tb_slice: reset in the middle of a round at block %0d", NUM_BLOCKS);
     run_round(NUM_BLOCKS, 3, 2000);
     got_dumps[3].delete();
@@ -1427,8 +1438,9 @@ module tb_slice;
     plan[3].start_entry.seq = 8'd77;
     plan[3].start_entry.start_block = 32'(NUM_BLOCKS + 1);
 
-    // The first boundary step is the first sample of a block, and a newer entry arrives for the
-    // round that holds it, so the carrier must keep the entry of the round before
+    // Keep the older entry
+    // A newer entry arrives for the round that holds the first boundary, so the carrier must keep
+    // the entry of the round before.
     begin
       bit [61:0] start_phase;
       start_phase = (62'(2100) << 48) - 62'(2 * 4092 + 2) * 62'(plan[3].start_entry.code_rate_int);
@@ -1517,7 +1529,7 @@ module tb_slice;
       end
     end
 
-    // Overlay index sets at chosen steps, with the same reference
+    // Overlay index sets
     $display("tb_slice: overlay index sets over blocks %0d to %0d", SET_FIRST,
              SET_FIRST + SET_BLOCKS - 1);
     make_set_plans();
@@ -1537,7 +1549,7 @@ module tb_slice;
     repeat (50) @(negedge clk);
     compare_channels("set");
 
-    // Check from the reference that each set landed where it was placed
+    // Check the set positions
     check_first_set(0, (SET_FIRST + 2) * 4092 + 4, 24, 4, 0);
     check_first_set(1, (SET_FIRST + 2) * 4092, 87, 7, 0);
     check_first_set(2, (SET_FIRST + 2) * 4092 - 2, 3, 0, 0);
