@@ -72,7 +72,7 @@ static int sample_i(int packed) {
 }
 static int sample_q(int packed) { return (packed & 8) ? (packed & 15) - 16 : packed & 15; }
 
-/* Average the periodogram of band 0 of a single-satellite scenario without noise. */
+/* Average the band 0 periodogram */
 static void spectrum(int kind, double cutoff_hz, double *psd) {
   void *model = bbp_model_create((long long)SEED_SPECTRUM, 1);
   static double re[NFFT], im[NFFT];
@@ -95,7 +95,7 @@ static void spectrum(int kind, double cutoff_hz, double *psd) {
   bbp_model_destroy(model);
 }
 
-/* Sum the PSD over |f| in [f_lo, f_hi] Hz, both sides. */
+/* Sum the PSD in a band */
 static double band_power(const double *psd, double f_lo, double f_hi) {
   double sum = 0.0;
   double bin = BBP_SAMPLE_RATE / NFFT;
@@ -140,7 +140,7 @@ static void test_spectrum(void) {
 
 /* Correlation peak */
 
-/* Correlate 1 ms of band 0 against a replica built from the code store words. */
+/* Correlate against the code store */
 static double correlate_at(void *model, int slot, int code_len, int boc, const int *si,
                            const int *sq, int n, double doppler, double start_chip) {
   double f_chip = 1.023e6 * (1.0 + doppler / (154 * BBP_F0));
@@ -200,8 +200,9 @@ static void test_peak(void) {
 
 /* Further generator features */
 
-/* Correlate len samples from first against a code replica; gate 1 blanks the second half chip and
- * tm_mask selects BOC(6,1) slots of a 33-chip pattern (0 for BOC(1,1) or none). */
+/* Correlate against a replica
+ * gate 1 blanks the second half chip, and tm_mask selects BOC(6,1) slots of a 33-chip pattern (0
+ * for BOC(1,1) or none). */
 typedef struct {
   void *model;
   int slot;
@@ -252,8 +253,8 @@ static double replica_at(const replica_spec *rs, double x) {
   return c;
 }
 
-/* Correlate two replicas over n samples of a static code, as a noise-free reference. The signal
- * is averaged over the generator's four sub-samples, because a chip edge that falls on a sample
+/* Noise-free replica correlation
+ * The signal is averaged over the generator's four sub-samples, because a chip edge on a sample
  * gives that sample the mean of both chips. */
 static double ideal_corr(const replica_spec *signal, double signal_chip, const replica_spec *local,
                          double local_chip, int n) {
@@ -308,7 +309,7 @@ static void test_generator_features(void) {
   check(worst < 0.03, "carrier phase follows the Doppler ramp through zero");
   bbp_model_destroy(model);
 
-  /* TMBOC pilot against its own pattern and against plain BOC(1,1) */
+  /* TMBOC pilot correlation */
   model = bbp_model_create((long long)SEED_PEAK + 2, 1);
   bbp_model_slot_codes(model, 2, 10230, 10230, 0, 0, 0);
   sat = bbp_model_sat_add(model, 0, 2, BBP_SIG_TMBOC, 70.0);
@@ -329,7 +330,8 @@ static void test_generator_features(void) {
   check(fabs(re2 / re - tm_want) < 0.02, "TMBOC places BOC(6,1) on 4 of 33 chips");
   bbp_model_destroy(model);
 
-  /* L2C CM with CL interleaved: half-gated and full-chip replicas see the same CM power */
+  /* L2C CM with CL interleaved
+   * Half-gated and full-chip replicas see the same CM power. */
   model = bbp_model_create((long long)SEED_PEAK + 3, 3);
   bbp_model_slot_codes(model, 3, 10230, 0, 0, 0, 0);
   sat = bbp_model_sat_add(model, 2, 3, BBP_SIG_L2CM, 60.0);
@@ -407,8 +409,9 @@ static void test_generator_features(void) {
 
 /* L5 overlays at their own lengths */
 
-/* Correlate each 1 ms epoch of an L5 signal with the pilot and the data primary code, and
- * compare the signs with NH20 on the pilot and NH10 on the data */
+/* Check the L5 overlays
+ * Each 1 ms epoch is correlated with the pilot and data codes, and the signs are compared with NH20
+ * and NH10. */
 static void test_l5_overlays(void) {
   enum { MS = 40920, EPOCHS = 40 };
   static int si[EPOCHS * MS], sq[EPOCHS * MS];
@@ -426,7 +429,7 @@ static void test_l5_overlays(void) {
     sq[k] = sample_q(packed);
   }
 
-  /* Take the sign of the pilot in I and of the data in Q, four samples per chip */
+  /* Take the pilot and data signs */
   int pilot_wrong = 0, data_wrong = 0, data_period_20 = 1;
   for (int epoch = 0; epoch < EPOCHS; epoch++) {
     double pilot = 0.0, data = 0.0;
@@ -502,14 +505,14 @@ static const unsigned e1_data_code = 0x9a5;
 static const long long e1_fcw = 17000000000ll;
 static const long long e1_tm_mask = 0x20000051ll;
 
-/* Replica modes of profile 1: early-late, prompt and data, each with its BOC(6,1) sign */
+/* Profile 1 replica modes */
 static int modes[6] = {3, 1, 1, 0, 4, 0};
 
 static void *e1_model(void) {
   void *model = bbp_model_create((long long)SEED_SUMS, 1);
   bbp_model_slot_codes(model, e1_slot, e1_code_len, e1_code_len, 25, e1_slot_data_len, 1000);
 
-  /* Store a short data code whose bits differ from those that the pilot index would pick */
+  /* Store a distinct data code */
   if (e1_slot_data_len != 25) {
     for (int k = 0; k < e1_slot_data_len; k++) {
       bbp_model_slot_ovl_set(model, e1_slot, 1000 + k, (int)((e1_data_code >> k) & 1));
@@ -555,7 +558,7 @@ static void test_sums(int el_mode, int el_neg, int p_mode, int p_neg, int d_mode
   modes[5] = d_neg;
   void *model = e1_model();
 
-  /* Rate terms as the loop computes them, with FCW_IF 0 and no DLL */
+  /* Loop rate terms */
   long double y = (long double)154 * 70368744177664.0L + (long double)e1_fcw;
   long double rate = y / e1_div / 281474976710656.0L;
   long double pos0 = e1_code_chip + (long double)e1_code_frac / 281474976710656.0L;
@@ -665,7 +668,7 @@ static void test_sums(int el_mode, int el_neg, int p_mode, int p_neg, int d_mode
 
 /* Data overlay index */
 
-/* Recompute the sums with a data overlay that wraps before the pilot's, and with none */
+/* Recompute with other overlays */
 static void test_data_overlay_sums(void) {
   e1_slot_data_len = 12;
   e1_data_len = 12;
@@ -676,7 +679,7 @@ static void test_data_overlay_sums(void) {
   e1_data_len = 25;
 }
 
-/* Follow both indices of a running channel block by block, across a secondary-index set */
+/* Follow both indices */
 static void data_index_case(int data_len) {
   const int ch = 5, slot = 4, pilot_len = 25, start_index = 23, set_index = 20;
   printf("data overlay index: %d-bit data beside a %d-bit pilot, started at pilot index %d\n",
@@ -696,7 +699,7 @@ static void data_index_case(int data_len) {
   bbp_model_channel_set(model, ch, "corr_rec_en", 0);
   check(bbp_model_channel_start(model, ch, 0, 2, 0, 0, start_index, 0) == 0, "start");
 
-  /* Expect each index from its own count, then from the set index after the named epoch */
+  /* Expect the set index */
   bbp_model *internal = (bbp_model *)model;
   const bbp_channel *state = &internal->engine->channels[ch];
   long long named = -1;
@@ -710,7 +713,7 @@ static void data_index_case(int data_len) {
       check(bbp_model_command(model, ch, 4092 * block, "secondary", named, set_index) == 0,
             "secondary index pending");
 
-      /* Report the update of epoch E - 1 as the serving one, as the design would */
+      /* Report the serving update */
       long long gen = bbp_model_shadow_get(model, ch, "gen");
       bbp_model_command_report(model, ch, (1LL << 22) | (gen << 16) | (4 << 4) | (1 << 8),
                                named - 1);
@@ -796,7 +799,7 @@ static void test_coast(void) {
     bbp_model_meas_set(model, "offset_sample", 1234);
     bbp_model_meas_set(model, "enable_time", 200);
     bbp_model_meas_set(model, "enable", 1);
-    /* Run past the end of the next block, when the set is assembled */
+    /* Run past the next block */
     check(bbp_model_run_to(model, 4092 * (latch / 4092 + 2) + 1) == 0, "model runs");
   }
 
@@ -855,7 +858,7 @@ static void test_front_end(void) {
   for (int k = 0; k < 2000; k++) bbp_fe_step(fe, 0, 3, -5, &oi, &oq);
   printf("  constant input 3, -5 after 2,000 samples: %d %d\n", oi, oq);
   check(oi == 0 && oq == 0, "DC removal takes out a constant input");
-  /* Blank a hit and its hold, then count the window */
+  /* Blank and count a window */
   bbp_fe_free(fe);
   fe = bbp_fe_create(1);
   bbp_fe_set(fe, 0, "dc_shift", 0);
@@ -984,7 +987,7 @@ static void test_ratio(void) {
         "channel entry");
   bbp_model_expect_beat(model, BBP_REC_MEAS_CHANNEL, channel, 2, beat2);
 
-  /* Expected carrier phase after N steps of FCW, modulo 2^80 */
+  /* Expected carrier phase */
   unsigned long long n = (unsigned long long)(latch - start);
   unsigned long long mag = (unsigned long long)(fcw < 0 ? -fcw : fcw);
   unsigned long long lo = (mag & 0xffffffull) * n;
@@ -1003,7 +1006,8 @@ static void test_ratio(void) {
          frac, got_cycles, got_frac);
   check(got_frac == frac && got_cycles == cycles, "carrier phase is N times FCW exactly");
 
-  /* Expected code phase: N steps of (K 2^46 + FCW - FCW_IF) / D from the start phase */
+  /* Expected code phase
+   * N steps of (K 2^46 + FCW - FCW_IF) / D from the start phase. */
   unsigned long long y = ((115ull << 46) + (unsigned long long)fcw - (unsigned long long)fcw_if) &
                          ((1ull << 54) - 1);
   unsigned long long q = y / div, r = y % div;
@@ -1091,7 +1095,7 @@ static void test_analytic(void) {
   check(fabs(in_phase - 0.0125) < 1e-6, "in-phase plateau");
   check(fabs(out_phase + 0.0125) < 1e-6, "out-of-phase plateau");
 
-  /* CBOC with TM6(0.5) at zero error, without noise or band limit */
+  /* CBOC at zero error */
   bbp_model_analytic_set(model, "kind", BBP_SIG_CBOC);
   bbp_model_analytic_set(model, "mp_amp", 0.0);
   bbp_model_analytic_set(model, "noise", 0);
@@ -1147,7 +1151,7 @@ static void test_analytic(void) {
 
 /* Carrier loop run with analytic correlators */
 
-/* Return the noise bandwidth in Hz of the loop with one integration of extra delay. */
+/* Delayed loop noise bandwidth */
 static double loop_bandwidth(double kp, double ki, double t) {
   double w = 0.0, start = 0.0, sum = 0.0;
   double used[3] = {0.0, 0.0, 0.0};
@@ -1169,7 +1173,7 @@ static void test_pll(double cn0_db, int check_formula) {
   const double t = 1e-3, n = 40920.0, bandwidth = 10.0;
   const double two48 = 281474976710656.0;
 
-  /* Scale the natural frequency until the delayed loop has a 10 Hz noise bandwidth */
+  /* Scale to a 10 Hz bandwidth */
   double wn = bandwidth / 0.53, kp = 0, ki = 0, bl = 0;
   for (int it = 0; it < 30; it++) {
     kp = 2.0 * 0.7071 * wn * t;
@@ -1298,7 +1302,7 @@ static void test_dll(void) {
   bbp_model_analytic_set(model, "noise_rms", 1.5);
   bbp_model_analytic_set(model, "scale", 31.0);
 
-  /* Size the gain for a 1 Hz code loop from the discriminator slope */
+  /* Size a 1 Hz code loop */
   bbp_model_analytic_set(model, "mp_amp", 0.0);
   double slope = 0.0;
   for (int side = 0; side < 2; side++) {
@@ -1367,7 +1371,7 @@ static void test_closed_loop(void) {
   bbp_model_sat_set(model, sat, "doppler_rate_hz_s", rate);
   bbp_model_sat_set(model, sat, "carrier_phase_cycles", phase0);
 
-  /* Put chip 1000.3 and overlay bit 7 at the start sample */
+  /* Place chip 1000.3 and bit 7 */
   double ts = s0 / BBP_SAMPLE_RATE;
   double code_at_start = 1000.3;
   double code_phase = code_at_start - 1.023e6 * ts - (doppler * ts + 0.5 * rate * ts * ts) / 1540.0;
@@ -1428,7 +1432,7 @@ static void test_closed_loop(void) {
   bbp_model_meas_set(model, "enable_time", 0);
   bbp_model_meas_set(model, "enable", 1);
 
-  /* Compare the accumulated carrier phase with the true phase at every latch */
+  /* Compare the carrier phase */
   double first = 0.0, worst = 0.0;
   int sets = 0, locked = 0, cn0_ok = 1;
   for (int k = 0; k < 8; k++) {
@@ -1530,7 +1534,7 @@ static void test_commands(void) {
   printf("  FCW at the switch %lld, one update later %lld\n", after_switch, with_profile);
   check(after_switch == 7000000 && with_profile != 7000000, "profile applies from the next update");
 
-  /* A corrupted record must fail the check and name the beat */
+  /* Fail a corrupted record */
   uint32_t sums[16] = {0};
   sums[2 * BBP_CORR_P + 1] = 1000;
   bbp_model_loop_dump(model, sums, ch, gen, 0, 4092 * 41 - 100, 1, 0, 0);
@@ -1559,7 +1563,7 @@ static void test_commands(void) {
   bbp_model_destroy(model);
 }
 
-/* A model with one 4,092-chip code at 40 samples a chip on channel ch */
+/* One-code model */
 
 static void *command_model(long long seed, int ch) {
   void *model = bbp_model_create(seed, 1);
@@ -1585,13 +1589,14 @@ static void test_cancel_start(void) {
   bbp_model_meas_set(model, "enable", 1);
   check(bbp_model_channel_start(model, ch, 0, 3, 0, 0, 0, 1000) == 0, "first start");
 
-  /* Restart and stop early in block 45, before round 5 restores block 44 */
+  /* Stop early in block 45
+   * Round 5 has not restored block 44 yet. */
   long long t = 4092LL * 45 + 100;
   check(bbp_model_channel_start(model, ch, t, 105, 0, 0, 0, 1000) == 0, "restart accepted");
   check(bbp_model_command(model, ch, t + 10, "stop", 0, 0) == 1, "stop served at once");
   check(bbp_model_status(model, ch, "stop_open") == 3, "stop block left to the round monitor");
 
-  /* Report the stop as the round monitor sees it, after the model has run past it */
+  /* Report the stop late */
   bbp_model_run_to(model, 4092LL * 46);
   check(bbp_model_command(model, ch, t + 2000, "stopped", 44, 0) == 0, "monitored stop taken");
   check(bbp_model_status(model, ch, "stop_open") == -1, "stop block known");
@@ -1621,7 +1626,7 @@ static void test_cancel_start(void) {
   check(bbp_model_pending(model, BBP_REC_MEAS_CHANNEL, ch) == 0, "no entry left over");
   bbp_model_destroy(model);
 
-  /* A monitored stop four blocks after the write lies outside the window */
+  /* Reject a late monitored stop */
   model = bbp_model_create((long long)SEED_NOISE + 13, 1);
   bbp_model_slot_codes(model, 0, 4092, 4092, 0, 0, 0);
   bbp_model_time_map(model, 0, 0);
@@ -1637,7 +1642,7 @@ static void test_cancel_start(void) {
   bbp_model_destroy(model);
 }
 
-/* A stop written after the first boundary but before the loop engine takes its dump */
+/* Stop before the first dump */
 
 static void test_stop_before_update(void) {
   printf("stop before the first update: served at once although the first boundary has passed\n");
@@ -1647,7 +1652,8 @@ static void test_stop_before_update(void) {
   void *model = command_model((long long)SEED_NOISE + 15, ch);
   bbp_model_channel_set(model, ch, "corr_rec_en", 1);
 
-  /* Place the first prompt epoch at t1: 356.9 chips of 40 samples after the start */
+  /* Place the first epoch
+   * t1 is 356.9 chips of 40 samples after the start. */
   long long frac = (long long)(0.1 * 281474976710656.0);
   check(bbp_model_channel_start(model, ch, 100, start_block, 3735, frac, 0, 0) == 0, "start");
   int stop = bbp_model_command(model, ch, t1 + 30, "stop", 0, 0);
@@ -1660,7 +1666,7 @@ static void test_stop_before_update(void) {
   bbp_model_destroy(model);
 }
 
-/* A stop whose first dump may have been taken, shown by the round monitor before the report */
+/* Stop after an early monitor */
 
 static void test_stop_seen_first(void) {
   printf("stop of a starting channel: the monitored stop comes before the design's report\n");
@@ -1672,7 +1678,7 @@ static void test_stop_seen_first(void) {
   long long frac = (long long)(0.1 * 281474976710656.0);
   check(bbp_model_channel_start(model, ch, 100, start_block, 3735, frac, 0, 0) == 0, "start");
 
-  /* Write early in the block after the first boundary, before the model takes its dump */
+  /* Write before the dump */
   long long write = 4092 * (t1 / 4092 + 1) + 100;
   check(bbp_model_command(model, ch, write, "stop", 0, 0) == 0, "stop waits for the report");
   check(bbp_model_command(model, ch, write + 3000, "stopped", t1 / 4092 + 1, 0) == 0,
@@ -1685,7 +1691,7 @@ static void test_stop_seen_first(void) {
   bbp_model_destroy(model);
 }
 
-/* A stop served by an update whose dump the model holds while it waits for the design's choice */
+/* Stop on a held dump */
 
 static void test_stop_by_update(void) {
   printf("stop served by an update: the channel stops at the block after the dump's block\n");
@@ -1698,13 +1704,13 @@ static void test_stop_by_update(void) {
   bbp_model_meas_set(model, "enable_time", 0);
   bbp_model_meas_set(model, "enable", 1);
 
-  /* Boundaries at sample 2000 of blocks 9 and 49, 40 blocks per code period */
+  /* Boundaries in blocks 9 and 49 */
   long long frac = (long long)(0.1 * 281474976710656.0);
   check(bbp_model_channel_start(model, ch, 100, start_block, 3735, frac, 0, 0) == 0, "start");
   bbp_model_run_to(model, 4092LL * 30);
   check(bbp_model_command(model, ch, 4092LL * 30, "stop", 0, 0) == 0, "stop pending");
 
-  /* Let the model pass the edge of block 50 while the dump of block 49 waits for the choice */
+  /* Pass block 50 while waiting */
   bbp_model_run_to(model, 4092LL * 52);
   check(bbp_model_waiting(model) == 1, "update waits for the design's choice");
   long long boundary = -1, epoch = -1, gen = -1;
@@ -1716,7 +1722,7 @@ static void test_stop_by_update(void) {
   printf("  dump at %lld, epoch %lld, generation %lld\n", boundary, epoch, gen);
   check(boundary / 4092 == 49, "second boundary in block 49");
 
-  /* Tell the model, as the round monitor would before the record arrives, then the record */
+  /* Report the stop, then the record */
   check(bbp_model_command(model, ch, 4092LL * 51, "stopped", 50, 0) == 0, "monitored stop held");
   for (int k = 0; k < 2; k++) {
     uint32_t beat[4];
@@ -1795,7 +1801,7 @@ static void test_design_reports(void) {
   const long long t2 = t1 + 4092 * 40;
   const long long write = t2 + 4092 + 100;
 
-  /* Hold the first update at the slice's limit until its report */
+  /* Hold the first update */
   void *model = command_model((long long)SEED_NOISE + 23, ch);
   long long frac = (long long)(0.1 * 281474976710656.0);
   bbp_model_design_reports(model, 1);
@@ -1818,7 +1824,7 @@ static void test_design_reports(void) {
   check(bbp_model_waiting(model) == 0 && state == 2, "reported update taken, channel running");
   bbp_model_destroy(model);
 
-  /* An update reported before the write is not open to the command */
+  /* Exclude an earlier report */
   model = reported_model((long long)SEED_NOISE + 23, ch, t1);
   bbp_model_run_to(model, t2 + 4092);
   bbp_model_dump_next(model, ch);
@@ -1835,7 +1841,7 @@ static void test_design_reports(void) {
   check(strstr(error, "took before the write") != NULL, "update reported before the write refused");
   bbp_model_destroy(model);
 
-  /* An update reported after the write is open to it */
+  /* Include a later report */
   model = reported_model((long long)SEED_NOISE + 23, ch, t1);
   bbp_model_run_to(model, t2 + 4092);
   bbp_model_dump_next(model, ch);
@@ -1859,7 +1865,7 @@ static void test_design_reports(void) {
   bbp_model_destroy(model);
 }
 
-/* Correlation records of served updates checked after the next command write */
+/* Served updates checked late */
 
 static void *recorded_model(long long seed, int ch, long long t1) {
   void *model = command_model(seed, ch);
@@ -1873,8 +1879,8 @@ static void *recorded_model(long long seed, int ch, long long t1) {
   return model;
 }
 
-/* Check the next expected correlation record of a channel, with the opcode of beat 5 replaced
- * when opcode is not negative, and return the check's verdict */
+/* Check a correlation record
+ * The opcode of beat 5 is replaced when opcode is not negative. */
 static int check_corr_record(void *model, int ch, int opcode) {
   uint32_t beat[4];
   for (int k = 0; k < 6; k++) {
@@ -1892,7 +1898,7 @@ static void test_late_records(void) {
   const long long t2 = t1 + 4092 * 40;
   const long long write = t2 + 4092 + 100;
 
-  /* Claim a command at an update taken before the write */
+  /* Claim a command early */
   void *model = recorded_model((long long)SEED_NOISE + 23, ch, t1);
   check(bbp_model_command(model, ch, t1 + 3 * 4092 + 10, "retune", 7000000, 0) == 0,
         "retune pending");
@@ -1902,7 +1908,7 @@ static void test_late_records(void) {
   check(strstr(error, "took before the write") != NULL, "claim of an earlier update refused");
   bbp_model_destroy(model);
 
-  /* Serve a retune, write the next one, then check the serving update's record */
+  /* Check a served retune late */
   model = recorded_model((long long)SEED_NOISE + 23, ch, t1);
   check(check_corr_record(model, ch, -1) == 1, "first record matches");
   check(bbp_model_command(model, ch, write, "retune", 7000000, 0) == 0, "first retune pending");
@@ -1926,7 +1932,7 @@ static void test_late_records(void) {
   bbp_model_destroy(model);
 }
 
-/* Two stops served by updates before the round monitor shows either */
+/* Two unshown stops */
 
 static void stop_by_report(void *model, int ch, long long write, long long report_time) {
   check(bbp_model_command(model, ch, write, "stop", 0, 0) == 0, "stop pending");
@@ -1967,7 +1973,7 @@ static void test_two_stops(void) {
   bbp_model_destroy(model);
 }
 
-/* Every update is reported in order, and a gap in the reports is an error */
+/* Refuse report gaps */
 
 static void test_update_order(void) {
   printf("update reports: each update of a channel pairs with the next report\n");
@@ -2044,9 +2050,9 @@ static void test_start_restore(void) {
 
 /* Acquisition truth */
 
-/* Resample 4 ms of band 0 as the acquisition engine does (mixing in floating point), correlate
- * with the engine's replica around the truth and check that the peak sits half a resampled sample
- * before the reported epoch, as the integrate-and-dump window places it. */
+/* Check the acquisition code phase
+ * The peak must sit half a resampled sample before the reported epoch, as the integrate-and-dump
+ * window places it. */
 static void acq_truth_case(double code_phase, double doppler, int snap_phase) {
   enum { N = 16384, FIRST = 1500, INPUTS = 163700 + FIRST };
   static int si[INPUTS], sq[INPUTS];
@@ -2116,7 +2122,7 @@ static void test_acq_truth(void) {
   acq_truth_case(17.1, -2260.0, 511);
 }
 
-/* Secondary index, CBOC-matched prompt and synchronization through the loop model */
+/* Loop model features */
 
 static void *loop_model(int ch, int ovl_len) {
   void *model = bbp_model_create((long long)SEED_NOISE + 17, 1);
@@ -2128,7 +2134,7 @@ static void *loop_model(int ch, int ovl_len) {
   return model;
 }
 
-/* Feed one dump with a chosen prompt sign and overlay index and take its record */
+/* Feed one dump */
 static int feed_dump(void *model, int ch, int gen, long long epoch, int ovl, int sign_p,
                      int sign_dp, const uint32_t *extra_sums, uint32_t *beat5) {
   uint32_t sums[16] = {0};
@@ -2160,7 +2166,8 @@ static void test_secondary(void) {
   uint32_t beat5[4];
   feed_dump(model, ch, gen, 100, 5, 0, 0, NULL, beat5);
 
-  /* E = 104 with index 20: d = 104 - e - 1 is 2, 1, then 0 at the dump of epoch 103 */
+  /* Count down to the set
+   * With E = 104 and index 20, d = 104 - e - 1 is 2, 1, then 0 at the dump of epoch 103. */
   check(bbp_model_command(model, ch, 40920 * 102, "secondary", 104, 20) == 0, "pending");
   int flags = feed_dump(model, ch, gen, 101, 6, 0, 0, NULL, beat5);
   check(flags == 0 && ((beat5[0] >> 24) & 7) == 0, "still pending two epochs ahead");
@@ -2186,7 +2193,8 @@ static void test_secondary(void) {
   feed_dump(model, ch, gen, 105, 22, 0, 0, NULL, beat5);
   check(((beat5[0] >> 28) & 3) == 3, "index at the overlay length refused");
 
-  /* With two periods per integration the index lands d = 1 behind */
+  /* Two periods per integration
+   * The index lands d = 1 behind. */
   bbp_model_channel_set(model, ch, "int_periods", 2);
   check(bbp_model_command(model, ch, 40920 * 107, "secondary", 110, 0) == 0, "pending, N = 2");
   feed_dump(model, ch, gen, 107, 24, 0, 0, NULL, beat5);
@@ -2208,7 +2216,8 @@ static void test_cboc_prompt(void) {
   check(bbp_model_channel_start(model, ch, 4092, 10, 0, 0, 0, 0) == 0, "start");
   int gen = (int)bbp_model_shadow_get(model, ch, "gen");
 
-  /* P points at +30 degrees, B at -60 degrees, so C lies in between */
+  /* Place P, B and C
+   * P points at +30 degrees and B at -60 degrees, so C lies in between. */
   uint32_t sums[16] = {0};
   sums[2 * BBP_CORR_B61 + 1] = (uint32_t)(int32_t)25000;
   sums[2 * BBP_CORR_B61] = (uint32_t)(int32_t)-43301;
@@ -2253,7 +2262,7 @@ static void test_bit_sync(void) {
   check(bbp_model_channel_start(model, ch, 4092, 10, 0, 0, 0, 0) == 0, "start");
   int gen = (int)bbp_model_shadow_get(model, ch, "gen");
 
-  /* Bits begin at epochs with e mod 20 = 13 */
+  /* Bit edges at e mod 20 = 13 */
   unsigned long long bits = 0xb5a3c96e4d21f7a9ull;
   long long epoch = 0;
   for (; epoch < 201; epoch++) {
@@ -2267,7 +2276,8 @@ static void test_bit_sync(void) {
          offset, bbp_model_status(model, ch, "sync_status"));
   check(sync == 1 && offset == 13, "sync at offset 13");
 
-  /* A gap in the epochs gives no comparison, and no bits lose sync at the next window */
+  /* Tolerate an epoch gap
+   * A gap gives no comparison, and no bits lose sync at the next window. */
   for (epoch = 205; epoch < 405; epoch++) feed_dump(model, ch, gen, epoch, 0, 0, 0, NULL, NULL);
   bbp_model_lock_query(model, ch, 1ll << 40);
   check(bbp_model_lock_field(model, "bit_sync") == 1, "held until the window ends");
@@ -2298,7 +2308,7 @@ static void test_sym_sync(void) {
   check(bbp_model_channel_start(model, ch, 4092, 10, 0, 0, 0, 0) == 0, "start");
   int gen = (int)bbp_model_shadow_get(model, ch, "gen");
 
-  /* The replica index runs from 11, the signal's is shift ahead */
+  /* Offset the replica index */
   for (long long epoch = 0; epoch < 400; epoch++) {
     int x = (int)((11 + epoch) % n);
     int signal = (int)((nh20 >> ((x + shift) % n)) & 1);
@@ -2314,7 +2324,7 @@ static void test_sym_sync(void) {
   bbp_model_destroy(model);
 }
 
-/* Second jammer tone, both notch filters and overlay bit edits */
+/* Second tone and overlay edits */
 
 static void test_two_tones(void) {
   enum { N = 80000 };
@@ -2337,7 +2347,7 @@ static void test_two_tones(void) {
     check(level > (t == 0 ? 3.0 : 2.0), "generator gives both tones");
   }
 
-  /* Run both filters and find a zero on each tone */
+  /* Find both notch zeros */
   void *fe = bbp_fe_create(1);
   bbp_fe_set(fe, 0, "notch0_ctrl", 0x000A0501);
   bbp_fe_set(fe, 0, "notch1_ctrl", 0x000A0501);
@@ -2360,7 +2370,7 @@ static void test_two_tones(void) {
   check(found[0] && found[1], "each tone has a notch zero within 100 kHz");
   bbp_fe_free(fe);
 
-  /* Copy ten overlay bits and read them back through the code store words */
+  /* Read back overlay bits */
   model = bbp_model_create((long long)SEED_PEAK + 22, 1);
   check(bbp_model_slot_codes(model, 3, 10230, 10230, 20, 20, 1024) == 0, "slot codes");
   for (int k = 10; k < 20; k++) {
