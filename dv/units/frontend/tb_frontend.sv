@@ -338,6 +338,8 @@ module tb_frontend
     if (first_after_core_reset) begin
       check(!out.discontinuity, "first sample after core reset flagged");
     end
+
+    // Follow a break or reset
     if (out.discontinuity || first_after_core_reset) begin
       reg_read(SP_RESTART_SAMPLE, restart);
       if (out.discontinuity) begin
@@ -367,6 +369,8 @@ module tb_frontend
     end else begin
       expect_number++;
     end
+
+    // Compare with the model
     check(rf_log.exists(log_key(expect_epoch, expect_number)), $sformatf(
           "sample %0d of epoch %0d was never driven", expect_number, expect_epoch));
     raw = rf_log[log_key(expect_epoch, expect_number)];

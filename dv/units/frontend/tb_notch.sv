@@ -447,12 +447,16 @@ module tb_notch
       int clean_q;
       int got_i;
       int got_q;
+
+      // Run the three models
       entry = sample_log[expect_number][band];
       band_step(model_main[band], config_model[band], 1'b1, entry.x_i, entry.x_q, expected_i,
                 expected_q);
       band_step(model_off[band], config_model[band], 1'b0, entry.x_i, entry.x_q, off_i, off_q);
       band_step(model_clean[band], config_model[band], 1'b0, entry.clean_i, entry.clean_q, clean_i,
                 clean_q);
+
+      // Compare with the model
       got_i = int'(out[band].i);
       got_q = int'(out[band].q);
       if (got_i != expected_i || got_q != expected_q) begin
@@ -468,6 +472,8 @@ module tb_notch
       end else begin
         passed++;
       end
+
+      // Correlate with tones and signal
       if (measuring) begin
         for (int j = 0; j < JAMMERS; j++) begin
           real c;

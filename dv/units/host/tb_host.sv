@@ -410,8 +410,8 @@ module tb_host;
     end
   end
 
-  // Skew address and data
-  // With skew, either is offered up to two cycles after the other.
+  // Write one register
+  // With skew, either the address or the data is offered up to two cycles after the other.
   task automatic axil_write(input logic [19:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp, input bit skew = 1'b1);
     int unsigned aw_lag;
@@ -420,12 +420,16 @@ module tb_host;
     bit aw_done;
     bit w_done;
     bit done;
+
+    // Draw the skew
     aw_lag = 0;
     w_lag  = 0;
     if (skew) begin
       if (rnd_range(0, 1) == 0) w_lag = rnd_range(0, 2);
       else aw_lag = rnd_range(0, 2);
     end
+
+    // Offer address and data
     s_axil_awaddr  <= addr;
     s_axil_awvalid <= (aw_lag == 0);
     s_axil_wdata   <= data;
@@ -459,6 +463,8 @@ module tb_host;
         end
       end
     end
+
+    // Take the response
     repeat (rnd_range(0, 2)) @(posedge clk);
     s_axil_bready <= 1'b1;
     waited = 0;
@@ -1000,21 +1006,31 @@ module tb_host;
     logic [31:0] data;
     logic [ 1:0] resp;
     $display("[%0d] global registers", cycle);
+
+    // Check the identity registers
     reg_expect(A_ID, 32'h424F_4252, "ID");
     reg_expect(A_VERSION, 32'h0001_0000, "VERSION");
     reg_expect(A_BUILD, {8'(NUM_CHANNELS), 8'(FFT_PATHS), 8'(NUM_SLICES), 8'(NUM_BANDS)}, "BUILD");
+
+    // Write SCRATCH with strobes
     reg_expect(A_SCRATCH, 32'h0, "SCRATCH after reset");
     reg_write(A_SCRATCH, 32'hDEAD_BEEF);
     reg_expect(A_SCRATCH, 32'hDEAD_BEEF, "SCRATCH");
     axil_write(A_SCRATCH, 32'h1122_3344, 4'b0101, resp);
     check(resp == AXI_RESP_OKAY, "SCRATCH strobe write");
     reg_expect(A_SCRATCH, 32'hDE22_BE44, "SCRATCH after strobed write");
+
+    // Refuse a write to ID
     reg_write(A_ID, 32'h0, AXI_RESP_SLVERR);
     reg_expect(A_ID, 32'h424F_4252, "ID after refused write");
+
+    // Check the DMA reset values
     reg_expect(A_DMA_CTRL, 32'h0000_0030, "DMA_CTRL reset");
     reg_expect(A_DMA_STATUS, 32'h0, "DMA_STATUS reset");
     reg_expect(A_IRQ_COAL_COUNT, 32'd1, "IRQ_COAL_COUNT reset");
     reg_expect(A_IRQ_COAL_TIMEOUT, 32'd0, "IRQ_COAL_TIMEOUT reset");
+
+    // Check the base register widths
     reg_write(A_DMA_BASE_LO, 32'h1234_567F);
     reg_expect(A_DMA_BASE_LO, 32'h1234_5670, "DMA_BASE_LO low bits");
     reg_write(A_DMA_BASE_HI, 32'hFFFF_FFAB);
@@ -1029,6 +1045,8 @@ module tb_host;
     logic [1:0] resp;
     int bus;
     $display("[%0d] register routing", cycle);
+
+    // Pick addresses at region edges
     addresses = '{
         20'h0_1000,
         20'h0_1FFC,
@@ -1055,6 +1073,8 @@ module tb_host;
         20'hA_BCD0,
         20'hF_FFFC
     };
+
+    // Route each address
     foreach (addresses[i]) begin
       bus = expected_bus(addresses[i]);
       for (int u = 0; u < NUM_BUS; u++) unit_log[u].delete();

@@ -214,6 +214,8 @@ module tb_lock_query;
           snap_started = model_started[flight_channel];
           snap_reported = model_reported[flight_channel];
         end
+
+        // Check the answer
         if (query.ack) begin
           expected = expected_answer(snap_pair, snap_started, snap_reported, flight_time);
           if (picked_any && !restart_in_window) begin

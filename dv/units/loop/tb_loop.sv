@@ -301,6 +301,8 @@ module tb_loop;
     int cn0;
     bit first, phase_lock, code_lock, slip_now;
     lock_state_t result;
+
+    // Average the magnitudes
     abs_ph  = (ph < 0) ? -ph : ph;
     abs_dph = (dph < 0) ? -dph : dph;
     first   = !mlk[ch].newer_valid;
@@ -313,6 +315,9 @@ module tb_loop;
       mlk[ch].avg_n  = mlk[ch].avg_n + ((mag_n * 16 - mlk[ch].avg_n) >>> prof.avg_shift);
       mlk[ch].avg_ph = mlk[ch].avg_ph + ((abs_ph * 16 - mlk[ch].avg_ph) >>> prof.avg_shift);
     end
+
+    // Estimate C/N0
+    // 18487 is 2 / sqrt(pi) in Q14, and 771 is 10 log10(2) in Q8.
     peak  = (mlk[ch].avg_p > mlk[ch].avg_n) ? mlk[ch].avg_p : mlk[ch].avg_n;
     shift = bit_length(peak) - 16;
     if (shift < 0) shift = 0;
@@ -331,12 +336,16 @@ module tb_loop;
       cn0_wide = ((longint'(snr) * 771) >>> 8) + longint'(prof.cn0_offset);
       cn0 = (cn0_wide < 0) ? 0 : (cn0_wide > 65535) ? 65535 : int'(cn0_wide);
     end
+
+    // Judge the locks
     pli = int'(mlk[ch].avg_ph >> 4);
     if (pli > 32767) pli = 32767;
     phase_lock = pli < int'(prof.pli_threshold);
     code_lock = cn0 >= int'(prof.cn0_threshold);
     slip_now = mlk[ch].newer_valid && mlk[ch].newer.phase_lock &&
         (!phase_lock || (dph_valid && (abs_dph > int'(prof.slip_threshold))));
+
+    // Count and publish
     mlk[ch].updates++;
     mlk[ch].lates += late;
     mlk[ch].slips += slip_now;
@@ -1426,6 +1435,8 @@ module tb_loop;
     end
     repeat (40) @(negedge clk);
     check(shadow.valid || !u_loop.u_engine.idle, "engine busy when reset is asserted");
+
+    // Assert reset with dumps waiting
     rst_n = 1'b0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       slice_q[s].push_back(make_dump(8 * s + 1, 9000 * 4092, 20000, 0.1, 0.0));
@@ -1437,6 +1448,8 @@ module tb_loop;
             (&dump.valid) && !(|dump.ready),
           "no transfer accepted in reset");
     end
+
+    // Clear the model
     for (int s = 0; s < NUM_SLICES; s++) slice_q[s].delete();
     for (int c = 0; c < NUM_CH; c++) begin
       mch[c] = '{default: 0};
@@ -1447,6 +1460,8 @@ module tb_loop;
     end
     for (int p = 0; p < LOOP_PROFILES; p++) profiles[p] = '0;
     for (int b = 0; b < MAX_BANDS; b++) fcw_if_model[b] = 0;
+
+    // Offer a request across the release
     rb_loop.req = 1'b1;
     rb_loop.we = 1'b0;
     rb_loop.addr = REG_ADDR_W'(page(5, 'h144));
@@ -1455,6 +1470,8 @@ module tb_loop;
     rb_loop.req = 1'b0;
     repeat (5) @(negedge clk);
     check(rb_loop.ack == 1'b0, "request in reset is ignored");
+
+    // Check the cleared state
     loop_read(page(5, 'h144), value);
     check(value == 32'd0, $sformatf("status after reset 0x%08x", value));
     loop_read(int'(REG_LOOP_BASE) + 'h20, value);
@@ -1466,6 +1483,8 @@ module tb_loop;
     drain("stale dump after reset");
     loop_read(int'(REG_LOOP_BASE) + 'h24, value);
     check(value == 32'd1, $sformatf("dump of a stopped channel dropped after reset (%0d)", value));
+
+    // Write a command in a short reset
     @(negedge clk);
     round.block = BLOCK_NUM_W'(BASE_BLOCK + 3);
     repeat (3) @(negedge clk);

@@ -553,9 +553,9 @@ module tb_loop_targets #(
   endtask
 
   // Total C/N0 for a prompt C/N0
-  // Formula (13) is compared at the C/N0 of the prompt the PLL correlates, which leaves out the
-  // data share and the prompt's CBOC and band-limit losses. The CBOC-matched prompt's noise has the
-  // gain CBOC_NOISE_GAIN.
+  // The phase noise formula sqrt(B / (C/N0)) / 2 pi is compared at the C/N0 of the prompt the PLL
+  // correlates, which leaves out the data share and the prompt's CBOC and band-limit losses. The
+  // CBOC-matched prompt's noise has the gain CBOC_NOISE_GAIN.
   function automatic real total_for_prompt(input real prompt_dbhz, input bit use_cboc);
     real prompt, cn0_prompt;
     void'(bbp_model_analytic_set(model, "cn0_dbhz", 45.0));
