@@ -51,6 +51,7 @@
   // Prompt power per profile
   real prompt_power[REP_PROFILES];
 
+  // Look up a signal
   function signal_t signal_named(string name);
     signal_t sig;
     sig.name = name;
