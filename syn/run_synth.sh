@@ -81,6 +81,8 @@ for line in open(units):
             digest.update(text.encode())
     print(definition, digest.hexdigest())
 PY
+
+# Synthesize one unit
 synthesize() {
   local definition=$1 module=$2 start fingerprint
   mkdir -p "$out/$definition"
