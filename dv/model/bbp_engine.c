@@ -670,7 +670,7 @@ static void coast_block(bbp_engine *engine, int channel, long long s0) {
   ch->coast_end = ch->step + prof->tap_prompt;
 }
 
-/* Front-end samples, computed once for every band */
+/* Front-end samples */
 
 /* Compute no further than asked
  * A break can then still be mapped at any later sample. A word of six samples that holds two or
@@ -696,7 +696,7 @@ static int fe_ensure(bbp_engine *engine, long long t) {
       engine->fe_buf[b][n & (BBP_HIST_SIZE - 1)] = (uint8_t)((si & 7) | ((sq & 7) << 3));
     }
 
-    /* Mark the break, or the whole word once it holds two */
+    /* Mark the break or word */
     engine->fe_word_breaks += disc;
     long long first = engine->fe_word_breaks >= 2 ? n - n % BBP_WORD_SAMPLES : n;
     if (disc || engine->fe_word_breaks >= 2) {

@@ -239,7 +239,7 @@ static void correlate_span(const replica_spec *rs, const int *si, const int *sq,
   *out_im = sum_im / len;
 }
 
-/* Return the replica value at chip position x. */
+/* Replica value at chip x */
 static double replica_at(const replica_spec *rs, double x) {
   double fl = floor(x);
   double frac = x - fl;
@@ -285,7 +285,7 @@ static void test_generator_features(void) {
   double re, im, re2, im2;
   printf("generator: Doppler through zero, TMBOC, L2C, multipath, jammer and pulses\n");
 
-  /* Carrier phase follows a Doppler ramp through zero */
+  /* Ramp the Doppler through zero */
   void *model = bbp_model_create((long long)SEED_PEAK + 1, 1);
   bbp_model_slot_codes(model, 1, 1023, 1023, 0, 0, 0);
   int sat = bbp_model_sat_add(model, 0, 1, BBP_SIG_BPSK1, 60.0);
@@ -462,7 +462,7 @@ static void test_l5_overlays(void) {
   bbp_model_destroy(model);
 }
 
-/* Correlator sums recomputed in floating point */
+/* Floating-point correlator sums */
 
 static void configure_channel(void *model, int channel, int slot, int code_len, int div) {
   bbp_model_channel_set(model, channel, "band", 0);
@@ -491,7 +491,7 @@ static double subcarrier(int mode, int neg, int v, int w, int b11, int b61, int 
   }
 }
 
-/* E1 e1_channel shared by the sums and coast tests */
+/* Shared E1 channel */
 static const int e1_channel = 9, e1_slot = 7, e1_code_len = 4092, e1_div = 1540;
 static const long long e1_start_block = 2;
 static const long long e1_start = 4092 * 2;
@@ -563,7 +563,7 @@ static void test_sums(int el_mode, int el_neg, int p_mode, int p_neg, int d_mode
   long double rate = y / e1_div / 281474976710656.0L;
   long double pos0 = e1_code_chip + (long double)e1_code_frac / 281474976710656.0L;
 
-  /* Recompute three integrations from the front-end output */
+  /* Recompute three integrations */
   const long long horizon = e1_start + 3 * 163800;
   check(bbp_model_run_to(model, horizon) == 0, "model runs");
   bbp_model *internal = (bbp_model *)model;
@@ -820,7 +820,7 @@ static void test_coast(void) {
   printf("  code and carrier at the latch: %s\n", same ? "equal" : "different");
   check(same, "coasting a block equals stepping through it");
 
-  /* Flags and sums of the dumps around the coast */
+  /* Dumps around the coast */
   long long t, p;
   int f0 = record_flags(coasted, e1_channel, &t, &p);
   printf("  dump at %lld flags %02x\n", t, f0);
@@ -1085,7 +1085,8 @@ static void test_analytic(void) {
   printf("analytic mode: closed forms and noise statistics\n");
   void *model = bbp_model_create((long long)SEED_NOISE, 1);
 
-  /* Narrow-correlator BPSK envelope plateau is a d / 2 */
+  /* Check the BPSK envelope plateau
+   * The narrow-correlator plateau is a d / 2. */
   bbp_model_analytic_set(model, "kind", BBP_SIG_BPSK1);
   bbp_model_analytic_set(model, "cutoff_hz", 0);
   bbp_model_analytic_set(model, "mp_amp", 0.5);
@@ -1108,7 +1109,7 @@ static void test_analytic(void) {
   printf("  CBOC prompt/E ratio %.6f, expected %.6f\n", e / p, 0.5 * (v + w) / v);
   check(fabs(e / p - 0.5 * (v + w) / v) < 1e-9, "TM6(0.5) against CBOC at zero delay");
 
-  /* Band-limited CBOC keeps zero error without a reflection */
+  /* Check band-limited CBOC */
   bbp_model_analytic_set(model, "cutoff_hz", 12e6);
   bbp_model_analytic_set(model, "spacing_chips", 0.05);
   double zero = bbp_model_envelope(model, 0.3, 0.0);
@@ -1120,7 +1121,7 @@ static void test_analytic(void) {
          mp * 293.05);
   check(isfinite(mp) && fabs(mp) < 0.025, "multipath error stays inside half the spacing");
 
-  /* Noise of the noise correlator and the early-late correlation */
+  /* Noise and early-late correlation */
   bbp_model_analytic_set(model, "mp_amp", 0.0);
   bbp_model_analytic_set(model, "kind", BBP_SIG_BPSK1);
   bbp_model_analytic_set(model, "cutoff_hz", 0);
@@ -1149,7 +1150,7 @@ static void test_analytic(void) {
   bbp_model_destroy(model);
 }
 
-/* Carrier loop run with analytic correlators */
+/* Carrier loop on analytic correlators */
 
 /* Delayed loop noise bandwidth */
 static double loop_bandwidth(double kp, double ki, double t) {
@@ -1252,7 +1253,7 @@ static void test_pll(double cn0_db, int check_formula) {
   bbp_model_destroy(model);
 }
 
-/* Code loop run against the multipath error envelope */
+/* Code loop against the error envelope */
 
 static double dll_bias(void *model, double delay, double phase, int c_dll, int s_dll,
                        long long rate_start) {
@@ -1751,7 +1752,7 @@ static void test_stop_by_update(void) {
   check(((bbp_model_status(model, ch, "cmd_status") >> 20) & 7) == 4, "stopped by an update");
   bbp_model_run_to(model, 4092LL * 70);
 
-  /* The latch in block 50 finds the channel stopped */
+  /* Find the channel stopped at the latch */
   int active_after = 0, sets = 0;
   uint32_t h[4];
   while (bbp_model_expect_beat(model, BBP_REC_MEAS_HEADER, 0, 0, h) == 1) {
@@ -1775,7 +1776,7 @@ static void test_stop_by_update(void) {
   bbp_model_destroy(model);
 }
 
-/* Full updates taken as the design reports them */
+/* Take full updates as reported */
 
 static long long last_dump(void *model, int ch, const char *field) {
   long long value = -1;
@@ -1995,7 +1996,7 @@ static void test_update_order(void) {
         "every update paired with its report");
   bbp_model_destroy(model);
 
-  /* Skip one report and report a later boundary */
+  /* Skip a report */
   model = reported_model((long long)SEED_NOISE + 23, ch, t1);
   bbp_model_run_to(model, t1 + 3 * 4092 + 40 * 4092);
   long long skipped = last_dump(model, ch, "boundary_time");
@@ -2007,7 +2008,7 @@ static void test_update_order(void) {
   check(strstr(error, "missing from the design's reports") != NULL, "skipped update flagged");
   bbp_model_destroy(model);
 
-  /* A report out of order is refused */
+  /* Refuse an out-of-order report */
   model = reported_model((long long)SEED_NOISE + 23, ch, t1);
   check(bbp_model_command(model, ch, t1 + 3 * 4092, "updated", 4092 * 9, 0) == -1,
         "report of an earlier boundary refused");
@@ -2015,7 +2016,7 @@ static void test_update_order(void) {
   bbp_model_destroy(model);
 }
 
-/* Start blocks against the latest restore */
+/* Check start blocks */
 
 static void test_start_restore(void) {
   printf("start refusal: the start block is compared with the latest restore's block plus 2\n");
@@ -2183,12 +2184,12 @@ static void test_secondary(void) {
   check(((status >> 8) & 3) == 1 && ((status >> 22) & 1) == 1, "CMD_STATUS shows done by update");
   check(bbp_model_status(model, ch, "cmd_epoch") == 103, "CMD_EPOCH is the serving dump's epoch");
 
-  /* An epoch already passed is refused */
+  /* Refuse a passed epoch */
   check(bbp_model_command(model, ch, 40920 * 105, "secondary", 100, 3) == 0, "pending again");
   feed_dump(model, ch, gen, 104, 21, 0, 0, NULL, beat5);
   check(((beat5[0] >> 24) & 7) == 4 && ((beat5[0] >> 28) & 3) == 3, "an epoch in the past refused");
 
-  /* An index beyond the overlay is refused */
+  /* Refuse an index beyond the overlay */
   check(bbp_model_command(model, ch, 40920 * 106, "secondary", 200, 25) == 0, "pending, bad index");
   feed_dump(model, ch, gen, 105, 22, 0, 0, NULL, beat5);
   check(((beat5[0] >> 28) & 3) == 3, "index at the overlay length refused");
@@ -2244,7 +2245,7 @@ static void test_cboc_prompt(void) {
   printf("  FCW %lld from the angle of C %.4f cycle, expected about %.0f\n", fcw, angle, expected);
   check(fabs((double)fcw - expected) < 0.01 * fabs(expected), "PLL uses the angle of C");
 
-  /* Without either bit the record leaves C at zero */
+  /* Leave C at zero without either bit */
   bbp_model_loop_profile_set(model, 2, "prompt_pll", 0);
   feed_dump(model, ch, gen, 1, 0, 0, 0, sums, beat5);
   check(beat5[2] == 0 && beat5[3] == 0, "C is zero when the profile does not select it");
