@@ -159,7 +159,7 @@ class axi_mem;
     forever begin
       #1ps;
 
-      // Hold everything while the core is in reset
+      // Hold everything in reset
       if (reset_hold) begin
         if (!keep_response_in_reset) flush();
         reset_seen = 1'b1;
@@ -214,7 +214,7 @@ class axi_mem;
       end
       if (aw_pending || w_pending) stalled_cycles++;
 
-      // Finish bursts whose data is all here
+      // Finish complete bursts
       while (aw_queue.size() > 0) begin
         int unsigned have = queued_beats_until_last();
         if (have != 0 && have != aw_queue[0].beats) begin

@@ -153,7 +153,7 @@ class tb_cases;
     end
     expect_value(R_ID, ID_VALUE, "ID after a write");
 
-    // Use byte strobes on the scratch register
+    // Write SCRATCH with strobes
     env.wr(R_SCRATCH, 32'h1234_5678);
     env.axil.write_expect(R_SCRATCH, 32'hAABB_CCDD, AXI_RESP_OKAY, 4'b0101);
     expect_value(R_SCRATCH, 32'h12BB_56DD, "SCRATCH after a strobed write");
@@ -1034,7 +1034,7 @@ class tb_cases;
     expect_result(1, 2, "second stop");
     compare_cmd_status(1, "after a second stop");
 
-    // Start it for a new satellite
+    // Start it on a new satellite
     tb_log::note("starting channel 1 on a new satellite");
     add_channel(1, 0, SIG_BPSK1, 40, 45.0, random_doppler(), 401.5);
     start_block = env.time_now() / 4092 + 4;
@@ -1116,7 +1116,7 @@ class tb_cases;
     check_invariants(0, 8, 8);
   endtask
 
-  // Boundaries before latches on rounds 0 and 7
+  // Boundaries before latches
   task review_latch_round();
     longint start_block;
     longint latch_block;
