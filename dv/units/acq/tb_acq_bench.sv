@@ -163,7 +163,7 @@ module tb_acq_bench #(
     if (err) $fatal(1, "read of offset %h answered SLVERR", offset);
   endtask
 
-  // Code store with a grant delay drawn per request
+  // Code store with random grants
   logic [CODE_WORD_W-1:0] code_words[CODE_SLOTS][SLOT_WORDS];
   int grant_wait;
   logic [CODE_RD_LAT-1:0] read_pipe;
@@ -309,7 +309,7 @@ module tb_acq_bench #(
     @(posedge clk);
   endtask
 
-  // Capture a snapshot and check where it starts
+  // Check the snapshot start
   task automatic capture(output longint start, output int phase);
     logic [31:0] status;
     logic [31:0] low;
@@ -640,7 +640,7 @@ module tb_acq_bench #(
           ));
     if (result_at != record_count * int'(SURFACE_BEATS)) return;
 
-    // Walk the records in bin and slot order
+    // Walk the records
     headers_right = 1'b1;
     largest = '0;
     largest_bin = -1;
@@ -913,7 +913,7 @@ module tb_acq_bench #(
       search_and_check(-8, 17, start, phase, 1'b0, "overlay 010101", hit, search_cycles);
       check(hit, "overlay 010101 at mid-block reports the true bin");
     end else if (!LONG_RUN) begin
-      // Nominal search at 40 dB-Hz, all 81 bins
+      // Nominal search at 40 dB-Hz
       load_signal(QUICK_SEED, 40.0, "");
       pulse_reset();
       capture(start, phase);

@@ -83,7 +83,7 @@ module tb_acq_capture;
     return IN_W'(value) <<< SCALE;
   endfunction
 
-  // Compare one fed point with the captured sample
+  // Compare one fed point
   task automatic check_point(string form, int unsigned index, logic signed [IN_W-1:0] re,
                              logic signed [IN_W-1:0] im);
     if (re === scaled(sample_re[index]) && im === scaled(sample_im[index])) begin
@@ -97,7 +97,7 @@ module tb_acq_capture;
     end
   endtask
 
-  // Write samples with random gaps while writing is on
+  // Write with random gaps
   always @(posedge clk) begin
     if (!rst_n || !writing || written >= 2 * BLOCK) begin
       in_valid <= 1'b0;
@@ -156,7 +156,7 @@ module tb_acq_capture;
     feed_two <= 1'b0;
     repeat (4) @(posedge clk);
 
-    // Count the checks so a silent feed fails
+    // Fail a silent feed
     if (passed + failed != 2 * BLOCK) begin
       $display("capture: FAIL %0d points checked, expected %0d", passed + failed, 2 * BLOCK);
       failed++;

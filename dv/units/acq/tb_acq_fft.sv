@@ -100,7 +100,7 @@ module tb_acq_fft;
     return result;
   endfunction
 
-  // Count positions and feed frames back to back
+  // Feed frames back to back
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       one_position <= '0;
@@ -131,7 +131,7 @@ module tb_acq_fft;
     end
   end
 
-  // Swap real and imaginary parts for an inverse frame
+  // Swap parts for an inverse
   always_comb begin
     one_in_tag = {2'b00, one_feeding};
     two_in_tag = {2'b00, two_feeding};

@@ -48,7 +48,7 @@ module tb_code;
     end
   endfunction
 
-  // Behavioural memory, indexed by slot * 1024 + word
+  // Behavioural memory
   logic [CODE_WORD_W-1:0] memory[CODE_SLOTS*SLOT_WORDS];
   logic [CODE_WORD_W-1:0] overwritten[CODE_SLOTS*SLOT_WORDS];
   longint last_write_grant[CODE_SLOTS*SLOT_WORDS];
@@ -109,7 +109,7 @@ module tb_code;
     check(!err, $sformatf("read 0x%05h accepted", addr));
   endtask
 
-  // Host accesses through the window, checked on their acknowledge
+  // Check window accesses on ack
   bit host_pending = 1'b0;
   bit host_write;
   int host_address;

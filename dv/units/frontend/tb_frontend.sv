@@ -82,7 +82,7 @@ module tb_frontend
   int unsigned rng_rf = SEED_RF;
   int unsigned rng_test = SEED_TEST;
 
-  // Stimulus log: samples by sample-domain epoch and sample number
+  // Stimulus log
   logic [2*NUM_BANDS*RF_W-1:0] rf_log[longint unsigned];
   int unsigned sample_epoch = 0;
   int unsigned sample_number = 0;
@@ -154,7 +154,7 @@ module tb_frontend
     if (sample_run || clk_sample) clk_sample = !clk_sample;
   end
 
-  // Drive RF samples and log what each edge captures
+  // Drive and log RF samples
   always @(posedge clk_sample) begin
     if (rst_sample_n) begin
       sample_number++;
@@ -493,7 +493,7 @@ module tb_frontend
     check(value == NUM_BANDS, "first access after core reset");
   endtask
 
-  // Compare status and counters with what the testbench saw
+  // Compare status and counters
   task automatic check_counters(input string name);
     logic [31:0] value;
     sample_run = 1'b0;
@@ -523,7 +523,7 @@ module tb_frontend
              name, delivered, flagged, sample_resets, overflow_breaks, passed, failed);
   endtask
 
-  // Check register reset values, decoding and access rules
+  // Check register access
   task automatic check_registers();
     logic [31:0] value;
     logic err;
@@ -576,7 +576,7 @@ module tb_frontend
     $display("default configuration: %0d samples, %0d passed, %0d failed", delivered, passed,
              failed);
 
-    // Other time constants, thresholds and a disabled band
+    // Other settings and a disabled band
     reconfigure(0,
                 '{
                     enable: 1'b1,
@@ -670,7 +670,7 @@ module tb_frontend
     $display("first sample after a sample reset: numbers %0d to %0d", restart_seen_min,
              restart_seen_max);
 
-    // Run just inside the rate limit without a loss
+    // Run inside the rate limit
     sample_half = FAST_HALF;
     $display("fast clock: %0.2f cycles per sample", FAST_HALF / CLK_HALF);
     run_samples(16000);

@@ -185,7 +185,7 @@ module tb_notch
     if (sample_run || clk_sample) clk_sample = !clk_sample;
   end
 
-  // Generate the next RF sample of a band
+  // Generate an RF sample
   function automatic entry_t generate_entry(ref scene_t sc);
     entry_t entry;
     real jam_i;
@@ -213,7 +213,7 @@ module tb_notch
     return entry;
   endfunction
 
-  // Drive RF samples and log what each edge captures
+  // Drive and log RF samples
   always @(posedge clk_sample) begin
     if (rst_sample_n) begin
       sample_number++;
@@ -354,7 +354,7 @@ module tb_notch
     end
   endtask
 
-  // Behavioural band front end with default thresholds
+  // Behavioural band front end
   function automatic int requantize(longint y);
     int level;
     level = int'(magnitude(y) >= 8) + int'(magnitude(y) >= 24) + int'(magnitude(y) >= 40);
@@ -423,7 +423,7 @@ module tb_notch
     end
   endtask
 
-  // Compare delivered samples with the model and gather measurements
+  // Check the output and measure
   task automatic check_output(input delivered_t out);
     logic [31:0] restart;
     bit measuring;
@@ -527,7 +527,7 @@ module tb_notch
     while (out_queue.size() != 0) @(posedge clk);
   endtask
 
-  // Stop the sample clock and let the FIFOs drain
+  // Stop and drain
   task automatic pause_samples();
     sample_run = 1'b0;
     repeat (20 * CYCLES_PER_SAMPLE) @(posedge clk);
@@ -566,7 +566,7 @@ module tb_notch
     model_main[band].notch[notch].zero_im = longint'($signed(merged[31:16]));
   endtask
 
-  // Compare the zeros and lock bits with the model
+  // Compare zeros and lock bits
   task automatic check_notches(input string name);
     logic [31:0] value;
     for (int band = 0; band < NUM_BANDS; band++) begin
@@ -612,7 +612,7 @@ module tb_notch
     return error - $floor(error + 0.5);
   endfunction
 
-  // Report and check the measurements of a band
+  // Check a band's measurements
   task automatic check_suppression(input string name, input int unsigned band,
                                    input int unsigned jammers);
     for (int j = 0; j < int'(jammers); j++) begin
@@ -715,7 +715,7 @@ module tb_notch
     in_core_reset = 1'b0;
     check_registers();
 
-    // Jammer with both notches off, as after reset
+    // Jammer with notches off
     run_phase(3000);
     pause_samples();
     check_notches("reset state");
@@ -798,7 +798,7 @@ module tb_notch
     end
     $display("no jammer: %0d samples, %0d passed, %0d failed", delivered, passed, failed);
 
-    // Seeds, extreme settings, a frozen zero and blanking
+    // Seeds, extremes and blanking
     begin
       config_t cfg;
       cfg = notch_config(0, 8, 1'b0);

@@ -270,7 +270,7 @@ module tb_host;
       .irq           (na_irq)
   );
 
-  // Answer the second instance's buses after one cycle
+  // Answer the second instance's buses
   for (genvar u = 0; u < NUM_BUS; u++) begin : g_na_unit
     always_ff @(posedge clk) begin
       rb_na[u].ack   <= rst_n && rb_na[u].req;
@@ -556,7 +556,7 @@ module tb_host;
           "%s (0x%05h) = 0x%08h, expected 0x%08h", what, addr, data, expected));
   endtask
 
-  // Records offered by the behavioural producers
+  // Behavioural producers
   class record_item;
     int unsigned producer;
     int unsigned serial;
@@ -571,7 +571,8 @@ module tb_host;
   record_item taken_by_serial[int unsigned];
   int unsigned taken_index[int unsigned];
 
-  // Exact FIFO model, valid while nothing leaves the FIFO
+  // Exact FIFO model
+  // It holds while nothing leaves the FIFO.
   bit model_exact = 1'b0;
   int model_free = FIFO_BEATS;
   localparam int SURFACE_RESERVE = 448;
@@ -736,7 +737,7 @@ module tb_host;
     end
   end
 
-  // Memory model with backpressure and error injection
+  // Memory model
   typedef struct {
     longint unsigned addr;
     int unsigned     beats;
@@ -843,7 +844,7 @@ module tb_host;
     end
   end
 
-  // Firmware view of the circular buffer
+  // Firmware buffer view
   longint unsigned fw_read = 0;
   int last_found_index = -1;
   int unsigned records_found = 0;
@@ -987,7 +988,7 @@ module tb_host;
     end
   endtask
 
-  // Ready outputs stay low while in reset
+  // Check readies in reset
   int unsigned reset_edges = 0;
 
   always @(posedge clk) begin
@@ -1102,7 +1103,7 @@ module tb_host;
       end
     end
 
-    // Byte lanes and the low address bits
+    // Check byte lanes
     axil_write(20'h0_3013, 32'hAABB_CCDD, 4'b0010, resp);
     check(resp == AXI_RESP_OKAY, "strobed unit write");
     check(
@@ -1453,7 +1454,7 @@ module tb_host;
     check(records_found == model_written, $sformatf(
           "%0d records written, model %0d", records_found, model_written));
 
-    // Room again after the read index moved
+    // Check room after a read
     for (int i = 0; i < 4; i++) offer(make_record(1, REC_MEAS_CHANNEL, 3));
     wait_offers_done();
     wait_dma_idle();
@@ -1616,7 +1617,7 @@ module tb_host;
     check(!irq, "irq high after clearing the enabled cause");
     reg_expect(A_IRQ_STATUS, 32'hEF8, "IRQ_STATUS after a clear");
 
-    // An event in the cycle of its clear wins
+    // Let an event beat its clear
     fork
       reg_write(A_IRQ_STATUS, 32'h1 << IRQ_CMD_DONE);
       begin
@@ -1766,7 +1767,7 @@ module tb_host;
     first_taken = 1'b0;
     read_take   = 0;
     fork
-      // Offer three writes of SCRATCH back to back
+      // Write SCRATCH three times
       begin
         s_axil_awaddr  <= A_SCRATCH;
         s_axil_awvalid <= 1'b1;
@@ -1789,7 +1790,7 @@ module tb_host;
         s_axil_wvalid  <= 1'b0;
       end
 
-      // Offer a read once the first write is in
+      // Read after the first write
       begin
         int unsigned waited;
         wait (first_taken);
@@ -1906,7 +1907,7 @@ module tb_host;
     s_axil_wvalid  <= 1'b0;
   endtask
 
-  // Offer reads of SCRATCH back to back
+  // Read SCRATCH back to back
   task automatic stream_reads(int unsigned count);
     for (int i = 0; i < count; i++) begin
       int unsigned waited;
@@ -2017,7 +2018,7 @@ module tb_host;
     logic [31:0] start_value;
     $display("[%0d] fair choice between held writes and reads", cycle);
 
-    // A read offered into a stream of writes
+    // Read into a write stream
     start_value = 32'h5A5A_0000;
     reg_write(A_SCRATCH, start_value);
     reset_streams();
@@ -2040,7 +2041,7 @@ module tb_host;
       check_waiting(1'b0, read_take_cycle[0], STREAM_LENGTH, "read in a write stream");
     end
 
-    // A write offered into a stream of reads
+    // Write into a read stream
     start_value = 32'hA000_0000 + 32'(STREAM_LENGTH - 1);
     reset_streams();
     port_logging = 1'b1;
@@ -2062,7 +2063,7 @@ module tb_host;
       check_waiting(1'b1, write_take_cycle[0], STREAM_LENGTH, "write in a read stream");
     end
 
-    // Two streams at once take turns
+    // Alternate two streams
     start_value = 32'hB000_0000;
     reset_streams();
     port_logging = 1'b1;
@@ -2120,7 +2121,7 @@ module tb_host;
     @(posedge clk);
     rst_n <= 1'b0;
 
-    // Reset kills the transfer in flight
+    // Kill a transfer with reset
     disable fork;
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;

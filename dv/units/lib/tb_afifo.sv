@@ -149,7 +149,7 @@ module tb_afifo;
              model.size(), passed, failed);
   endtask
 
-  // Pulse one or both resets in mid-traffic
+  // Pulse resets in traffic
   task automatic pulse_resets(input bit write_side, input bit read_side, input int unsigned count,
                               input int unsigned max_cycles);
     for (int pulse = 0; pulse < count; pulse++) begin
@@ -183,12 +183,12 @@ module tb_afifo;
   initial begin
     $display("tb_afifo: seeds %08h %08h %08h", SEED_WRITE, SEED_READ, SEED_RESET);
 
-    // Release both sides from power-up reset
+    // Release both resets
     repeat (6) @(posedge wclk);
     wrst_n <= 1'b1;
     rrst_n <= 1'b1;
 
-    // Sample-rate writes into a fast reader
+    // Sample-rate writes, fast reader
     run_phase("slow writer", 20us);
 
     // Fast writer, slow reader
@@ -197,7 +197,7 @@ module tb_afifo;
     read_percent = 60;
     run_phase("full FIFO", 20us);
 
-    // Random traffic both sides with unrelated clocks
+    // Random traffic on both sides
     wclk_half = 2.3;
     rclk_half = 1.7;
     write_percent = 70;
@@ -217,7 +217,7 @@ module tb_afifo;
     pulse_resets(1'b0, 1'b1, 8, 1);
     run_phase("single-cycle resets", 2us);
 
-    // Overlapping resets with a slow writer
+    // Overlapping resets, slow writer
     wclk_half = 12.2;
     rclk_half = 1.36;
     write_percent = 100;

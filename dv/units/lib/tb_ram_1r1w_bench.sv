@@ -108,7 +108,7 @@ module tb_ram_1r1w_bench #(
       if (we) model[waddr] = (wdata & wmask) | (model[waddr] & ~wmask);
     end
 
-    // Check that the output holds without a read
+    // Check the output holds
     @(negedge clk);
     if (known) check(rdata == expect_q, "read data");
     we = 1'b0;

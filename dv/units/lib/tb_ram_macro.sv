@@ -32,7 +32,7 @@ module tb_ram_macro;
     forever #1.3575ns clk = !clk;
   end
 
-  // Run the bench on every configuration
+  // Run every configuration
   for (genvar k = 0; k < CONFIGS; k++) begin : g_config
     tb_ram_1r1w_bench #(
         .DEPTH     (DEPTHS[k]),
@@ -48,7 +48,7 @@ module tb_ram_macro;
         .failed  (bench_failed[k])
     );
 
-    // Check the tiling the wrapper picked
+    // Check the tiling
     assign shape_ok[k] = (u_bench.u_ram.SHAPE == SHAPES[k]);
   end
 

@@ -142,7 +142,7 @@ module tb_lock;
     end
   endfunction
 
-  // Apply one full update to the reference model
+  // Apply one full update
   function automatic void model_update(int unsigned channel, int unsigned epoch,
                                        int unsigned ovl_index, bit sign_p, bit sign_dp);
     settings_t cfg = settings[channel];
@@ -274,7 +274,7 @@ module tb_lock;
     check(!err, $sformatf("read of channel %0d offset 0x%03h accepted", channel, offset));
   endtask
 
-  // Write every setting of a channel from the table
+  // Write a channel's settings
   task automatic apply_settings(int unsigned channel);
     settings_t cfg = settings[channel];
     reg_write(channel, O_SYNC_PATTERN, cfg.pattern);
@@ -427,7 +427,7 @@ module tb_lock;
     query_newest(channel, state);
     check(!state.bit_sync, "bit sync lost on random signs");
 
-    // Disable and see the state cleared
+    // Disable and check cleared
     settings[channel].bit_en = 0;
     apply_settings(channel);
     send_update(channel, epoch, 0, 1'b0, 1'b0);
@@ -531,7 +531,7 @@ module tb_lock;
     query_newest(channel, state);
     check(!state.sym_lock, $sformatf("%s lock kept on random signs", name));
 
-    // Disable the search and keep the last hand-off registers
+    // Disable the search
     settings[channel].sym_en = 0;
     apply_settings(channel);
     epoch++;
@@ -590,7 +590,7 @@ module tb_lock;
     check(query.done_valid && query.done_block == 32'd100,
           "an idle engine passes the block on in the next cycle");
 
-    // Raise a block while an update is in progress
+    // Raise a block mid-update
     fork
       send_update(0, 1, 0, 1'b0, 1'b0);
       begin

@@ -159,7 +159,7 @@ module tb_lock_query;
     return answer;
   endfunction
 
-  // Query sequencer and traffic beside it
+  // Query sequencer and traffic
   bit running = 1'b0;
   int unsigned fill_index = 0;
   bit in_flight = 1'b0;
@@ -361,7 +361,7 @@ module tb_lock_query;
     end
   end
 
-  // Run one phase of queries with the given traffic
+  // Run one query phase
   task automatic run_phase(string what, int unsigned count, int unsigned writes,
                            int unsigned clears, int unsigned reads, int unsigned races);
     int unsigned target;

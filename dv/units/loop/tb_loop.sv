@@ -608,7 +608,7 @@ module tb_loop;
     loop_write(int'(REG_LOOP_BASE) + 8 * band + 4, {16'd0, value[47:32]});
   endtask
 
-  // Issue a command and update the model's pending state
+  // Issue a command
   task automatic command(input int ch, input int op, input bit expect_err = 1'b0);
     loop_write(page(ch, 'h140), op, expect_err);
   endtask
@@ -677,7 +677,7 @@ module tb_loop;
         ));
   endtask
 
-  // Check the update that completed the last command
+  // Check the completing update
   task automatic expect_served(input int ch, input bit valid, input string what);
     logic [31:0] status;
     logic [31:0] epoch;
@@ -783,7 +783,7 @@ module tb_loop;
     slice_q[ch/CH_PER_SLICE].push_back(d);
   endtask
 
-  // Query the lock engine and compare with the model
+  // Check a lock query
   task automatic check_query(input int ch, input longint time_index, input string what);
     lock_state_t expected;
     lock_state_t got;
@@ -1203,7 +1203,7 @@ module tb_loop;
     check(int'(value) == updates_before + 1, $sformatf(
           "stale count %0d, expected %0d", value, updates_before + 1));
 
-    // Stop a start still waiting for its block
+    // Stop a waiting start
     $display("step: stop cancels a waiting start");
     start_channel(40, 3000, 48'sh0123_4567, 1, 115, 0);
     repeat (300) @(negedge clk);
@@ -1231,7 +1231,7 @@ module tb_loop;
     repeat (300) @(negedge clk);
     expect_status(42, 1'b0, OP_START, 3, "start on band 3 refused");
 
-    // Flagged dump and a late update
+    // Flagged dump and late update
     $display("step: flagged dump and late update");
     send_dump(make_dump(5, t, 20000, 0.02, 0.0));
     t += 40920;
@@ -1265,7 +1265,7 @@ module tb_loop;
     lock_read(page(5, 'h180), value, 1'b0);
     lock_read(page(5, 'h198), value, 1'b1);
 
-    // Drained blocks reach the lock query port
+    // Query drained blocks
     $display("step: done block");
     @(negedge clk);
     round.block = BLOCK_NUM_W'(BASE_BLOCK + 1);
@@ -1273,7 +1273,7 @@ module tb_loop;
     check(query.done_valid && (query.done_block == BLOCK_NUM_W'(BASE_BLOCK)), $sformatf(
           "done block %0d valid %0d", query.done_block, query.done_valid));
 
-    // Detect a slip and clear it with a query
+    // Detect and clear a slip
     $display("step: slip flag");
     start_channel(12, 6000, 48'sh0A3D_70A3_D70A, 0, 1540, 0);
     repeat (300) @(negedge clk);
@@ -1318,7 +1318,7 @@ module tb_loop;
     $display("  channel 12: C/N0 %0.2f dB-Hz, pli %0d, slips %0d",
              real'(mlk[12].newer.cn0) / 256.0, int'(mlk[12].newer.pli), mlk[12].slips);
 
-    // Hold the record buffer while the host is busy
+    // Hold the record buffer
     $display("step: record buffer held by the host");
     chan_rec_en[12] = 1'b1;
     loop_write(page(12, 'h148), 32'd1);
@@ -1392,7 +1392,7 @@ module tb_loop;
       check_query(c, t - 4092 * 8, $sformatf("random channel %0d earlier", c));
     end
 
-    // Fill the queue from sixteen slices at once
+    // Fill the queue at once
     $display("step: full queue from 16 slices");
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int r = 0; r < 3; r++) begin
@@ -1428,7 +1428,7 @@ module tb_loop;
     $display("result: last update took %0d cycles in the engine", value[15:0]);
     check(value[15:0] <= 16'd200, "last update within the target");
 
-    // Reset in the middle of traffic
+    // Reset in traffic
     $display("step: core reset in mid-traffic");
     for (int s = 0; s < NUM_SLICES; s++) begin
       slice_q[s].push_back(make_dump(8 * s, 9000 * 4092, 20000, 0.1, 0.0));

@@ -1,4 +1,4 @@
-// Loop and lock engines against the C reference model
+// Loop and lock engines against the model
 
 module tb_loop_model;
   import bbp_pkg::*;
@@ -225,7 +225,7 @@ module tb_loop_model;
     boundary[ch] = longint'(start_block) * 4092 + 40920 + longint'($urandom_range(0, 4091));
   endtask
 
-  // Issue a deferred or immediate command in both
+  // Issue a command in both
   task automatic command(input int ch, input int op, input logic [47:0] fcw, input int prof);
     int result;
     string kind;
@@ -605,7 +605,7 @@ module tb_loop_model;
     end
     drain("random events");
 
-    // Estimate C/N0 from the model's band-limited correlator sums
+    // Estimate C/N0
     $display("step: C/N0 estimate against the simulated C/N0");
     profile_a = '0;
     profile_a.avg_shift = 4'd5;

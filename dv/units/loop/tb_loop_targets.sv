@@ -73,7 +73,7 @@ module tb_loop_targets #(
   localparam real START_PHASE = 0.3;
   localparam real START_CODE_ERROR = 0.02;
 
-  // Multipath delays in chips, spread over the envelope's range
+  // Multipath delays in chips
   localparam int MP_DELAYS = 12;
   localparam real MP_DELAY_LIST[MP_DELAYS] = '{
       0.04,
@@ -262,10 +262,10 @@ module tb_loop_targets #(
     return REG_ADDR_W'(int'(REG_LOOP_BASE) + offset);
   endfunction
 
-  // Rounds of one block, compressed in time
+  // Compressed rounds of one block
   task automatic run_block(input logic dump_due, input dump_t entry);
     for (int r = 0; r < int'(ROUNDS); r++) begin
-      // Drop shadow ready for the snapshot cycles
+      // Drop shadow ready for snapshots
       @(negedge clk);
       shadow.ready = 1'b0;
       repeat (6) @(negedge clk);
@@ -339,7 +339,7 @@ module tb_loop_targets #(
     longint seed;
   } scenario_t;
 
-  // Error at each boundary, in cycles and chips
+  // Boundary errors
   real phase_error[$];
   real code_error [$];
 
@@ -376,7 +376,7 @@ module tb_loop_targets #(
     count_before = shadow_count;
     reg_write(channel_reg('h140), 32'd1);
 
-    // Wait for the start entry and the command result
+    // Wait for the start
     while (shadow_count == count_before) begin
       @(negedge clk);
       if (++waited > 5000) harness_error("no start entry");
@@ -390,7 +390,7 @@ module tb_loop_targets #(
     channel_active = 1'b1;
   endtask
 
-  // Run one closed-loop scenario for a number of epochs
+  // Run one closed-loop scenario
   task automatic track(input scenario_t sc, input int epochs, input string label);
     shadow_t applied, presented;
     logic signed [127:0] phase_acc;  // NCO phase, 2^-48 cycle
@@ -417,7 +417,7 @@ module tb_loop_targets #(
     gen = applied.gen;
     run_idle_blocks(int'(start_block - block_now));
 
-    // Set up the channel at the start sample
+    // Set up the channel
     sample_start = longint'(start_block) * BLOCK_SAMPLES;
     boundary = sample_start;
     phase_acc = '0;
@@ -434,7 +434,7 @@ module tb_loop_targets #(
       fcw_applied = longint'(applied.carr_fcw);
       fcw_presented = longint'(presented.carr_fcw);
 
-      // Mean carrier and code errors over the integration
+      // Mean errors over the integration
       t_mid = (real'(boundary - sample_start) + 0.5 * real'(samples - 1)) / FS;
       nco_mid =
           wide_to_real(phase_acc - $signed(128'(FCW_IF)) * $signed(128'(boundary - sample_start))) /
@@ -448,7 +448,7 @@ module tb_loop_targets #(
           wide_to_real(advance - NOMINAL_STEP) * 0.5 * real'(samples - 1) / (TWO48 * CODE_DIV);
       code_mid = sc.code_error0 + true_doppler_phase(t_mid) / real'(CODE_DIV) - replica_mid;
 
-      // Correlator sums from the analytic model
+      // Analytic correlator sums
       void'(bbp_model_analytic_set(model, "samples", real'(samples)));
       void'(bbp_model_analytic_set(model, "phase_cycles", phase_mid));
       void'(bbp_model_analytic_set(model, "freq_hz", freq_residual));
@@ -463,7 +463,7 @@ module tb_loop_targets #(
       boundary = next_boundary;
       if (presented.seq != applied.seq) applied = presented;
 
-      // Record the errors at the boundary sample
+      // Record the boundary errors
       t_end = real'(boundary - sample_start) / FS;
       phase_error.push_back(
           START_PHASE + true_doppler_phase(t_end) - wide_to_real(
@@ -509,7 +509,7 @@ module tb_loop_targets #(
     return x < 0.0 ? -x : x;
   endfunction
 
-  // Statistics over a span of recorded errors
+  // Error statistics
   function automatic real mean_of(input real values[$], input int first, input int count);
     real sum = 0.0;
     for (int i = first; i < first + count; i++) sum += values[i];
@@ -542,7 +542,7 @@ module tb_loop_targets #(
     end
   endtask
 
-  // Read the lock engine's view for the log
+  // Read the lock state
   task automatic report_lock(input string label);
     logic [31:0] cn0, lock_bits, counts;
     reg_read(channel_reg('h180), cn0);
@@ -577,7 +577,7 @@ module tb_loop_targets #(
   real sigma_cycles, sigma_formula, sigma_ratio, excursion_45, excursion_27, worst_m;
   int slips_45, slips_27;
 
-  // Select the PLL and C/N0 prompt of the profile
+  // Select the prompts
   task automatic select_prompt(input bit use_cboc);
     reg_write(loop_reg('h100 + 'h20 * PROFILE), {29'h0, use_cboc, use_cboc, 1'b0});
     reg_write(loop_reg('h200 + 'h4 * PROFILE), {16'(CBOC_W), 16'(CBOC_V)});
@@ -781,7 +781,7 @@ module tb_loop_targets #(
     check(abs_real(measured_bandwidth - B_DLL) <= 0.1 * B_DLL, $sformatf(
           "DLL noise bandwidth %.3f Hz within 10%% of %.2f Hz", measured_bandwidth, B_DLL));
 
-    // Converged DLL bias against the multipath error envelope
+    // Converged DLL bias
     void'(bbp_model_analytic_set(model, "mp_amp", MP_AMP));
     worst_m = 0.0;
     cases   = 0;

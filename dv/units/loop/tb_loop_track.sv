@@ -200,7 +200,7 @@ module tb_loop_track;
           real'(fcw_active) * real'(SAMPLES) / FCW_SCALE;
       update(gen, longint'(k + 1) * SAMPLES, fcw_new);
 
-      // Apply the previous update at this boundary
+      // Apply the previous update
       if (have_pending) fcw_active = fcw_pending;
       fcw_pending  = fcw_new;
       have_pending = 1'b1;
@@ -314,7 +314,7 @@ module tb_loop_track;
     loop_write(int'(REG_LOOP_BASE) + 'h10C, 32'd0);
     loop_write(int'(REG_LOOP_BASE) + 'h110, 32'd0);
 
-    // Compare the phase jitter with formula (13)
+    // Compare the phase jitter with theory
     $display("step: 45 dB-Hz, %0d epochs", EPOCHS);
     track(45.0, 1500.3, 2.0, sigma, slips);
     expected = $sqrt(B_PLL / (10.0 ** 4.5)) / (2.0 * PI);
@@ -332,7 +332,7 @@ module tb_loop_track;
              sigma);
     check(slips == 0, "no cycle slip at 27 dB-Hz");
 
-    // Compare the converged code error with the floating-point envelope
+    // Compare the code error with the envelope
     $display("step: DLL on CBOC with TM6(0.5), one reflection of amplitude 0.5, 12 delays");
     loop_write(int'(REG_LOOP_BASE) + 'h120, 32'd0);
     loop_write(int'(REG_LOOP_BASE) + 'h124, 32'd0);

@@ -110,7 +110,7 @@ module tb_meas;
   assign rec.data[2]  = '0;
   assign rec.last[2]  = 1'b0;
 
-  // Sample strobes and the time base model
+  // Strobes and time base model
   int unsigned strobe_spacing = 2;
   int unsigned strobe_countdown = 0;
   logic fe_valid = 1'b0;
@@ -335,7 +335,7 @@ module tb_meas;
       if (rst_n && lockq.req && !lockq.ack) begin
         query_channels.push_back(lockq.channel);
         check(lockq.time_index == latch.time_index, "query time differs from the latch time");
-        // Answer at the engine's fixed latency
+        // Answer at the fixed latency
         repeat (LOCK_QUERY_LATENCY - 1) begin
           @(posedge clk);
           check(lockq.req, "query dropped before its acknowledge");
@@ -346,7 +346,7 @@ module tb_meas;
     end
   end
 
-  // Record sink as the host presents it
+  // Record sink
   logic [127:0] record_beats[$];
   logic [127:0] records_seen[$][$];
   longint unsigned first_record_cycle = 0;
@@ -453,7 +453,7 @@ module tb_meas;
     return block;
   endfunction
 
-  // Wait for a whole set and compare it
+  // Wait for and compare a set
   int unsigned set_sequence = 0;
 
   task automatic expect_set(longint unsigned latch_block, bit disc, bit late, string what);
@@ -484,7 +484,7 @@ module tb_meas;
     records_seen.delete();
     query_channels.delete();
 
-    // Wait for the last snapshot, then for the set
+    // Wait for the last snapshot
     tries = 0;
     while (latch.armed && tries < 400000) begin
       @(posedge clk);
@@ -619,7 +619,7 @@ module tb_meas;
     reg_read(A_MEAS_PERIOD, data);
     reg_write(A_MEAS_PERIOD, 32'd2, 1'b1);
 
-    // Lock engine reports late, but inside the period
+    // Late lock engine inside the period
     $display("[%0d] lock engine done late", cycle);
     done_hold = block - 1;
     fork
@@ -639,7 +639,7 @@ module tb_meas;
     done_hold = '1;
     block += 10;
 
-    // Discontinuity flagged in the next header
+    // Flag a break in the next header
     $display("[%0d] discontinuity flag", cycle);
     wait_sample((block - 3) * BLOCK_SAMPLES);
     @(posedge clk);
@@ -656,7 +656,7 @@ module tb_meas;
     check(!data[0], "STATUS.DISC not cleared");
     block += 10;
 
-    // Lock engine so late that grid latches are skipped
+    // Skip latches for a late engine
     $display("[%0d] late re-arm", cycle);
     done_hold = block - 1;
     fork
@@ -867,7 +867,7 @@ module tb_meas;
     check(!latch.armed && !rec.valid[PROD_INDEX] && !lockq.req && !rb.ack,
           "outputs active in reset");
 
-    // Request in the first cycle after reset
+    // Request right after reset
     served_latch = '1;
     rb.req   <= 1'b1;
     rb.we    <= 1'b0;

@@ -24,7 +24,7 @@ module tb_ring;
   int unsigned rng_breaks = SEED_BREAKS;
   int unsigned rng_spacing = SEED_SPACING;
 
-  // Model: every sample written since the last core reset
+  // Written samples model
   sample_t [NUM_BANDS-1:0] written[$];
   bit written_break[$];
   int unsigned wait_cycles = 0;
@@ -61,7 +61,7 @@ module tb_ring;
 
   always #1.3575ns clk = !clk;
 
-  // Planned breaks by global sample index
+  // Planned breaks
   function automatic bit planned_break(input int unsigned index);
     int unsigned block;
     int unsigned pos;
@@ -148,7 +148,7 @@ module tb_ring;
     end
   endtask
 
-  // Replay one block and compare it with the model
+  // Replay and compare a block
   task automatic replay_block(input int unsigned block);
     bit expected_flags[BLOCK_SAMPLES];
     bit seen_flags[BLOCK_SAMPLES];
@@ -276,7 +276,7 @@ module tb_ring;
     replay_block(12);
     $display("late start: %0d passed, %0d failed", passed, failed);
 
-    // Core reset in the middle of a replay
+    // Reset in mid-replay
     wait_complete(14);
     while (replay.busy) @(posedge clk);
     replay.start <= 1'b1;

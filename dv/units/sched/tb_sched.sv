@@ -333,7 +333,7 @@ module tb_sched;
     shadow_queue.push_back(item);
   endtask
 
-  // Reference model of the scheduling rules
+  // Scheduling rules model
   bit running_m[NUM_CHANNELS];
   bit start_wait_m[NUM_CHANNELS];
   bit stop_wait_m[NUM_CHANNELS];
@@ -603,7 +603,7 @@ module tb_sched;
         end
       end
 
-      // Register writes that change the model
+      // Model register writes
       if (regs.req && regs.we && regs.wstrb == 4'hF) begin
         if (regs.addr == CTRL) begin
           if (regs.wdata[0] && !enable_m) begin
@@ -768,14 +768,14 @@ module tb_sched;
     check(value == {16'd0, 8'(NUM_BANDS), 8'(NUM_SLICES)}, "build register");
   endtask
 
-  // Start a set of channels at chosen blocks
+  // Start channels at chosen blocks
   task automatic start_channels(input int first, input int count, input int lead);
     for (int c = first; c < first + count; c++) begin
       send_shadow(c, SH_START, writer_block + 32'(lead) + 32'($urandom_range(2, 0)));
     end
   endtask
 
-  // Background traffic of shadow updates to running channels
+  // Background shadow updates
   bit update_traffic = 1'b0;
   bit config_traffic = 1'b0;
   initial begin

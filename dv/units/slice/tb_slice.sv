@@ -75,7 +75,7 @@ module tb_slice;
   longint latch_times[$];
   bit break_at[longint];
 
-  // Stimulus functions shared by the driver and the reference
+  // Shared stimulus functions
   function automatic bit [31:0] mix32(input bit [31:0] x);
     bit [31:0] h;
     h = x;
@@ -129,7 +129,7 @@ module tb_slice;
     e.code_block_int = 60'(4092 * q + (4092 * r) / d);
     e.code_block_rem = 12'((4092 * r) % d);
 
-    // Mark the entries that set the overlay index
+    // Mark overlay index entries
     e.ovl_set = 1'b0;
     e.ovl_index = '0;
     if (index == plan[channel].set_entry) begin
@@ -808,7 +808,7 @@ module tb_slice;
     plan[ch].start_entry.code_block_int = 60'(4092) * 60'(rate);
   endfunction
 
-  // Random plans for every round, drawn from PLAN_SEED
+  // Random plans, drawn from PLAN_SEED
   int unsigned plan_state = PLAN_SEED;
 
   function automatic int unsigned draw(int unsigned range);
@@ -1019,7 +1019,7 @@ module tb_slice;
     end
     plan[1].start_entry.code_block_int = 60'(4092) * 60'(plan[1].start_entry.code_rate_int);
 
-    // Channel 2 never runs and only answers latches
+    // Channel 2, latches only
     plan[2].cfg.band = 2'd0;
 
     // Channel 3, L5-like BPSK(10)
@@ -1252,7 +1252,7 @@ module tb_slice;
     endtask
   endclass
 
-  // Compare every channel's dumps and snapshots with its reference
+  // Compare every channel
   task automatic compare_channels(string label);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       record_check#(dump_t)::compare(label, c, "dump", got_dumps[c], models[c].dumps);
@@ -1348,7 +1348,7 @@ module tb_slice;
       end
     end
 
-    // Scenario coverage, from the reference alone
+    // Reference scenario coverage
     check(models[0].dumps.size() >= 3 && models[0].dumps[0].flags.start,
           "channel 0 starts with a start-flagged dump and keeps dumping");
     check(models[0].dumps.size() > 0 && models[0].dumps[0].boundary_time == 64'(4 * 4092 + 1),
@@ -1477,7 +1477,7 @@ module tb_slice;
           got_snaps[3][0] == restarted.snaps[0],
         "restarted channel snapshot");
 
-    // Random plans on every round, with the same reference
+    // Random plans on every round
     $display("tb_slice: random plans from seed %08h over blocks %0d to %0d", PLAN_SEED,
              RANDOM_FIRST, RANDOM_FIRST + RANDOM_BLOCKS - 1);
     make_random_plans();
