@@ -142,12 +142,15 @@ $(foreach m,$(MUTANT_TESTS),$(eval $(call mutant_rule,$(word 1,$(subst :, ,$(m))
 coverage: $(UNIT_RESULTS) $(TOP_RESULTS)
 	@bash dv/scripts/run_coverage.sh $(BUILD) $(UNIT_TESTS) $(TOP_CASES)
 
+# Run the formal proofs
 formal:
 	@bash dv/scripts/run_formal.sh $(abspath $(BUILD))/formal
 
+# Synthesize the large build
 synth:
 	@bash syn/run_synth.sh $(BUILD)/synth
 
+# Place the small build
 pnr:
 	@bash syn/run_pnr.sh $(BUILD)/pnr
 
