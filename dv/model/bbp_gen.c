@@ -112,7 +112,8 @@ void bbp_gen_sat_defaults(bbp_sat *sat, int band, int kind) {
 /* Band-limiting filter */
 
 /* Design the band-limiting filter
- * A 31-tap Hamming-windowed sinc with unit gain at DC, applied zero-phase so that it adds no delay. */
+ * A 31-tap Hamming-windowed sinc with unit gain at DC, applied zero-phase so that it adds no
+ * delay. */
 void bbp_gen_design_fir(double *taps, double cutoff_hz) {
   double fc = cutoff_hz / BBP_SAMPLE_RATE;
   double sum = 0.0;
