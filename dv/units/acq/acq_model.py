@@ -421,8 +421,8 @@ def refine(search, metric, delay):
 
     The code phase uses the peak bin at n* - 1, n* and n* + 1, the Doppler uses the overlay
     metrics of both neighbours of the peak bin, or of the moved bin and the peak bin when the
-    overlay rule moves it. The delay moves the code phase
-    later, by half a sample for the integrate-and-dump window and by none for an exact one.
+    overlay rule moves it. The delay moves the code phase later, by half a sample for the
+    integrate-and-dump window and by none for an exact one.
     """
     surface = search.surfaces[search.peak_index]
     n = search.peak_phase
