@@ -611,16 +611,22 @@ module tb_loop_model;
     profile_a.avg_shift = 4'd5;
     profile_a.cn0_offset = 16'sd7680;
     set_profile(2, profile_a);
+
+    // Configure the analytic model
     void'(bbp_model_analytic_set(model, "kind", 0));
     void'(bbp_model_analytic_set(model, "samples", 40920));
     void'(bbp_model_analytic_set(model, "noise_rms", 2.0));
     void'(bbp_model_analytic_set(model, "noise", 1));
     void'(bbp_model_analytic_set(model, "pilot_share", 1.0));
     void'(bbp_model_analytic_set(model, "seed", SEED));
+
+    // Run each target
     foreach (cn0_targets[n]) begin
       start_channel(100, 0, 1540, 2, 1'b0, 48'h0A3D_70A3_D70A);
       drain("C/N0 start");
       void'(bbp_model_analytic_set(model, "cn0_dbhz", cn0_targets[n]));
+
+      // Feed 250 dumps
       for (int k = 0; k < 250; k++) begin
         time_now += 40920;
         void'(bbp_model_analytic_set(model, "phase_cycles", 0.01 * (k % 7)));
@@ -646,6 +652,8 @@ module tb_loop_model;
         end
       end
       drain("C/N0 dumps");
+
+      // Check the mean reading
       cn0_measured = cn0_sum / real'(cn0_count);
       $display(
           "result: simulated %0.1f dB-Hz, estimated %0.2f dB-Hz (mean of %0d readings, spread %0.2f dB)",
@@ -656,6 +664,8 @@ module tb_loop_model;
       cn0_count = 0;
       check((cn0_measured > cn0_targets[n] - 1.0) && (cn0_measured < cn0_targets[n] + 1.0),
             $sformatf("C/N0 estimate %0.2f within 1 dB of %0.1f", cn0_measured, cn0_targets[n]));
+
+      // Stop the channel
       command(100, OP_STOP, '0, 0);
       time_now += 40920;
       d.boundary_time = time_now;
