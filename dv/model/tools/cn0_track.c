@@ -212,11 +212,15 @@ int main(int argc, char **argv) {
     sum2 += reading[t] * reading[t];
     count++;
   }
+
+  /* Sum the stretch */
   for (int t = stretch_from; t <= stretch_to && t <= ms; t++) {
     if (!have[t]) continue;
     stretch += reading[t];
     stretch_count++;
   }
+
+  /* Average over windows */
   for (int first = settle + 1; first + window - 1 <= ms; first += window) {
     double mean = 0;
     int n = 0;
@@ -236,6 +240,8 @@ int main(int argc, char **argv) {
     printf("cn0_track: too few readings\n");
     return 1;
   }
+
+  /* Report the readings */
   double mean = sum / count;
   double spread = sqrt(sum2 / count - mean * mean);
   double window_mean = means / windows;
@@ -250,6 +256,8 @@ int main(int argc, char **argv) {
          stretch_from, stretch_to, stretch / stretch_count,
          10.0 * log10((stretch_pp - stretch_pn) / stretch_pn / 0.004),
          stretch_pn / stretch_dumps, settled_pn / settled_dumps);
+
+  /* Fail on model errors */
   const char *errors = bbp_model_error(model);
   if (errors && *errors) {
     printf("cn0_track: model errors: %s\n", errors);
