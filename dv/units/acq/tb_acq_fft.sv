@@ -100,7 +100,7 @@ module tb_acq_fft;
     return result;
   endfunction
 
-  // Count positions and feed frames back to back
+  // Feed frames back to back
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       one_position <= '0;
@@ -131,7 +131,7 @@ module tb_acq_fft;
     end
   end
 
-  // Swap real and imaginary parts for an inverse frame
+  // Swap parts for an inverse
   always_comb begin
     one_in_tag = {2'b00, one_feeding};
     two_in_tag = {2'b00, two_feeding};
@@ -197,7 +197,8 @@ module tb_acq_fft;
     end
   end
 
-  // Find the model script from the repository root or from a build folder below it
+  // Find the model script
+  // It is looked up from the repository root or from a build folder below it.
   function automatic string find_model();
     string candidates[6] = '{".", "..", "../..", "../../..", "../../../..", "../../../../.."};
     string path;

@@ -1,7 +1,8 @@
 // Code store unit testbench
 
-// The models keep their state in blocking assignments inside clocked processes, and the tallies
-// start from declared initial values.
+// Waive lint for the models
+// They keep state in blocking assignments inside clocked processes and start from declared initial
+// values.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 
@@ -47,7 +48,7 @@ module tb_code;
     end
   endfunction
 
-  // Behavioural memory, indexed by slot * 1024 + word
+  // Behavioural memory
   logic [CODE_WORD_W-1:0] memory[CODE_SLOTS*SLOT_WORDS];
   logic [CODE_WORD_W-1:0] overwritten[CODE_SLOTS*SLOT_WORDS];
   longint last_write_grant[CODE_SLOTS*SLOT_WORDS];
@@ -108,7 +109,7 @@ module tb_code;
     check(!err, $sformatf("read 0x%05h accepted", addr));
   endtask
 
-  // Host accesses through the window, checked on their acknowledge
+  // Check window accesses on ack
   bit host_pending = 1'b0;
   bit host_write;
   int host_address;
@@ -198,7 +199,8 @@ module tb_code;
               item.address % SLOT_WORDS >= CODE_USED_WORDS) begin
             check(fetch.rdata == '0, "fetch outside the slot map returns zero");
           end else begin
-            // A fetch granted before a write returns the old word, even after the write's ack
+            // Old word before a write
+            // A fetch granted before a write returns the old word, even after the write's ack.
             logic [CODE_WORD_W-1:0] expected;
             expected = (item.grant < last_write_grant[item.address]) ?
                 overwritten[item.address] : memory[item.address];

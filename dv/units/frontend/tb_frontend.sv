@@ -9,7 +9,8 @@ module tb_frontend
   localparam int unsigned SEED_RF = 32'h0fe0_0001;
   localparam int unsigned SEED_TEST = 32'h0fe0_0002;
   localparam realtime CLK_HALF = 1.3575;
-  // The sample clock runs 0.1% fast, so the pop pattern slides across the sample edges.
+  // Run the sample clock 0.1% fast
+  // The pop pattern then slides across the sample edges.
   localparam realtime SAMPLE_HALF = 12.205;
   localparam realtime FAST_HALF = 8.02 * CLK_HALF;
   localparam realtime OVERFLOW_HALF = 7.9 * CLK_HALF;
@@ -81,7 +82,7 @@ module tb_frontend
   int unsigned rng_rf = SEED_RF;
   int unsigned rng_test = SEED_TEST;
 
-  // Stimulus log: samples by sample-domain epoch and sample number
+  // Stimulus log
   logic [2*NUM_BANDS*RF_W-1:0] rf_log[longint unsigned];
   int unsigned sample_epoch = 0;
   int unsigned sample_number = 0;
@@ -153,7 +154,7 @@ module tb_frontend
     if (sample_run || clk_sample) clk_sample = !clk_sample;
   end
 
-  // Drive RF samples and log what each edge captures
+  // Drive and log RF samples
   always @(posedge clk_sample) begin
     if (rst_sample_n) begin
       sample_number++;
@@ -337,6 +338,8 @@ module tb_frontend
     if (first_after_core_reset) begin
       check(!out.discontinuity, "first sample after core reset flagged");
     end
+
+    // Follow a break or reset
     if (out.discontinuity || first_after_core_reset) begin
       reg_read(SP_RESTART_SAMPLE, restart);
       if (out.discontinuity) begin
@@ -366,6 +369,8 @@ module tb_frontend
     end else begin
       expect_number++;
     end
+
+    // Compare with the model
     check(rf_log.exists(log_key(expect_epoch, expect_number)), $sformatf(
           "sample %0d of epoch %0d was never driven", expect_number, expect_epoch));
     raw = rf_log[log_key(expect_epoch, expect_number)];
@@ -415,7 +420,7 @@ module tb_frontend
     while (out_queue.size() != 0) @(posedge clk);
   endtask
 
-  // Stop the sample clock, let the FIFOs drain, and apply a new band configuration
+  // Stop, drain and reconfigure
   task automatic reconfigure(input int unsigned band, input band_config_t cfg);
     if (band >= NUM_BANDS) return;
     sample_run = 1'b0;
@@ -431,7 +436,7 @@ module tb_frontend
     sample_run = 1'b1;
   endtask
 
-  // Compare the DC estimates with the model while the sample clock is stopped
+  // Compare the DC estimates
   task automatic check_dc();
     sample_run = 1'b0;
     repeat (20 * CYCLES_PER_SAMPLE) @(posedge clk);
@@ -452,7 +457,7 @@ module tb_frontend
     sample_run = 1'b1;
   endtask
 
-  // Reset the sample domain for a number of sample edges
+  // Reset the sample domain
   task automatic sample_reset(input int unsigned cycles);
     @(posedge clk_sample);
     rst_sample_n <= 1'b0;
@@ -464,7 +469,7 @@ module tb_frontend
     rst_sample_n <= 1'b1;
   endtask
 
-  // Reset the core in mid-traffic and access it in the first cycle after
+  // Reset the core in traffic
   task automatic core_reset(input int unsigned cycles);
     logic [31:0] value;
     while (bus_busy) @(posedge clk);
@@ -488,7 +493,7 @@ module tb_frontend
     check(value == NUM_BANDS, "first access after core reset");
   endtask
 
-  // Compare status and counters with what the testbench saw
+  // Compare status and counters
   task automatic check_counters(input string name);
     logic [31:0] value;
     sample_run = 1'b0;
@@ -518,7 +523,7 @@ module tb_frontend
              name, delivered, flagged, sample_resets, overflow_breaks, passed, failed);
   endtask
 
-  // Check register reset values, decoding and access rules
+  // Check register access
   task automatic check_registers();
     logic [31:0] value;
     logic err;
@@ -571,7 +576,7 @@ module tb_frontend
     $display("default configuration: %0d samples, %0d passed, %0d failed", delivered, passed,
              failed);
 
-    // Other time constants, thresholds and a disabled band
+    // Other settings and a disabled band
     reconfigure(0,
                 '{
                     enable: 1'b1,
@@ -646,9 +651,9 @@ module tb_frontend
     $display("blanking: %0d samples, %0d blanked on band 0, %0d passed, %0d failed", delivered,
              state_model[0].blanked, passed, failed);
 
-    // Sample-domain resets at every phase of the pop pattern
-    // Pops follow the writes closely, so the sample period is stepped from 9 to 17 cycles to
-    // move the reset across the cycles between two deliveries.
+    // Reset at every pop phase
+    // Pops follow the writes closely, so the sample period steps from 9 to 17 cycles to move the
+    // reset across the cycles between two deliveries.
     for (int round = 0; round < 3; round++) begin
       for (int period = 9; period < 18; period++) begin
         sample_half = (real'(period) + 0.31 * real'(round)) * CLK_HALF;
@@ -665,7 +670,7 @@ module tb_frontend
     $display("first sample after a sample reset: numbers %0d to %0d", restart_seen_min,
              restart_seen_max);
 
-    // Run just inside the rate limit without a loss
+    // Run inside the rate limit
     sample_half = FAST_HALF;
     $display("fast clock: %0.2f cycles per sample", FAST_HALF / CLK_HALF);
     run_samples(16000);

@@ -9,8 +9,8 @@ module tb_notch
   localparam int unsigned JAMMERS = 2;
   localparam int unsigned SEED_BAND[NUM_BANDS] = '{32'h0a0f_0101, 32'h0a0f_0202, 32'h0a0f_0303};
   localparam realtime CLK_HALF = 1.3575;
-  // Run the sample clock just inside the rate limit, so most samples are popped 8 cycles apart
-  // and meet the notch terms just in time.
+  // Run at the rate limit
+  // Most samples are popped 8 cycles apart and meet the notch terms just in time.
   localparam realtime SAMPLE_HALF = 8.02 * CLK_HALF;
   localparam int unsigned PHASE_SAMPLES = 16000;
   localparam real TWO_PI = 6.283185307179586;
@@ -185,7 +185,7 @@ module tb_notch
     if (sample_run || clk_sample) clk_sample = !clk_sample;
   end
 
-  // Generate the next RF sample of a band
+  // Generate an RF sample
   function automatic entry_t generate_entry(ref scene_t sc);
     entry_t entry;
     real jam_i;
@@ -213,7 +213,7 @@ module tb_notch
     return entry;
   endfunction
 
-  // Drive RF samples and log what each edge captures
+  // Drive and log RF samples
   always @(posedge clk_sample) begin
     if (rst_sample_n) begin
       sample_number++;
@@ -330,7 +330,7 @@ module tb_notch
     y_i = clip(x_i - cancel_i, -512, 511);
     y_q = clip(x_q - cancel_q, -512, 511);
 
-    // Zero, sign-sign step on the output and the old state
+    // Sign-sign zero step
     if (step <= 13) begin
       d_re = sign_of(y_i) * sign_of(st.state_i) + sign_of(y_q) * sign_of(st.state_q);
       d_im = sign_of(y_q) * sign_of(st.state_i) - sign_of(y_i) * sign_of(st.state_q);
@@ -354,7 +354,7 @@ module tb_notch
     end
   endtask
 
-  // Behavioural band front end with default thresholds
+  // Behavioural band front end
   function automatic int requantize(longint y);
     int level;
     level = int'(magnitude(y) >= 8) + int'(magnitude(y) >= 24) + int'(magnitude(y) >= 40);
@@ -423,7 +423,7 @@ module tb_notch
     end
   endtask
 
-  // Compare delivered samples with the model and gather measurements
+  // Check the output and measure
   task automatic check_output(input delivered_t out);
     logic [31:0] restart;
     bit measuring;
@@ -447,12 +447,16 @@ module tb_notch
       int clean_q;
       int got_i;
       int got_q;
+
+      // Run the three models
       entry = sample_log[expect_number][band];
       band_step(model_main[band], config_model[band], 1'b1, entry.x_i, entry.x_q, expected_i,
                 expected_q);
       band_step(model_off[band], config_model[band], 1'b0, entry.x_i, entry.x_q, off_i, off_q);
       band_step(model_clean[band], config_model[band], 1'b0, entry.clean_i, entry.clean_q, clean_i,
                 clean_q);
+
+      // Compare with the model
       got_i = int'(out[band].i);
       got_q = int'(out[band].q);
       if (got_i != expected_i || got_q != expected_q) begin
@@ -468,6 +472,8 @@ module tb_notch
       end else begin
         passed++;
       end
+
+      // Correlate with tones and signal
       if (measuring) begin
         for (int j = 0; j < JAMMERS; j++) begin
           real c;
@@ -497,7 +503,7 @@ module tb_notch
     end
   end
 
-  // Run a phase of delivered samples and wait for them to be checked
+  // Run a checked phase
   task automatic run_phase(input int unsigned count);
     longint unsigned target;
     phase_count  = 0;
@@ -521,7 +527,7 @@ module tb_notch
     while (out_queue.size() != 0) @(posedge clk);
   endtask
 
-  // Stop the sample clock and let the FIFOs drain
+  // Stop and drain
   task automatic pause_samples();
     sample_run = 1'b0;
     repeat (20 * CYCLES_PER_SAMPLE) @(posedge clk);
@@ -560,7 +566,7 @@ module tb_notch
     model_main[band].notch[notch].zero_im = longint'($signed(merged[31:16]));
   endtask
 
-  // Compare the zeros and lock bits with the model
+  // Compare zeros and lock bits
   task automatic check_notches(input string name);
     logic [31:0] value;
     for (int band = 0; band < NUM_BANDS; band++) begin
@@ -606,7 +612,7 @@ module tb_notch
     return error - $floor(error + 0.5);
   endfunction
 
-  // Report and check the measurements of a band
+  // Check a band's measurements
   task automatic check_suppression(input string name, input int unsigned band,
                                    input int unsigned jammers);
     for (int j = 0; j < int'(jammers); j++) begin
@@ -709,7 +715,7 @@ module tb_notch
     in_core_reset = 1'b0;
     check_registers();
 
-    // Jammer with both notches off, as after reset
+    // Jammer with notches off
     run_phase(3000);
     pause_samples();
     check_notches("reset state");
@@ -792,7 +798,7 @@ module tb_notch
     end
     $display("no jammer: %0d samples, %0d passed, %0d failed", delivered, passed, failed);
 
-    // Seeds, extreme settings, a frozen zero and blanking
+    // Seeds, extremes and blanking
     begin
       config_t cfg;
       cfg = notch_config(0, 8, 1'b0);
@@ -825,7 +831,7 @@ module tb_notch
     check_frequency("frozen", 1, 0, 0.13);
     $display("seeds and settings: %0d samples, %0d passed, %0d failed", delivered, passed, failed);
 
-    // Disable both notches and enable them again, then reset the core
+    // Toggle the notches, then reset
     begin
       config_t cfg;
       cfg = notch_config(5, 10, 1'b0);

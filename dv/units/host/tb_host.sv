@@ -1,8 +1,8 @@
 // Host unit testbench
 
-// The models keep their state in blocking assignments inside clocked processes, start from
-// declared initial values, mix 32- and 64-bit arithmetic freely and ignore unused interface
-// lanes, so these lint rules are off for the testbench only.
+// Waive lint for the models
+// They keep state in blocking assignments inside clocked processes, start from declared initial
+// values, mix 32- and 64-bit arithmetic and ignore unused interface lanes.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off WIDTHEXPAND */
@@ -270,7 +270,7 @@ module tb_host;
       .irq           (na_irq)
   );
 
-  // Answer the second instance's buses after one cycle
+  // Answer the second instance's buses
   for (genvar u = 0; u < NUM_BUS; u++) begin : g_na_unit
     always_ff @(posedge clk) begin
       rb_na[u].ack   <= rst_n && rb_na[u].req;
@@ -355,7 +355,7 @@ module tb_host;
     end
   end
 
-  // Region map as the specification gives it
+  // Region map
   function automatic int expected_bus(logic [19:0] addr);
     int unsigned channel;
     if (addr >= 20'h8_0000) return 5;
@@ -385,7 +385,8 @@ module tb_host;
   longint unsigned last_read_resp_cycle;
   longint unsigned last_write_resp_cycle;
 
-  // Log responses, and follow which kind went last as the port's choice rule needs it
+  // Log responses
+  // The last kind is tracked for the port's choice rule.
   typedef struct {
     bit              write;
     longint unsigned cycle;
@@ -409,7 +410,8 @@ module tb_host;
     end
   end
 
-  // With skew, either the address or the data is offered up to two cycles after the other
+  // Write one register
+  // With skew, either the address or the data is offered up to two cycles after the other.
   task automatic axil_write(input logic [19:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp, input bit skew = 1'b1);
     int unsigned aw_lag;
@@ -418,12 +420,16 @@ module tb_host;
     bit aw_done;
     bit w_done;
     bit done;
+
+    // Draw the skew
     aw_lag = 0;
     w_lag  = 0;
     if (skew) begin
       if (rnd_range(0, 1) == 0) w_lag = rnd_range(0, 2);
       else aw_lag = rnd_range(0, 2);
     end
+
+    // Offer address and data
     s_axil_awaddr  <= addr;
     s_axil_awvalid <= (aw_lag == 0);
     s_axil_wdata   <= data;
@@ -457,6 +463,8 @@ module tb_host;
         end
       end
     end
+
+    // Take the response
     repeat (rnd_range(0, 2)) @(posedge clk);
     s_axil_bready <= 1'b1;
     waited = 0;
@@ -548,7 +556,7 @@ module tb_host;
           "%s (0x%05h) = 0x%08h, expected 0x%08h", what, addr, data, expected));
   endtask
 
-  // Records offered by the behavioural producers
+  // Behavioural producers
   class record_item;
     int unsigned producer;
     int unsigned serial;
@@ -563,7 +571,8 @@ module tb_host;
   record_item taken_by_serial[int unsigned];
   int unsigned taken_index[int unsigned];
 
-  // Exact FIFO model, valid while nothing leaves the FIFO
+  // Exact FIFO model
+  // It holds while nothing leaves the FIFO.
   bit model_exact = 1'b0;
   int model_free = FIFO_BEATS;
   localparam int SURFACE_RESERVE = 448;
@@ -709,7 +718,7 @@ module tb_host;
     end
   end
 
-  // Tracking producers wait at most one record of each other producer
+  // Tracking producers wait one record
   int unsigned header_wait [NUM_PROD];
   int unsigned longest_wait[NUM_PROD];
 
@@ -728,7 +737,7 @@ module tb_host;
     end
   end
 
-  // Memory model with backpressure and error injection
+  // Memory model
   typedef struct {
     longint unsigned addr;
     int unsigned     beats;
@@ -835,7 +844,7 @@ module tb_host;
     end
   end
 
-  // Firmware view of the circular buffer
+  // Firmware buffer view
   longint unsigned fw_read = 0;
   int last_found_index = -1;
   int unsigned records_found = 0;
@@ -944,7 +953,7 @@ module tb_host;
     mem_ok_cycle.delete();
   endtask
 
-  // Check that every taken record was written or counted as dropped
+  // Account for every record
   int unsigned total_fifo_drops;
   int unsigned total_buffer_drops;
 
@@ -979,7 +988,7 @@ module tb_host;
     end
   endtask
 
-  // Ready outputs stay low while in reset
+  // Check readies in reset
   int unsigned reset_edges = 0;
 
   always @(posedge clk) begin
@@ -998,21 +1007,31 @@ module tb_host;
     logic [31:0] data;
     logic [ 1:0] resp;
     $display("[%0d] global registers", cycle);
+
+    // Check the identity registers
     reg_expect(A_ID, 32'h424F_4252, "ID");
     reg_expect(A_VERSION, 32'h0001_0000, "VERSION");
     reg_expect(A_BUILD, {8'(NUM_CHANNELS), 8'(FFT_PATHS), 8'(NUM_SLICES), 8'(NUM_BANDS)}, "BUILD");
+
+    // Write SCRATCH with strobes
     reg_expect(A_SCRATCH, 32'h0, "SCRATCH after reset");
     reg_write(A_SCRATCH, 32'hDEAD_BEEF);
     reg_expect(A_SCRATCH, 32'hDEAD_BEEF, "SCRATCH");
     axil_write(A_SCRATCH, 32'h1122_3344, 4'b0101, resp);
     check(resp == AXI_RESP_OKAY, "SCRATCH strobe write");
     reg_expect(A_SCRATCH, 32'hDE22_BE44, "SCRATCH after strobed write");
+
+    // Refuse a write to ID
     reg_write(A_ID, 32'h0, AXI_RESP_SLVERR);
     reg_expect(A_ID, 32'h424F_4252, "ID after refused write");
+
+    // Check the DMA reset values
     reg_expect(A_DMA_CTRL, 32'h0000_0030, "DMA_CTRL reset");
     reg_expect(A_DMA_STATUS, 32'h0, "DMA_STATUS reset");
     reg_expect(A_IRQ_COAL_COUNT, 32'd1, "IRQ_COAL_COUNT reset");
     reg_expect(A_IRQ_COAL_TIMEOUT, 32'd0, "IRQ_COAL_TIMEOUT reset");
+
+    // Check the base register widths
     reg_write(A_DMA_BASE_LO, 32'h1234_567F);
     reg_expect(A_DMA_BASE_LO, 32'h1234_5670, "DMA_BASE_LO low bits");
     reg_write(A_DMA_BASE_HI, 32'hFFFF_FFAB);
@@ -1027,6 +1046,8 @@ module tb_host;
     logic [1:0] resp;
     int bus;
     $display("[%0d] register routing", cycle);
+
+    // Pick addresses at region edges
     addresses = '{
         20'h0_1000,
         20'h0_1FFC,
@@ -1053,6 +1074,8 @@ module tb_host;
         20'hA_BCD0,
         20'hF_FFFC
     };
+
+    // Route each address
     foreach (addresses[i]) begin
       bus = expected_bus(addresses[i]);
       for (int u = 0; u < NUM_BUS; u++) unit_log[u].delete();
@@ -1080,7 +1103,7 @@ module tb_host;
       end
     end
 
-    // Byte lanes and the low address bits
+    // Check byte lanes
     axil_write(20'h0_3013, 32'hAABB_CCDD, 4'b0010, resp);
     check(resp == AXI_RESP_OKAY, "strobed unit write");
     check(
@@ -1227,7 +1250,7 @@ module tb_host;
       logic [31:0] old_value;
       bit write_first;
 
-      // Make either kind go last, so that the other one wins the pair
+      // Set the last kind
       mask = (pairs[i] == A_IRQ_ENABLE) ? 32'hFFF : 32'hFFFF_FFFF;
       if (rnd_range(0, 1) == 0) begin
         old_value = rnd() & mask;
@@ -1335,7 +1358,7 @@ module tb_host;
     clear_drop_counters();
   endtask
 
-  // Surface records wait while the tracking share would be touched, and tracking goes on
+  // Hold surfaces for the tracking share
   task automatic test_surface_share();
     record_item surface;
     record_item fitting;
@@ -1346,7 +1369,8 @@ module tb_host;
     model_free  = FIFO_BEATS;
     model_exact = 1'b1;
 
-    // Leave 452 free beats, four short of a surface record and its share
+    // Leave 452 free beats
+    // This is four short of a surface record and its share.
     for (int i = 0; i < 12; i++) offer(make_record(0, REC_CORR, 5));
     wait_offers_done();
     wait_cycles(10);
@@ -1363,7 +1387,7 @@ module tb_host;
           "tracking record taken while a surface record waits");
     check(!taken_by_serial.exists(surface.serial), "surface record still held");
 
-    // Start again with exactly 457 free beats, where a surface record fits
+    // Start with 457 free beats
     model_exact = 1'b0;
     reg_write(A_DMA_CTRL, 32'h31);
     wait_offers_done();
@@ -1408,7 +1432,7 @@ module tb_host;
     wait_offers_done();
     wait_dma_idle();
 
-    // Firmware never read, so the model fills the buffer once
+    // Fill the buffer once
     model_position = 0;
     model_written  = 0;
     model_dropped  = 0;
@@ -1430,7 +1454,7 @@ module tb_host;
     check(records_found == model_written, $sformatf(
           "%0d records written, model %0d", records_found, model_written));
 
-    // Room again after the read index moved
+    // Check room after a read
     for (int i = 0; i < 4; i++) offer(make_record(1, REC_MEAS_CHANNEL, 3));
     wait_offers_done();
     wait_dma_idle();
@@ -1513,7 +1537,7 @@ module tb_host;
     reg_read(A_IRQ_STATUS, data);
     check(data[IRQ_DMA_ERROR], "IRQ_DMA_ERROR not set");
 
-    // A restart before the outstanding responses are in is ignored
+    // Ignore an early restart
     reg_read(A_DMA_STATUS, data);
     if (!data[1]) begin
       reg_write(A_DMA_STATUS, 32'h1);
@@ -1593,7 +1617,7 @@ module tb_host;
     check(!irq, "irq high after clearing the enabled cause");
     reg_expect(A_IRQ_STATUS, 32'hEF8, "IRQ_STATUS after a clear");
 
-    // An event in the cycle of its clear wins
+    // Let an event beat its clear
     fork
       reg_write(A_IRQ_STATUS, 32'h1 << IRQ_CMD_DONE);
       begin
@@ -1727,7 +1751,7 @@ module tb_host;
     reg_write(A_DMA_WR_INDEX, 32'h0);
   endtask
 
-  // Requests are held while the port serves another, and a read held behind a write goes next
+  // Hold requests and alternate
   task automatic test_held_requests();
     longint unsigned write_take[3];
     longint unsigned read_take;
@@ -1743,7 +1767,7 @@ module tb_host;
     first_taken = 1'b0;
     read_take   = 0;
     fork
-      // Offer three writes of SCRATCH back to back
+      // Write SCRATCH three times
       begin
         s_axil_awaddr  <= A_SCRATCH;
         s_axil_awvalid <= 1'b1;
@@ -1766,7 +1790,7 @@ module tb_host;
         s_axil_wvalid  <= 1'b0;
       end
 
-      // Offer a read once the first write is in
+      // Read after the first write
       begin
         int unsigned waited;
         wait (first_taken);
@@ -1781,7 +1805,7 @@ module tb_host;
         s_axil_arvalid <= 1'b0;
       end
 
-      // Hold the responses off for a while, then take them in order
+      // Hold the responses off
       begin
         int unsigned b_count;
         bit r_seen;
@@ -1825,7 +1849,7 @@ module tb_host;
     reg_expect(A_SCRATCH, 32'h3333_3333, "SCRATCH after the held writes");
   endtask
 
-  // Streams of one kind with a waiting request of the other
+  // Streams with a waiting request
   localparam int unsigned STREAM_LENGTH = 24;
   localparam int unsigned ACCESS_CYCLES = 3;
   localparam int unsigned FAIR_WAIT_CYCLES = 7;
@@ -1835,7 +1859,8 @@ module tb_host;
   longint unsigned write_take_cycle[$];
   longint unsigned read_take_cycle[$];
 
-  // Start a clean log one edge after the last response, which the log process may still see
+  // Start a clean log
+  // It starts one edge after the last response, which the log process may still see.
   task automatic reset_streams();
     @(posedge clk);
     port_log.delete();
@@ -1845,7 +1870,7 @@ module tb_host;
     reads_taken  = 0;
   endtask
 
-  // Offer writes of SCRATCH back to back, each with its own data
+  // Write SCRATCH back to back
   task automatic stream_writes(int unsigned count, logic [31:0] first_data);
     for (int i = 0; i < count; i++) begin
       bit aw_done;
@@ -1865,7 +1890,7 @@ module tb_host;
         if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
         if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
 
-        // Hold back the channel already taken while the other one waits
+        // Hold back the taken channel
         if (aw_done && !w_done) s_axil_awvalid <= 1'b0;
         if (w_done && !aw_done) s_axil_wvalid <= 1'b0;
       end
@@ -1882,7 +1907,7 @@ module tb_host;
     s_axil_wvalid  <= 1'b0;
   endtask
 
-  // Offer reads of SCRATCH back to back
+  // Read SCRATCH back to back
   task automatic stream_reads(int unsigned count);
     for (int i = 0; i < count; i++) begin
       int unsigned waited;
@@ -1904,7 +1929,7 @@ module tb_host;
     s_axil_arvalid <= 1'b0;
   endtask
 
-  // Check responses, data and spacing of the logged accesses to SCRATCH
+  // Check the logged accesses
   function automatic void check_port_log(logic [31:0] start_value, logic [31:0] first_data,
                                          int unsigned writes, int unsigned reads, string what);
     logic [31:0] scratch;
@@ -1944,7 +1969,8 @@ module tb_host;
           ));
   endfunction
 
-  // Check that the one request of the waiting kind passed at most one access of the other kind
+  // Check the waiting request
+  // It may pass at most one access of the other kind.
   function automatic void check_waiting(bit waiting_write, longint unsigned take_cycle,
                                         int unsigned stream_total, string what);
     int answer;
@@ -1987,12 +2013,12 @@ module tb_host;
           ));
   endfunction
 
-  // A held request of one kind waits for at most one access of the other
+  // Bound the wait of a held request
   task automatic test_fair_port();
     logic [31:0] start_value;
     $display("[%0d] fair choice between held writes and reads", cycle);
 
-    // A read offered into a stream of writes
+    // Read into a write stream
     start_value = 32'h5A5A_0000;
     reg_write(A_SCRATCH, start_value);
     reset_streams();
@@ -2015,7 +2041,7 @@ module tb_host;
       check_waiting(1'b0, read_take_cycle[0], STREAM_LENGTH, "read in a write stream");
     end
 
-    // A write offered into a stream of reads
+    // Write into a read stream
     start_value = 32'hA000_0000 + 32'(STREAM_LENGTH - 1);
     reset_streams();
     port_logging = 1'b1;
@@ -2037,7 +2063,7 @@ module tb_host;
       check_waiting(1'b1, write_take_cycle[0], STREAM_LENGTH, "write in a read stream");
     end
 
-    // Two streams at once take turns
+    // Alternate two streams
     start_value = 32'hB000_0000;
     reset_streams();
     port_logging = 1'b1;
@@ -2095,7 +2121,7 @@ module tb_host;
     @(posedge clk);
     rst_n <= 1'b0;
 
-    // Reset kills the transfer in flight
+    // Kill a transfer with reset
     disable fork;
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
@@ -2110,7 +2136,8 @@ module tb_host;
     w_ready_pct = 100;
     b_delay_max = 2;
 
-    // Offer a read in the first cycle out of reset, which the registered ready takes a cycle later
+    // Read out of reset
+    // The registered ready takes the read a cycle later.
     s_axil_araddr  <= A_SCRATCH;
     s_axil_arvalid <= 1'b1;
     rst_n          <= 1'b1;

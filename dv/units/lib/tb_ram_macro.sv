@@ -6,7 +6,7 @@ module tb_ram_macro;
   localparam int unsigned OPERATIONS = 3000;
   localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  // One flop array and one tiling of each fakeregfile shape
+  // Shapes under test
   localparam int unsigned CONFIGS = 4;
   localparam int unsigned DEPTHS[CONFIGS] = '{64, 256, 64, 32};
   localparam int unsigned WIDTHS[CONFIGS] = '{12, 100, 120, 130};
@@ -32,7 +32,7 @@ module tb_ram_macro;
     forever #1.3575ns clk = !clk;
   end
 
-  // Run the bench on every configuration
+  // Run every configuration
   for (genvar k = 0; k < CONFIGS; k++) begin : g_config
     tb_ram_1r1w_bench #(
         .DEPTH     (DEPTHS[k]),
@@ -48,7 +48,7 @@ module tb_ram_macro;
         .failed  (bench_failed[k])
     );
 
-    // Check the tiling the wrapper picked
+    // Check the tiling
     assign shape_ok[k] = (u_bench.u_ram.SHAPE == SHAPES[k]);
   end
 

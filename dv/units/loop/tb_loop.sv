@@ -301,6 +301,8 @@ module tb_loop;
     int cn0;
     bit first, phase_lock, code_lock, slip_now;
     lock_state_t result;
+
+    // Average the magnitudes
     abs_ph  = (ph < 0) ? -ph : ph;
     abs_dph = (dph < 0) ? -dph : dph;
     first   = !mlk[ch].newer_valid;
@@ -313,6 +315,9 @@ module tb_loop;
       mlk[ch].avg_n  = mlk[ch].avg_n + ((mag_n * 16 - mlk[ch].avg_n) >>> prof.avg_shift);
       mlk[ch].avg_ph = mlk[ch].avg_ph + ((abs_ph * 16 - mlk[ch].avg_ph) >>> prof.avg_shift);
     end
+
+    // Estimate C/N0
+    // 18487 is 2 / sqrt(pi) in Q14, and 771 is 10 log10(2) in Q8.
     peak  = (mlk[ch].avg_p > mlk[ch].avg_n) ? mlk[ch].avg_p : mlk[ch].avg_n;
     shift = bit_length(peak) - 16;
     if (shift < 0) shift = 0;
@@ -331,12 +336,16 @@ module tb_loop;
       cn0_wide = ((longint'(snr) * 771) >>> 8) + longint'(prof.cn0_offset);
       cn0 = (cn0_wide < 0) ? 0 : (cn0_wide > 65535) ? 65535 : int'(cn0_wide);
     end
+
+    // Judge the locks
     pli = int'(mlk[ch].avg_ph >> 4);
     if (pli > 32767) pli = 32767;
     phase_lock = pli < int'(prof.pli_threshold);
     code_lock = cn0 >= int'(prof.cn0_threshold);
     slip_now = mlk[ch].newer_valid && mlk[ch].newer.phase_lock &&
         (!phase_lock || (dph_valid && (abs_dph > int'(prof.slip_threshold))));
+
+    // Count and publish
     mlk[ch].updates++;
     mlk[ch].lates += late;
     mlk[ch].slips += slip_now;
@@ -393,7 +402,8 @@ module tb_loop;
     return c;
   endfunction
 
-  // Reference dump processing; returns 1 when the dump is expected to give a full update
+  // Reference dump processing
+  // Returns 1 when the dump is expected to give a full update.
   function automatic bit model_dump(input dump_t d, input bit late, input bit rec_en);
     int ch;
     loop_profile_t prof;
@@ -598,7 +608,7 @@ module tb_loop;
     loop_write(int'(REG_LOOP_BASE) + 8 * band + 4, {16'd0, value[47:32]});
   endtask
 
-  // Issue a command and update the model's pending state
+  // Issue a command
   task automatic command(input int ch, input int op, input bit expect_err = 1'b0);
     loop_write(page(ch, 'h140), op, expect_err);
   endtask
@@ -667,7 +677,7 @@ module tb_loop;
         ));
   endtask
 
-  // Check the update that completed the last command
+  // Check the completing update
   task automatic expect_served(input int ch, input bit valid, input string what);
     logic [31:0] status;
     logic [31:0] epoch;
@@ -694,7 +704,7 @@ module tb_loop;
         ));
   endtask
 
-  // Issue a secondary-index command and note it in the model
+  // Issue a secondary-index command
   task automatic secondary_index(input int ch, input longint epoch, input int index,
                                  input int length, input int periods);
     mch[ch].pending_op = OP_SECONDARY;
@@ -735,7 +745,7 @@ module tb_loop;
     end
   endtask
 
-  // Build a dump with a prompt at a given phase
+  // Build a dump
   function automatic dump_t make_dump(input int ch, input longint boundary_time,
                                       input int amplitude, input real phase_cycles,
                                       input real code_error);
@@ -766,14 +776,14 @@ module tb_loop;
     return d;
   endfunction
 
-  // Queue a dump on its slice and predict its outputs
+  // Queue a dump
   task automatic send_dump(input dump_t d, input bit late = 1'b0);
     int ch = int'(d.channel);
     void'(model_dump(d, late, chan_rec_en[ch]));
     slice_q[ch/CH_PER_SLICE].push_back(d);
   endtask
 
-  // Query the lock engine and compare with the model
+  // Check a lock query
   task automatic check_query(input int ch, input longint time_index, input string what);
     lock_state_t expected;
     lock_state_t got;
@@ -884,7 +894,7 @@ module tb_loop;
     end
   end
 
-  // Take records like the host, one beat per cycle once granted
+  // Take records like the host
   beat_t record_beats[$];
   bit record_granted = 1'b0;
 
@@ -1023,7 +1033,7 @@ module tb_loop;
     loop_read(int'(REG_LOOP_BASE) + 'h104, value);
     check(value == {11'd0, track.pll_p.shift, track.pll_p.coef}, "profile readback");
 
-    // Honour byte strobes in flops, in the argument RAM and on the command register
+    // Honour byte strobes
     $display("step: byte strobes");
     loop_write(page(9, 'h11C), 32'h1122_3344);
     strobe = 4'b0010;
@@ -1042,7 +1052,7 @@ module tb_loop;
     loop_write(page(NUM_CH, 'h100), 32'd0, 1'b1);
     expect_status(9, 1'b0, 0, 0, "no command after a strobe-less command write");
 
-    // Reject a command to a stopped channel, then start it
+    // Reject, then start
     $display("step: command to a stopped channel, then start");
     cmd_irqs_before = cmd_irqs;
     command(5, OP_RETUNE);
@@ -1095,7 +1105,7 @@ module tb_loop;
     expect_status(5, 1'b0, OP_PROFILE, 1, "profile served");
     expect_served(5, 1'b1, "profile switch served by an update");
 
-    // Secondary index: wait for its boundary, then convert the index
+    // Convert a secondary index
     $display("step: secondary index");
     secondary_index(5, t / 4092 + 10 + 25, 3, 4, 10);
     for (int k = 0; k < 2; k++) begin
@@ -1139,7 +1149,7 @@ module tb_loop;
     drain("secondary index too far ahead");
     expect_status(5, 1'b0, OP_SECONDARY, 3, "secondary index too far ahead refused");
 
-    // CBOC-matched prompt for the PLL and for C/N0, then for C/N0 alone
+    // CBOC-matched prompt
     $display("step: CBOC-matched prompt");
     cboc = track;
     cboc.prompt_pll = 1'b1;
@@ -1193,7 +1203,7 @@ module tb_loop;
     check(int'(value) == updates_before + 1, $sformatf(
           "stale count %0d, expected %0d", value, updates_before + 1));
 
-    // Stop a start still waiting for its block
+    // Stop a waiting start
     $display("step: stop cancels a waiting start");
     start_channel(40, 3000, 48'sh0123_4567, 1, 115, 0);
     repeat (300) @(negedge clk);
@@ -1211,7 +1221,7 @@ module tb_loop;
     expect_status(40, 1'b0, OP_RETUNE, 2, "retune after stop rejected");
     expect_served(40, 1'b0, "rejected command clears the served update");
 
-    // Refuse a start too close to the block in replay
+    // Refuse a late start
     $display("step: refused start");
     start_channel(41, BASE_BLOCK + 1, 48'sh0123_4567, 1, 115, 0, 0, 0, 0, 1'b0);
     repeat (300) @(negedge clk);
@@ -1221,7 +1231,7 @@ module tb_loop;
     repeat (300) @(negedge clk);
     expect_status(42, 1'b0, OP_START, 3, "start on band 3 refused");
 
-    // Flagged dump and a late update
+    // Flagged dump and late update
     $display("step: flagged dump and late update");
     send_dump(make_dump(5, t, 20000, 0.02, 0.0));
     t += 40920;
@@ -1255,7 +1265,7 @@ module tb_loop;
     lock_read(page(5, 'h180), value, 1'b0);
     lock_read(page(5, 'h198), value, 1'b1);
 
-    // Drained blocks reach the lock query port
+    // Query drained blocks
     $display("step: done block");
     @(negedge clk);
     round.block = BLOCK_NUM_W'(BASE_BLOCK + 1);
@@ -1263,7 +1273,7 @@ module tb_loop;
     check(query.done_valid && (query.done_block == BLOCK_NUM_W'(BASE_BLOCK)), $sformatf(
           "done block %0d valid %0d", query.done_block, query.done_valid));
 
-    // Detect a slip and clear it with a query
+    // Detect and clear a slip
     $display("step: slip flag");
     start_channel(12, 6000, 48'sh0A3D_70A3_D70A, 0, 1540, 0);
     repeat (300) @(negedge clk);
@@ -1308,7 +1318,7 @@ module tb_loop;
     $display("  channel 12: C/N0 %0.2f dB-Hz, pli %0d, slips %0d",
              real'(mlk[12].newer.cn0) / 256.0, int'(mlk[12].newer.pli), mlk[12].slips);
 
-    // Hold the record buffer while the host is busy
+    // Hold the record buffer
     $display("step: record buffer held by the host");
     chan_rec_en[12] = 1'b1;
     loop_write(page(12, 'h148), 32'd1);
@@ -1382,7 +1392,7 @@ module tb_loop;
       check_query(c, t - 4092 * 8, $sformatf("random channel %0d earlier", c));
     end
 
-    // Fill the queue from sixteen slices at once
+    // Fill the queue at once
     $display("step: full queue from 16 slices");
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int r = 0; r < 3; r++) begin
@@ -1418,13 +1428,15 @@ module tb_loop;
     $display("result: last update took %0d cycles in the engine", value[15:0]);
     check(value[15:0] <= 16'd200, "last update within the target");
 
-    // Reset in the middle of traffic
+    // Reset in traffic
     $display("step: core reset in mid-traffic");
     for (int s = 0; s < NUM_SLICES; s++) begin
       slice_q[s].push_back(make_dump(8 * s, 9000 * 4092, 20000, 0.1, 0.0));
     end
     repeat (40) @(negedge clk);
     check(shadow.valid || !u_loop.u_engine.idle, "engine busy when reset is asserted");
+
+    // Assert reset with dumps waiting
     rst_n = 1'b0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       slice_q[s].push_back(make_dump(8 * s + 1, 9000 * 4092, 20000, 0.1, 0.0));
@@ -1436,6 +1448,8 @@ module tb_loop;
             (&dump.valid) && !(|dump.ready),
           "no transfer accepted in reset");
     end
+
+    // Clear the model
     for (int s = 0; s < NUM_SLICES; s++) slice_q[s].delete();
     for (int c = 0; c < NUM_CH; c++) begin
       mch[c] = '{default: 0};
@@ -1446,6 +1460,8 @@ module tb_loop;
     end
     for (int p = 0; p < LOOP_PROFILES; p++) profiles[p] = '0;
     for (int b = 0; b < MAX_BANDS; b++) fcw_if_model[b] = 0;
+
+    // Offer a request across the release
     rb_loop.req = 1'b1;
     rb_loop.we = 1'b0;
     rb_loop.addr = REG_ADDR_W'(page(5, 'h144));
@@ -1454,6 +1470,8 @@ module tb_loop;
     rb_loop.req = 1'b0;
     repeat (5) @(negedge clk);
     check(rb_loop.ack == 1'b0, "request in reset is ignored");
+
+    // Check the cleared state
     loop_read(page(5, 'h144), value);
     check(value == 32'd0, $sformatf("status after reset 0x%08x", value));
     loop_read(int'(REG_LOOP_BASE) + 'h20, value);
@@ -1465,6 +1483,8 @@ module tb_loop;
     drain("stale dump after reset");
     loop_read(int'(REG_LOOP_BASE) + 'h24, value);
     check(value == 32'd1, $sformatf("dump of a stopped channel dropped after reset (%0d)", value));
+
+    // Write a command in a short reset
     @(negedge clk);
     round.block = BLOCK_NUM_W'(BASE_BLOCK + 3);
     repeat (3) @(negedge clk);

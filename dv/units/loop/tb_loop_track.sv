@@ -118,7 +118,7 @@ module tb_loop_track;
     $fatal(1, "watchdog");
   end
 
-  // Feed one dump and return the DLL term of its update
+  // Feed a dump, return the DLL term
   task automatic update_code(input int gen, input longint boundary_time,
                              input logic [CODE_FRAC_W-1:0] rate_ref, output longint dll);
     logic [CODE_FRAC_W-1:0] difference;
@@ -128,7 +128,7 @@ module tb_loop_track;
     dll = longint'($signed(difference));
   endtask
 
-  // Feed one dump and return the carrier FCW of its update
+  // Feed a dump, return the FCW
   task automatic update(input int gen, input longint boundary_time, output longint fcw);
     dump_t d;
     int waited = 0;
@@ -157,7 +157,7 @@ module tb_loop_track;
     void'(taken.pop_front());
   endtask
 
-  // Track a carrier and measure the phase error at each boundary
+  // Track a carrier
   task automatic track(input real cn0_dbhz, input real doppler_hz, input real start_error_hz,
                        output real sigma_cycles, output int slips);
     longint fcw_start, fcw_active, fcw_pending, fcw_new;
@@ -200,7 +200,7 @@ module tb_loop_track;
           real'(fcw_active) * real'(SAMPLES) / FCW_SCALE;
       update(gen, longint'(k + 1) * SAMPLES, fcw_new);
 
-      // Apply the previous update at this boundary
+      // Apply the previous update
       if (have_pending) fcw_active = fcw_pending;
       fcw_pending  = fcw_new;
       have_pending = 1'b1;
@@ -223,7 +223,7 @@ module tb_loop_track;
   endtask
 
 
-  // Close the code loop on a multipath-distorted discriminator and return the converged error
+  // Close the code loop
   task automatic track_code(input real delay, input real mp_phase, input real start_error,
                             output real code_error);
     longint fcw;
@@ -306,7 +306,7 @@ module tb_loop_track;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
-    // Profile 0: 10 Hz second-order PLL at 1 ms, atan2 discriminator
+    // 10 Hz PLL profile
     $display("step: program a 10 Hz PLL");
     loop_write(int'(REG_LOOP_BASE) + 'h100, 32'd0);
     loop_write(int'(REG_LOOP_BASE) + 'h104, {11'd0, 5'd13, 16'd22416});
@@ -314,7 +314,7 @@ module tb_loop_track;
     loop_write(int'(REG_LOOP_BASE) + 'h10C, 32'd0);
     loop_write(int'(REG_LOOP_BASE) + 'h110, 32'd0);
 
-    // Compare the phase jitter with formula (13)
+    // Compare the phase jitter with theory
     $display("step: 45 dB-Hz, %0d epochs", EPOCHS);
     track(45.0, 1500.3, 2.0, sigma, slips);
     expected = $sqrt(B_PLL / (10.0 ** 4.5)) / (2.0 * PI);
@@ -332,7 +332,7 @@ module tb_loop_track;
              sigma);
     check(slips == 0, "no cycle slip at 27 dB-Hz");
 
-    // Compare the converged code error with the floating-point envelope
+    // Compare the code error with the envelope
     $display("step: DLL on CBOC with TM6(0.5), one reflection of amplitude 0.5, 12 delays");
     loop_write(int'(REG_LOOP_BASE) + 'h120, 32'd0);
     loop_write(int'(REG_LOOP_BASE) + 'h124, 32'd0);

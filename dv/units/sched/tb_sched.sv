@@ -1,7 +1,8 @@
 // Scheduler unit testbench
 
-// The models keep their state in blocking assignments inside clocked processes, and the tallies
-// start from declared initial values.
+// Waive lint for the models
+// They keep state in blocking assignments inside clocked processes and start from declared initial
+// values.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
 
@@ -68,7 +69,7 @@ module tb_sched;
     end
   endfunction
 
-  // Channel configuration words as the register map defines them
+  // Channel configuration words
   function automatic chan_cfg_t cfg_pack(input logic [3:0][31:0] words);
     chan_cfg_t value;
     value.band = words[0][1:0];
@@ -246,7 +247,7 @@ module tb_sched;
         if (round.run) begin
           round.ready[s] <= 1'b0;
           check(ready_raised[s], $sformatf("run after slice %0d ready", s));
-          // Like the real slice, decide from this slice's own coast bit
+          // Decide from this slice's coast bit
           if (!round.coast[s]) begin
             wait_last[s] = 1'b1;
           end else begin
@@ -332,7 +333,7 @@ module tb_sched;
     shadow_queue.push_back(item);
   endtask
 
-  // Reference model of the scheduling rules
+  // Scheduling rules model
   bit running_m[NUM_CHANNELS];
   bit start_wait_m[NUM_CHANNELS];
   bit stop_wait_m[NUM_CHANNELS];
@@ -432,7 +433,7 @@ module tb_sched;
     return diff < 0;
   endfunction
 
-  // Check every restore, run and round end against the model
+  // Check against the model
   always @(posedge clk) begin
     bit any_late;
     cycle <= cycle + 1;
@@ -535,7 +536,7 @@ module tb_sched;
         exp_block = (round.round == 3'd7) ? round.block + 1 : round.block;
       end
 
-      // Run: final coast decision and replay start
+      // Run cycle
       // The scheduler sees the writer's block as it was two cycles before the run cycle.
       if (round.run) begin
         mon_coast = (writer_history[1] - mon_block) >= 3 &&
@@ -602,7 +603,7 @@ module tb_sched;
         end
       end
 
-      // Register writes that change the model
+      // Model register writes
       if (regs.req && regs.we && regs.wstrb == 4'hF) begin
         if (regs.addr == CTRL) begin
           if (regs.wdata[0] && !enable_m) begin
@@ -767,14 +768,14 @@ module tb_sched;
     check(value == {16'd0, 8'(NUM_BANDS), 8'(NUM_SLICES)}, "build register");
   endtask
 
-  // Start a set of channels at chosen blocks
+  // Start channels at chosen blocks
   task automatic start_channels(input int first, input int count, input int lead);
     for (int c = first; c < first + count; c++) begin
       send_shadow(c, SH_START, writer_block + 32'(lead) + 32'($urandom_range(2, 0)));
     end
   endtask
 
-  // Background traffic of shadow updates to running channels
+  // Background shadow updates
   bit update_traffic = 1'b0;
   bit config_traffic = 1'b0;
   initial begin
