@@ -14,6 +14,7 @@ module bbp_acq_ctrl
     input  logic                      rst_n,
     // Commands
     input  logic                      capture_cmd,
+    input  logic                      capture_write,
     input  logic                      search_push,
     input  logic        [ SLOT_W-1:0] search_slot,
     input  logic                      search_boc,
@@ -335,7 +336,8 @@ module bbp_acq_ctrl
             snapshot_held <= 1'b0;
             blocks_copied <= '0;
             blocks_launched <= '0;
-          end else if (queue_count != '0 && snapshot_held && fft_ready && !queue_pop) begin
+          end else if (queue_count != '0 && snapshot_held && fft_ready && !queue_pop &&
+                       !capture_write) begin
             state <= ST_FETCH;
             queue_pop <= 1'b1;
             fetch_start <= 1'b1;

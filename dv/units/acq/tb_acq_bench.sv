@@ -837,6 +837,75 @@ module tb_acq_bench #(
           "queue drained, engine idle, one interrupt per search");
   endtask
 
+  // Post a register write without waiting for its answer
+  task automatic reg_post(input logic [11:0] offset, input logic [31:0] data);
+    regs.req <= 1'b1;
+    regs.we <= 1'b1;
+    regs.addr <= REG_ACQ_BASE | REG_ADDR_W'(offset);
+    regs.wdata <= data;
+    regs.wstrb <= 4'hF;
+    @(posedge clk);
+    regs.req <= 1'b0;
+  endtask
+
+  // Count register answers
+  int   answers;
+  logic last_answer_err;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answers <= 0;
+      last_answer_err <= 1'b0;
+    end else if (regs.ack) begin
+      answers <= answers + 1;
+      last_answer_err <= regs.err;
+    end
+  end
+
+  // Sweep a capture write across the start of a queued search
+  task automatic capture_meets_search();
+    bit err;
+    bit took;
+    int answers_start;
+    int records_start;
+    int refused;
+    longint began;
+    logic [31:0] status;
+    refused = 0;
+    took = 1'b0;
+    for (int gap = 6; gap >= 0 && !took; gap--) begin
+      records_start = records_seen;
+      @(posedge clk);
+      answers_start = answers;
+      reg_post(OFS_SEARCH, {9'd0, 7'd1, 8'd0, 2'b01, 6'(SEARCH_SLOT)});
+      repeat (gap) @(posedge clk);
+      reg_post(OFS_CONTROL, 32'd1);
+      while (answers < answers_start + 2) @(posedge clk);
+      err = last_answer_err;
+      repeat (4) @(posedge clk);
+      reg_read(OFS_STATUS, status);
+      if (err) begin
+        refused++;
+        check(status[2] && status[1], $sformatf(
+              "capture %0d cycles after a search write refused, the search runs on the held snapshot",
+              gap
+              ));
+        began = cycle;
+        while (records_seen == records_start) begin
+          @(posedge clk);
+          if (cycle - began > 64'(SEARCH_TIMEOUT)) $fatal(1, "search after a refused capture");
+        end
+        repeat (8) @(posedge clk);
+      end else begin
+        took = 1'b1;
+        check(status[0] && !status[1] && !status[2] && status[6:4] == 3'd1, $sformatf(
+              "capture %0d cycles after a search write accepted and running, the search waits", gap
+              ));
+      end
+    end
+    check(refused > 0 && took, "the sweep crosses from a refused capture to a running one");
+    pulse_reset();
+  endtask
+
   // Reset in mid-search
   task automatic reset_during_search();
     bit err;
@@ -970,6 +1039,7 @@ module tb_acq_bench #(
         capture(start, phase);
         search_and_check(-8, 17, start, phase, 1'b0, "overlay 010101", hit, search_cycles);
         check(hit, "overlay 010101 at mid-block reports the true bin");
+        capture_meets_search();
 
         // Break in a short BPSK code
         load_signal(SHORT_SEED, 45.0, $sformatf("--short --doppler %.1f", SHORT_DOPPLER));
