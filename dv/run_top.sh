@@ -141,7 +141,7 @@ report() {
     name=$(basename "$file" .case)
     code=$(cat "$dir/logs/$name.exit" 2>/dev/null || echo "none")
     closing=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$dir/logs/$name.log" 2>/dev/null | tail -n 1)
-    if [ "$code" = "0" ] && echo "$closing" | grep -qE ' 0 failed$'; then
+    if [ "$code" = "0" ] && echo "$closing" | grep -qE '^[1-9][0-9]* passed, 0 failed$'; then
       echo "PASS $name: $closing"
       passed=$((passed + 1))
     else

@@ -90,7 +90,7 @@ for list in "$@"; do
   dir=$out/$name
   result=$(cat "$dir/result" 2>/dev/null || echo "no result")
   closing=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$dir/run.log" 2>/dev/null | tail -n 1)
-  if [ "$result" = "exit 0" ] && [ -n "$closing" ] && echo "$closing" | grep -qE ' 0 failed'; then
+  if [ "$result" = "exit 0" ] && [ -n "$closing" ] && echo "$closing" | grep -qE '(^|: )[1-9][0-9]* passed, 0 failed'; then
     echo "PASS $name: $closing"
     passed=$((passed + 1))
   else
