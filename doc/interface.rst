@@ -472,6 +472,11 @@ upper three bits and Q in the lower three. Bits 38 to 36 hold the word's break m
 the samples with time indices 4,092\ *b* to 4,092\ *b* + 4,091. Block *b* is stored in slot
 *b* mod 3 at word addresses 682·(*b* mod 3) to 682·(*b* mod 3) + 681.
 
+Block numbers are 32 bits wide. Block 2\ :sup:`32` comes about 4.97 days after a core reset at
+40.92 Msps, and from then on the slices' boundary times and latch matches no longer follow the
+64-bit time base, so dump records carry wrong boundary times and measurement sets lose their
+channel entries. Reset the core before that time. A wider block number is not built.
+
 The writer writes a word every 6 samples, which is every 54 cycles at the nominal rate and never
 more often than every 48 cycles. The replay reads one word every 6 cycles. Replay reads take the
 port first, and a finished word waits at most 2 cycles for it.
@@ -1112,8 +1117,10 @@ Modes use the ``subcarrier_e`` encoding: 0 none, 1 BOC(1,1), 2 BOC(6,1), 3 time-
 
 A register write and a hardware update of the same register in one cycle resolve as follows.
 An overrun or a refused start in the cycle of a write that clears its ``STATUS`` bit wins, so the
-bit stays set. ``CTRL.clear`` wins over a count in the same cycle, and a write to
-``MAX_OVERHEAD`` wins over a round that ends in the same cycle, so that event is not counted.
+bit stays set. ``CTRL.clear`` wins over a count in the same cycle. ``MAX_OVERHEAD`` takes the overhead of a
+round one cycle after the round ends, so a clear (a write to ``MAX_OVERHEAD`` or ``CTRL.clear``)
+in that cycle wins and the round is not counted, while a round that ends in the cycle of the clear
+is counted.
 
 Channel ``c`` has its page at ``REG_CHAN_BASE + 512 c``. The scheduler owns offsets 0x000 to
 0x0FF, and a channel beyond the build answers SLVERR. Undefined bits read as zero.
@@ -3466,8 +3473,10 @@ sample N + ``PPS_WIDTH``, so the pulse lasts exactly ``PPS_WIDTH`` samples on a 
 stream. ``irq_pps`` pulses in the first cycle in which ``pps_out`` is high.
 
 The first pulse is due at sample ``PPS_START`` and each later one ``PPS_PERIOD`` samples after the
-previous. ``PPS_START`` is read when ``ENABLE`` is written from 0 to 1, and ``PPS_PERIOD``,
-``PPS_WIDTH`` and ``FINE`` are read at each rising edge. If ``PPS_START`` is below the time base in
+previous. ``PPS_START`` is read when ``ENABLE`` is written from 0 to 1, ``PPS_PERIOD`` and ``PPS_WIDTH``
+are read at each rising edge, and ``FINE`` is read at each rising and each falling edge. A
+``FINE`` written while ``pps_out`` is high therefore changes the width of that pulse, so write it
+while the output is low. If ``PPS_START`` is below the time base in
 the cycle after the enabling write, no pulse is produced and ``STATUS.PPS_LATE`` is set.
 ``PPS_WIDTH`` must be at least 1 and below ``PPS_PERIOD``. Clearing ``ENABLE`` forces ``pps_out``
 low in the next cycle.
@@ -4590,10 +4599,11 @@ Order, resets and limits
 Searches run in the order they were queued. A capture command is refused while a search runs or
 waits to start its record, so a queued search always uses the snapshot that was held when it
 started. A capture discards the held snapshot at once, and searches queued behind it wait for the
-new one. A core reset empties the queue, drops the snapshot and any search in progress without a
-result record or further surface records, and returns the registers to their reset values. The register bus answers from the first
-cycle after reset. The engine needs 32,768 cycles after reset before it can transform, which is
-far less than one captured block.
+new one. A capture write decoded in the cycle in which a queued search would start is accepted, and
+the search waits for the new snapshot. A core reset empties the queue, drops the snapshot and any
+search in progress without a result record or further surface records, and returns the registers to
+their reset values. The register bus answers from the first cycle after reset. The engine needs
+32,768 cycles after reset before it can transform, which is far less than one captured block.
 
 The result record and every surface record are offered as whole records, and the engine waits
 for the host to take each one. It drops neither.
