@@ -1425,6 +1425,8 @@ module tb_slice;
     $display(
         "tb_slice: longest wait from restore to ready %0d cycles, from run to saved in a coast %0d, from the last sample to saved %0d",
         max_ready_wait, max_coast_wait, max_save_wait);
+    check(max_save_wait > 0 && max_save_wait <= 64, "saved within 64 cycles of the last sample");
+    check(max_coast_wait > 0 && max_coast_wait <= 32, "saved within 32 cycles of run in a coast");
 
     // Reset in mid-round
     $display("tb_slice: reset in the middle of a round at block %0d", NUM_BLOCKS);
