@@ -3491,7 +3491,8 @@ that sees the input high. In cycle d the unit captures:
 * ``MARK`` (64 bits), the time base at the end of cycle d, that is, the number of samples that
   have arrived up to and including cycle d, and
 * ``MARK_PHASE``, the number of core cycles since the most recent ``fe_in.valid``: 0 if
-  ``fe_in.valid`` is high in cycle d, otherwise 1 to 8 (it saturates at 8).
+  ``fe_in.valid`` is high in cycle d, otherwise 1 to 8 (it saturates at 8). Before the first
+  sample after a core reset it counts the core cycles since the reset instead, and ``MARK`` is 0.
 
 The capture sets ``STATUS.MARK_VALID`` and ``irq_time_mark`` pulses for one cycle. The mark
 registers then hold their value until firmware clears ``MARK_VALID``. A mark that arrives while
