@@ -29,13 +29,15 @@ module bbp_ring_bank
     return (slot == RING_SLOT_W'(RING_BLOCKS - 1)) ? '0 : slot + 1'b1;
   endfunction
 
-  // Step back by a distance of 0 to 2 blocks, modulo 3
+  // Step back by a distance of 0 to 3 blocks, modulo 3
   function automatic logic [RING_SLOT_W-1:0] slot_step_back(logic [RING_SLOT_W-1:0] slot,
                                                             logic [RING_SLOT_W-1:0] distance);
     logic [RING_SLOT_W-1:0] result;
+    logic [RING_SLOT_W-1:0] steps;
+    steps  = (distance == RING_SLOT_W'(RING_BLOCKS)) ? '0 : distance;
     result = slot;
     for (int step = 0; step < int'(RING_BLOCKS) - 1; step++) begin
-      if (distance > RING_SLOT_W'(step)) begin
+      if (steps > RING_SLOT_W'(step)) begin
         result = (result == '0) ? RING_SLOT_W'(RING_BLOCKS - 1) : result - 1'b1;
       end
     end
@@ -176,8 +178,9 @@ module bbp_ring_bank
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Accept a replay request
-  // The low bits of the block distance are enough because a valid request is at most two blocks
-  // behind the writer.
+  // Take the block distance from the low bits, because a valid request is at most three blocks
+  // behind the writer. Three means that the writer entered the request's slot in the last two
+  // cycles and has not yet written to it, so the slot is the writer's own.
   assign block_distance = writer_block[RING_SLOT_W-1:0] - replay.block[RING_SLOT_W-1:0];
 
   always_ff @(posedge clk) begin

@@ -276,6 +276,15 @@ module tb_ring;
     replay_block(12);
     $display("late start: %0d passed, %0d failed", passed, failed);
 
+    // Start just after the writer re-entered the slot
+    // Request block 13 in the edge at which writer_block steps to 16, so that the ring takes it in
+    // the next edge, while the scheduler's registered slot check still lets block 13 run.
+    wait (u_dut.ram_write && u_dut.pending_last && replay.writer_block == 15);
+    @(posedge clk);
+    replay_block(13);
+    check(replay.writer_block == 16, "writer still in block 16 after the replay of block 13");
+    $display("slot re-entered: %0d passed, %0d failed", passed, failed);
+
     // Reset in mid-replay
     wait_complete(14);
     while (replay.busy) @(posedge clk);
