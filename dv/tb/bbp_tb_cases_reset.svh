@@ -46,17 +46,18 @@ task reset_in_traffic(bit core, bit sample);
   start_short_codes(count);
   run_for_ms(2);
 
-  // Start a capture and a switch
+  // Start a capture
   tb_log::note($sformatf("loading every port before %s", name));
   env.wr(R_ACQ_CONTROL, 32'd1);
   env.rd(R_ACQ_STATUS, data);
   tb_log::check(data[ACQ_CAPTURING], "acquisition not capturing before the reset");
+
+  // Hold the DMA responses, then write a switch
+  // Hold first, because a switch written before a burst waits can be served before the reset.
+  hold_responses();
   wait_mid_integration(0);
   fw.profile_switch(0, fw.channels[0].loop_profile, resp);
   tb_log::check(resp == AXI_RESP_OKAY, $sformatf("profile switch answered %0d", resp));
-
-  // Hold the DMA responses
-  hold_responses();
   env.rd(fw.page(0) + R_CMD_STATUS, data);
   tb_log::check(data[0], $sformatf("profile switch no longer pending (CMD_STATUS 0x%08h)", data));
 

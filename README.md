@@ -196,15 +196,6 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 
 - `long_acq` misses its target with 47 of 50 hits at 40 dB-Hz. The ideal floating-point search
   also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
-- `probe_cmd_coast_9102` (`cmd_coast` with seed 9102) fails on one correlation record. With the
-  sample clock 12.4% fast, round 7 of block 86 starts its replay one cycle after `writer_block`
-  reaches 89. The scheduler does not coast the round, as the overrun rules allow, but the replay
-  returns the 4,092 samples of block 87 instead of block 86. Channel 7's dump at time index
-  367,251 then has sums unlike the model's and flags equal to them, so the corruption carries no
-  flag. Every later record of the channel matches.
-- `probe_reset_both_9107` (`reset_both` with seed 9107) fails its stimulus check. The profile
-  switch written in the middle of channel 0's integration is served before any DMA write waits
-  for its response, so the switch is no longer pending when the resets come.
 - The one-path acquisition search of the small build takes 19.67 ms, against the 10 ms target,
   because one path needs twice the transform time.
 - The long suite has not been run to its end. It ran on the RTL before this round's data overlay
