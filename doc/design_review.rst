@@ -3,9 +3,10 @@ Design review
 
 The architecture was reviewed independently before design work began. Concrete cases were worked
 through it and its budgets were recomputed, and every fault that could be shown is listed below
-with its fix. A second review of the architecture added cases S1 to S5. Cases S6 to S9 are design faults found
-later by the top-level surface test, the band FIFO proof, the top-level reset cases and the
-gate-level run from unknown values.
+with its fix. A second review of the architecture added cases S1 to S5. Cases S6 to S11 are design faults found
+later by the top-level surface test, the band FIFO proof, the top-level reset cases, the
+gate-level run from unknown values, a run of the CI cases with new seeds and a reading of the
+specification against the RTL.
 
 The last two columns name the unit testbenches and the top-level cases or runs that cover each
 case. The build and suite of a top-level case are given in parentheses, and a case without a suite
@@ -216,5 +217,22 @@ issues.
      -
      - ``make gate``, whose reset check in Icarus starts from unknown values and passes on the
        netlist of the fixed RTL
+   * - S10
+     - With the sample clock 12.4% fast, round 7 of a block started its replay one cycle after the
+       writer re-entered the block's slot, which the scheduler's registered slot check allows. The
+       ring took the block distance of 3 as 2 and replayed the next block, so one dump carried
+       wrong sums with no flag.
+     - high
+     - A request three blocks behind the writer reads the writer's own slot.
+     - ``tb_ring`` (a request taken in the edge after the writer re-enters the slot)
+     - ``coast_slot_reentry`` (small)
+   * - S11
+     - A capture write decoded in the cycle in which a queued search started was answered OKAY,
+       but the controller had already left idle, so the capture was lost and the search ran on the
+       old snapshot.
+     - medium
+     - A capture write decoded in that cycle holds the search back, and the capture runs first.
+     - ``tb_acq`` (a capture write swept across a search start)
+     -
 
 The overhead that ``capacity`` measures is given with the other measured results in the README.
