@@ -129,8 +129,8 @@ module bbp_top
   );
 
   // RTL copy for the monitored links
-  // The netlist keeps no names for the round, lock and front-end links, so their values come from
-  // an RTL copy on the same inputs.
+  // The netlist keeps no names for the round, lock, front-end, dump and shadow links, so their
+  // values come from an RTL copy on the same inputs.
   bbp_top_rtl #(
       .NUM_BANDS (NUM_BANDS),
       .NUM_SLICES(NUM_SLICES),
@@ -185,6 +185,8 @@ module bbp_top
   bbp_round_if #(.NUM_SLICES(NUM_SLICES)) round_link ();
   bbp_lock_if lock_link ();
   bbp_fe_if #(.NUM_BANDS(NUM_BANDS)) fe_link ();
+  bbp_dump_if #(.NUM_SLICES(NUM_SLICES)) dump_link ();
+  bbp_shadow_if shadow_link ();
 
   assign round_link.run = u_rtl.round_link.run;
   assign round_link.coast = u_rtl.round_link.coast;
@@ -205,6 +207,13 @@ module bbp_top
   assign lock_link.boundary_time = u_rtl.lock_link.boundary_time;
   assign fe_link.valid = u_rtl.fe_link.valid;
   assign fe_link.sample = u_rtl.fe_link.sample;
+  assign dump_link.valid = u_rtl.dump_link.valid;
+  assign dump_link.dump = u_rtl.dump_link.dump;
+  assign dump_link.ready = u_rtl.dump_link.ready;
+  assign shadow_link.valid = u_rtl.shadow_link.valid;
+  assign shadow_link.channel = u_rtl.shadow_link.channel;
+  assign shadow_link.entry = u_rtl.shadow_link.entry;
+  assign shadow_link.ready = u_rtl.shadow_link.ready;
 
   // Compare the netlist with the copy
   // Data outputs are compared only while valid is high, because data registers are not reset and
