@@ -209,7 +209,8 @@ blocks. Its bins are ``core_mid_traffic`` and ``sample_mid_traffic``, and ``core
 a core reset with a DMA burst open. ``cg_first_access`` counts a register access offered within
 two cycles of the release of each domain.
 
-The tests are ``resets``, ``reset_core``, ``reset_sample`` and ``reset_both`` (small),
+The tests are ``resets``, ``reset_core``, ``reset_sample``, ``reset_both`` and
+``reset_both_early_serve`` (small),
 ``restart`` (one), ``review_disc_flag`` (one) and the unit testbenches ``tb_afifo``,
 ``tb_frontend`` and ``tb_host``. ``reset_core`` and ``reset_both`` check the first sample delivered
 after the core reset at its exact edge, and ``reset_both`` checks that it carries no flag.
@@ -287,7 +288,8 @@ Corner cases
      - ``retune_mid`` (small), ``cmd_random`` (small)
      - ``c_retune_*``
    * - A slice falling behind its ring
-     - ``cmd_coast`` (small), ``corner_overrun`` (large, long), ``tb_sched``
+     - ``cmd_coast`` and ``coast_slot_reentry`` (small), ``corner_overrun`` (large, long),
+       ``tb_sched``, ``tb_ring`` (a replay taken just after the writer re-enters its slot)
      - ``cg_round.cp_event.coasted_round``, ``c_coast``
    * - A pulse-blanked burst across a block boundary
      - ``corner_blank_block`` (small), ``tb_frontend``
