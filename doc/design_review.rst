@@ -109,8 +109,9 @@ issues.
      - The result carries both neighbouring bins at the peak code phase, the snapshot's start
        sample and the resampler phase.
      - ``tb_acq``
-     - ``acq_handoff`` (large, long), which has not been run to its end with the testbench's
-       designed loop profiles
+     - ``acq_handoff`` (large, long), which fails: its search hands off a Doppler 79.9 Hz off,
+       and the pull-in profile settles near -123 Hz without phase lock. The case stays open and is
+       listed among the known issues.
    * - R11
      - The overhead cap was stated as 11.1% of slice time, which replay spends idle by
        construction, and the prefetch cost was undercounted.

@@ -92,22 +92,11 @@ file. `make coverage` merges the data that the run's testbenches and cases wrote
 their testbench's C++ objects through ccache. You can run one top-level case by hand with
 `dv/run_top.sh build/top rtl/bbp_small.f sig_l5`.
 
-The small build is too large to route in the 24 GB of the build machines, so `make layout` takes
-the large build through the flow one unit at a time. Each unit is cut from the elaborated large
-top by `syn/synth.tcl`, with its large-build parameters and its RAM wrappers mapped to the
-platform's macros, and then placed, routed and timed at the slow and fast corners. The
-acquisition unit (about 276,000 cells) is laid out as its submodules. The share of the clock
-period that each side of a unit port gets is stated in `syn/unit.sdc`. A run does not start when
-it would leave less than 4 GB of memory free.
-
-`syn/run_layout.sh` sizes a square core for each unit. The cells take 40% of the area beside the
-macros, each macro keeps a 10 um halo, the side holds the longest macro, and the perimeter gives
-every pin three routing tracks. `make pnr` places the small build's macros with
-`syn/macro_place.tcl`. It names each cell's unit from the instance names of the flat netlist,
-gives the unnamed cells the unit of their nearest named neighbour, cuts the core into one region
-per unit with neighbouring units side by side, and stacks each unit's macros in its own region
-with their pins facing the unit's logic. `syn/pin_place.tcl` then places each pin on the die edge
-nearest its unit's region.
+`make layout` takes the large build through the flow one unit at a time, because the whole small
+build is too large to route in 24 GB. `syn/synth.tcl` cuts each unit from the elaborated large top
+with its RAM wrappers mapped to the platform's macros, and `syn/unit.sdc` gives each side of a unit
+port its share of the clock period. `make pnr` places the small build's macros in one region per
+unit (`syn/macro_place.tcl`) and each pin on the die edge nearest its unit (`syn/pin_place.tcl`).
 
 ## Layout
 
@@ -128,230 +117,118 @@ nearest its unit's region.
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it, on the files in this
-repository. A miss is stated as a miss.
+Release 1.0 is not declared yet. Its long runs, synthesis, placement and gate-level runs were made
+on commit e972dd4 (the release candidate). A run of the CI cases with new seeds then found a replay
+fault (case S10 of the design review), which is fixed after that commit, so those runs must be
+repeated on the fixed design before the release. The CI targets ran on commit 0d0f93a, which
+differs from this commit only in documents and in the gate-level testbench. Each figure names the
+make target that measured it and, where it is not 0d0f93a, its commit.
 
-| Figure | Requirement | Measured | Make target (testbench) |
+| Figure | Requirement | Measured | Make target (testbench or case) |
 | --- | --- | --- | --- |
-| Scheduler overhead, large build at full load (128 channels, three bands, 20 blocks) | at most 11% of slice cycles (506 cycles a round) | 4.17% (1,534 cycles a block), worst round 222 cycles; idle reported apart | `make test-top` (case `capacity`) |
-| Loop engine throughput | one update per 255 cycles at most | 145 cycles an update with a full queue, 160 when the PLL uses the CBOC-matched prompt | `make test-units` (`tb_loop`) |
-| Carrier phase jitter, coherent pilot PLL, B_PLL 10 Hz, 45 dB-Hz, 20,000 1-ms epochs | within 10% of formula (13) of the RTK tracking paper | 0.961 of formula (13) on the pilot prompt and 0.959 on the CBOC-matched prompt, CBOC with TM6(0.5), C/N0 taken at the prompt the PLL correlates | `make test-long` (`tb_loop_targets`) |
+| Scheduler overhead, large build at full load (128 channels, three bands, 20 blocks) | at most 11% of slice cycles (506 cycles a round) | 4.17% (1,534 cycles a block), worst round 222 cycles, idle reported apart | `make test` (`capacity`) |
+| Loop engine throughput | one update per 255 cycles at most | 145.0 cycles an update with a full queue | `make test` (`tb_loop`) |
+| Carrier phase jitter, coherent pilot PLL, 10 Hz, 45 dB-Hz, 20,000 epochs of 1 ms | within 10% of formula (13) of the RTK tracking paper | 0.961 of the formula on the pilot prompt, 0.959 on the CBOC-matched prompt (C/N0 of the correlated signal; 1.467 at the total C/N0) | `make test-long` (`long_loop_targets`), e972dd4 |
 | Cycle slips at 27 dB-Hz, 20,000 epochs | none | none on either prompt | as above |
-| DLL bias on CBOC with TM6(0.5), one 3 dB reflection at 12 delays, against the model's floating-point envelope | within 2 cm | worst 1.2 mm; the DLL's noise bandwidth measured 1.001 Hz against its 1 Hz design | `make test-long` (`tb_loop_targets`) |
-| E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,720 cycles (9.84 ms) in the unit bench, 3,623,457 cycles at the top level | `make test-units` (`tb_acq`), `make test-top-long` (case `acq_search`) |
-| The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test-units` (`tb_acq_one`) |
-| Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed; an ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`) |
-| Refined acquisition code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest) | `make test-long` (`long_acq`) |
-| Records against the C model | bit for bit | every record matched in every case of the CI suite, on the large build (`capacity`, `sig_mixed`), the small build (among them `cmd_random`, `cmd_coast`, `retune_mid`, the `sig_*` cases but `sig_mixed`, the `corner_*` cases and the `reset_*` cases) and the one-band build (among them `track_one`, `sec_index`, `restart`). Of the long suite, `cmd_random_large`, `sig_l2`, `cboc_prompt` and `sym_sync` matched on the RTL before this round's overlay and timing changes, and `corner_overrun`, `corner_drift` and `acq_handoff` on an earlier RTL | `make test-top`, `make test-top-long` |
-| Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-top-long` (case `acq_surface`) |
-| Drained-block bound of the loop engine | stated bound of 66 entries (large build) | longest 15 entries (3,839 cycles); lock hand-over 11 cycles against 24 | `make test-units` (`tb_lock_done`, `tb_lock`) |
-| Coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case on every build | 90% of lines and of branches, every cover point hit | 99.5% of lines, 97.8% of branches, with the exclusions and their reasons in `dv/coverage/exclusions.txt`; 67 of 96 cover points hit, the other 29 listed with their reasons in `dv/coverage/known_misses.txt`; missed | `make coverage` |
-| Formal proofs at small sizes | proved or bounded with stated depth | full proofs of the code arbiter, the dump queue, the record FIFO admission, the lock engine's drained-block hand-over and the band FIFO's order, no loss and reset behaviour (two entries); record FIFO order bounded to depth 10, drained-block order and bound to depth 30 | `make formal` |
-| Scheduler size, large build | none stated | 53,214 cells and seven `fakeregfile_128x64` macros, from 316,522 cells and 61,287 flops with its entries in flops | `make synth` (unit `sched`) |
-| Unit timing at 2,715 ps, ASAP7 slow corner, no wires, large build | no negative slack | met by every unit: scheduler +967 ps, loop +387.5 ps after its queue head register, lock +1,282 ps before its query stage (+1,035.5 ps after it on the small build), slice +1,114 ps after its input registers, ring +1,555 ps, front end +868 ps, code store +241 ps, measurement +1,012 ps after its snapshot grant register, host +445.1 ps after its output registers, acquisition synthesized whole +370 ps (275,887 cells) before its latest register stages | `syn/run_unit_timing.sh` (`make synth`) |
-| Whole small build after global placement, estimated wires, ASAP7 slow corner, after the flow's buffering | no negative setup slack | 590,855 cells, 83,828 flops, 152 macros; core clock -2,411.5 ps with 6,132 failing register endpoints, sample clock +13,964 ps, input to register +135 ps, register to output -1,960 ps, input to output -1,259 ps; missed | `make pnr` |
-| Measurement unit of the large build after clock tree synthesis, estimated wires, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 16,352 cells synthesized (21,299 placed), four macros, 4,007 um^2; setup -773 ps, all of it on the port-to-port path from `latch.valid` to `latch.ready`; hold +12.4 ps; routing not finished; missed | `make layout UNIT=meas` |
-| Large build synthesized unit by unit with the hierarchy kept and timed as one top, ASAP7 slow corner, no wires and no buffering, resets left out | no negative setup slack | 1,514,460 cells, 187,907 flops, 168 macros: acquisition 242,581 cells, 32,223 flops, 74 macros (its netlist of the RTL before the latest replica change); each of the 16 slices 63,820, 7,536, 1; loop 71,947, 10,785, 20; scheduler 53,457, 9,233, 7; front end 44,200, 4,410, 0; lock 40,790, 5,410, 25; measurement 20,467, 2,181, 4; host 13,965, 2,119, 2; code store 3,363, 391, 17; ring 2,560, 575, 3. The whole-top timing was stopped twice for lack of free memory on the shared machine. The same netlists timed by `syn/sta_top.tcl` on the bound top without slices 1 to 14: core clock -3,738.2 ps with 771 failing endpoints, the worst inside the acquisition replica (depth 15); sample clock +14,646.4 ps; ports +1,184.0 ps at worst (`s_axil` inputs); every unit boundary met, the least +211.1 ps (acquisition to host), measurement to lock +2,102.9 ps, host to scheduler +1,898.0 ps; missed | `make synth` |
-| Small build netlist from `make pnr`, started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock, together and one at a time | ready and valid low from the first edge in reset, every output known by the edge at which the reset ends, the ready outputs and `m_axi_bready` high from the next edge | 586,109 cells with 84,302 flops: every output known and every stated value met, 1,541 checks with both resets together and 6,154 with each alone, 0 failed (85 s and 134 s, 2.1 GB each) | `make gate` |
-| Case `gate_l1ca` (six L1 C/A channels for 4 ms) on the small build's netlist in Verilator, each cell written as its ASAP7 Liberty function | every record equal to the model's, the netlist's outputs equal to those of the RTL copy | not run; the cells as written equal the kit's models on all 2,856 values of the cell check, and the same case on the RTL passes 7,437 checks; Verilator took 499 s and 4.3 GB for this round's netlist, and its 607 C++ files (895 MB) compile at about 8 a minute at two jobs, so the case was not reached in this round; missed | `make gate` |
-
-The carrier-phase figure compares the jitter with formula (13) evaluated at the C/N0 of the
-signal the coherent PLL correlates. Read as the total CBOC signal C/N0 instead, the pilot-prompt
-run gives 1.47 times the formula.
-
-## Unit layouts
-
-Each row is one run of `make layout UNIT=<unit>`, whose last line is the row that
-`syn/layout_summary.sh` prints from the sign-off report. A unit passes when every net is routed,
-the router reports no DRC violation, and no setup slack at the slow corner nor hold slack at the
-fast corner is negative, at 2,715 ps for the core clock and 24,438 ps for the sample clock. Units
-past about 60,000 cells (the loop engine, the acquisition engine and, at the limit, a slice) are
-laid out as their submodules, because routing took about 18 GB for 60,000 cells.
-
-| Unit | Cells | Macros | Area (um^2) | Worst setup slack, slow (ps) | Worst hold slack, fast (ps) | DRC violations | Routed | Wall time |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ring` | 2,901 | 3 | 10,795 | +466.7 | -15.1 | 0 | yes | 111 min |
-| `code` | not run | | | | | | | |
-| `host` | not run | | | | | | | |
-| `meas` | not run | | | | | | | |
-| `lock` | not run | | | | | | | |
-| `fe` | not run | | | | | | | |
-| `sched` | not run | | | | | | | |
-| `slice` | not run | | | | | | | |
-| `loop`, `acq` submodules | not run | | | | | | | |
-
-Every row is a miss. The ring bank (core 189 um by 189 um) is routed with every net and no DRC
-violation, and it meets setup at both corners, but it misses hold at the fast corner. Its worst
-paths run from the write data registers to the RAM macros' `wd_in` pins (-15.1 ps, no cell between
-them) and from `writer_block` to the `replay` outputs (-6.0 ps against the 2% hold budget of
-`syn/unit.sdc`). The flow repairs hold at both corners with a 10 ps margin after global routing,
-and the detailed routes took more than that margin. Detailed routing took 84 minutes and peaked at
-9.7 GB on a loaded machine. No other unit was started, because at that rate the next unit (the
-code store, 3,363 cells and 17 macros) could not have finished in the time left.
+| DLL bias, CBOC with TM6(0.5), one 3 dB reflection at 12 delays, against the model's floating-point envelope | within 2 cm | worst 1.2 mm, DLL noise bandwidth 1.001 Hz against 1 Hz | as above |
+| E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,720 cycles (9.84 ms) in the unit testbench, 3,623,458 cycles at the top level | `make test` (`tb_acq`), `make test-long` (`acq_search`, e972dd4) |
+| The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test` (`tb_acq_one`) |
+| Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed. The ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`), e972dd4 |
+| Refined code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest), from the `long_acq` log by the summary of `dv/units/acq/run_long.sh` | as above |
+| Records against the C model | bit for bit | every record equal to the model in every CI case of the three builds, and in every long case on e972dd4 (`sym_sync`, `bit_sync`, `corner_drift`, `corner_overrun`, `sig_l2`, `cmd_random_large`, `cboc_prompt`, `acq_search`, `acq_surface`, `acq_handoff`). `acq_handoff` fails its tracking checks (see the known issues) | `make test`, `make test-long` (e972dd4) |
+| Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-long` (`acq_surface`), e972dd4 |
+| Drained-block bound of the loop engine, large build | 66 entries | longest wait 15 entries (3,947 cycles), lock hand-over at most 11 cycles | `make test` (`tb_lock_done`, `tb_lock`) |
+| Line and branch coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case | 90% of lines and of branches, every cover point hit | lines 99.4%, branches 97.7%, with the exclusions and their reasons in `dv/coverage/exclusions.txt`. 87 of 96 cover points hit, the other 9 listed with their reasons in `dv/coverage/known_misses.txt`, missed | `make coverage` |
+| Formal proofs at small sizes | proved, or bounded with its depth stated | 16 of 16 passed. Proved: the code arbiter, the band FIFO's order, no loss and reset behaviour, the record FIFO's admission, the dump queue and the lock engine's drained-block hand-over. Bounded: the code store's reset (depth 12), the record FIFO's order (depth 10) and the drained-block order and bound (depth 30). Every cover trace reached | `make formal` |
+| Mutants (deliberate test bugs, applied to copies) | every mutant killed or waived with a reason | 30 run, 28 killed, 2 waived as equivalent with their reasons in `dv/mutants/waivers.txt`, 0 survived | `make mutants` |
+| Large build synthesized unit by unit, ASAP7 slow corner | no negative setup slack at 2,715 ps | not measured: the acquisition engine's synthesis passed its 2-hour limit on the loaded machine, so the top was neither bound nor timed. Cells, flops and macros of the other units: slice 64,317, 7,733, 1 (16 copies); loop 72,506, 10,785, 20; scheduler 53,457, 9,233, 7; front end 44,200, 4,410, 0; lock 40,646, 5,410, 25; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; code store 3,423, 391, 17; ring bank 2,560, 575, 3 (three copies) | `make synth`, e972dd4 |
+| Whole small build after global placement, ASAP7 slow corner | no negative setup slack | not measured: the flow synthesized the small build (587,755 cells) and then stopped in macro placement, because `syn/macro_place.tcl` gave the acquisition capture buffer a region 35.5 um tall, too short for its two RAM macros, and placed them outside the core. Missed | `make pnr`, e972dd4 |
+| Small build netlist started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock | ready and valid low from the first edge in reset, every output known when the reset ends, the ready outputs high from the next edge | every output known and every stated value met: 1,541 checks with both resets together and 6,154 with each alone, 0 failed | `make gate`, netlist of e972dd4 |
+| Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
+| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 1,556 s (25.9 min), 157.5 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 23 of 23 unit testbenches, 3 of 3 large, 22 of 22 small and 10 of 10 one-band cases, each with 0 failed checks. The run followed an identical run that a full disk had stopped, so its builds were already in place | `.ci/run` |
 
 ## Known issues
 
 Every failing test, missed target, unbuilt feature and known weakness is listed here, a line each.
 The failing tests are also named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- `long_acq` misses its target with 47 of 50 hits at 40 dB-Hz. The ideal floating-point search
-  also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
-- The one-path acquisition search of the small build takes 19.67 ms, against the 10 ms target,
-  because one path needs twice the transform time.
-- The long suite has not been run to its end. It ran on the RTL before this round's data overlay
-  index and timing stages, and these cases had not finished:
-  - `bit_sync` reached 430 of its 445 ms, in the loss test after its bit-sync offset checks, with
-    every record equal to the model so far, and was then stopped with the machine's other runs.
-  - `acq_handoff` was stopped during its search, at 5 of its 160 ms. The large build ran at about
-    4 us of simulated time per second on the shared machine, so the case would need more than its
-    4-hour limit. Its check of the mean C/N0 after the profile switch has not been run at the top
-    level.
-  - `acq_search`, `acq_surface`, `corner_overrun` and `corner_drift` were not started, and
-    `long_acq` was not run.
-  - On this round's RTL, with the data codes stored at their own lengths, `sym_sync` ran with
-    every record equal to the model to 140 ms of signal and was then stopped.
-- The large build ran at 4.9 us/s (`cmd_random_large`) to 22 us/s (`cboc_prompt`) while sharing
-  the machine. At the lower speed `acq_search` and `acq_surface` (40 ms each) need more than
-  their 1-hour limit.
-- The top-level testbench derives its loop profiles from loop bandwidths and the integration time
-  (`firmware::loop_design`). From a 15 Hz start error, phase lock takes 150 to 170 ms
-  (`bit_sync`, seed 7753), and from the search result in `acq_handoff` 78 ms.
-- In `corner_doppler_zero` the two channels whose Doppler ramps through zero run on a 40 Hz loop
-  built for the case, because the designed 15 Hz loop would need well over 100 ms to follow the
-  ramp. Their steady-state phase error (0.137 cycle) is above the lock threshold, so their slip
-  check is the carrier NCO's phase course rather than the slip flag.
-- `retune_mid` compares its slip counts with the model rather than expecting none, because the
-  loops are still pulling in during its 10 ms run.
-- A fast sample clock coasts single blocks only at the top level, because the ring is written at
-  most once every 8 cycles. Several coasted blocks in a row are covered by `tb_sched` and
-  `tb_slice` only.
-- The testbench feeds the model from monitors of two internal interfaces, because the model
-  cannot predict timing at the cycle level: the scheduler's round interface (coasted rounds,
-  delivered stops, the latest restore) and the loop engine's hand-over to the lock engine (the
-  updates made). The model takes a full update only once the design has reported it or its record
-  is checked, and reports as errors a command served by an update made before its write and a
-  stop outside its window.
-- The model does not check that a stop, retune or profile switch is served by exactly the first
-  full, on-time update whose processing starts after the write, because the testbench cannot see
-  when the loop engine starts an update. It checks the window of the command timing table and
-  that the serving update was not passed to the lock engine before the write response, so an
-  update that started before the write and reached the lock engine after the response would be
-  accepted as the serving one.
-- The model is not told of late updates at the top level, because none can happen there within
-  the sample rate and round overhead limits (see the loop engine's shadow entries). The monitor
-  fails a case that sees one, and late updates are tested in `tb_loop` only.
-- `acq_surface` compares its cells with the bit-exact model for a BOC(1,1) replica only, the one
-  it uses.
-- The refined acquisition Doppler has 33.2 Hz RMS error at 40 dB-Hz (106.5 Hz largest), because
-  each neighbour bin value is one noisy cell.
-- `tb_meas` answers the measurement unit's lock queries at the fixed four-cycle latency that its
-  checker requires, so the unit is no longer tested with other latencies.
-- The whole small build misses 2,715 ps after global placement (-2,411.5 ps worst, 6,132 failing
-  register endpoints) in its second attempt. The worst paths were the loop's dump queue RAM output
-  to the correlation record sums, the lock engine and measurement inputs (-2,411 ps to -650 ps,
-  one to three gates, mostly wire from macros placed on edge shelves), the code store read data
-  fanning out to the slices and acquisition (-2,065 ps), the DMA write data (-1,960 ps), the
-  host's AXI4-Lite ready outputs (-1,259 ps, port to port), `m_axi_bready` (-1,092 ps), the lock
-  engine's register read multiplexer (-887 ps) and query answer (-839 ps), acquisition paths
-  (-957 ps to -157 ps) and two slice replica paths (-69 ps and -29 ps). Every one of these paths
-  except the slice replica paths now starts at a register next to its source (the dump queue's
-  head entry, the code store's returned word, the lock engine's register read and query answer,
-  the slice context RAM output, the acquisition spectra, accumulator and FFT delay lines, and the
-  host's ready, write data and `BREADY` outputs). Each slice now registers its round fields, the
-  replay stream and the returned code word where they arrive, and its code NCO takes its
-  remainder carry from a register. The acquisition engine also registers the returned code word
-  where it arrives, and the measurement latch's armed flag comes from a flop. A rerun of
-  `make pnr` on the RTL before these slice, acquisition and measurement registers reached the end
-  of global placement (4,778 s), but its timing report did not finish, so no new slack is measured.
-  The rerun on this round's RTL synthesized the small build (586,109 cells, 155 macros, with the
-  region macro placement) and stopped after the power grid, because the flow's make, run inside
-  the project's job pool, asked for `2_1_floorplan.sdc` before the step that writes it.
-  `syn/run_pnr.sh` now runs the flow outside the pool, but the run was not repeated.
-- `make pnr` stops at global placement. Detailed placement, clock tree synthesis, routing and the
-  fast corner have not been run. The timed netlist predates the mapping of a 4,992-bit FFT delay
-  line to one macro, so those bits were flops in that run.
-- The slack figures of `make pnr` above come from macros on shelves along two core edges. The
-  region placement that replaced the shelves has been run on that run's floorplan through the
-  power grid and 280 iterations of global placement, where the wire length was 6.33 m against
-  10.20 m for the shelves at the same overflow (0.645). That run was stopped to free memory, so
-  the small build has not been timed with its macros beside their logic.
-- The region placement took 148 s on its own and 392 s inside the flow on a loaded machine. The
-  chain of units is greedy, so a unit that talks to many others (the slices, the scheduler) can
-  sit two regions away from some of them, and unit logic is drawn to its region by its nets only,
-  with no placement fence.
-- Only the ring bank of the large build has been routed (see Unit layouts), and it misses hold at
-  the fast corner by 15.1 ps. Its routing ran far slower and took far more memory than the
-  figures that the unit order and the memory check were planned on. The measurement unit's
-  earlier run stalled in global routing along the snapshot bus (`latch.snap`, 16 slices into one
-  pick multiplexer) in a core of 97 um by 97 um with 4,778 pins. Its core is now sized for three
-  tracks a pin (about 172 um a side), but it has not been run again.
-- The layout run above predates the registered snapshot grant. In that run the round-robin pick
-  went from every `latch.valid` bit straight to `latch.ready` (`bbp_meas_set`), 15 to 18 cells
-  deep, and failed by 773 ps after clock tree synthesis. `latch.ready` now comes from a register
-  and the picked snapshot is registered before the RAM write, but the unit has not been placed
-  again, so its new slack after clock tree synthesis is not measured.
-- `make synth` times the 16 slices of the large build from the netlist of slice 0, because the
-  slices differ only in the constant of their index.
-- The drained-block order and bound proof (`loop_done`) is bounded to depth 30. An unbounded
-  attempt with 43 helper invariants closed neither with k-induction nor with PDR in 10 minutes,
-  because both bounds are waiting times that need an exact measure of the work left.
-- `.ci/run` took 38.9 minutes on eight cores (2,331 s, 234.1 minutes of user CPU time) from a
-  clean clone with an empty `HOME`, against the aim of half an hour. Three long-suite simulations
-  at nice 15 shared the machine for its first 20 minutes. On that commit `tb_loop_model` failed 10
-  of 6,354 lock query checks, because the model searched 64 kept results where the design keeps
-  two; the model now searches two for a direct query, `tb_loop_model` then passed 6,354 checks,
-  and the coverage step rerun on that run's data passed (lines 99.2%, branches 97.1%, 87 of 96
-  cover points hit and 9 listed). The whole run was not repeated after that fix.
-- On two cores (`taskset -c 0,1`, before the data overlay and command changes) `.ci/run` had run
-  81 minutes and was still in the one-band cases (lint, elab, 16 of 16 proofs, the large and small
-  cases done; unit testbenches, mutants and coverage not started) when it was stopped, so it
-  misses the one-hour aim. Most of its CPU time is in the top-level cases: the builds now take
-  537, 358 and 323 CPU-seconds (large, small, one-band), against 1,093, 892 and 1,265 before.
-- 9 of the 96 cover points are not hit by any CI case. They are listed with their reasons in
-  `dv/coverage/known_misses.txt`: events of the long suite (surfaces, bit and symbol sync), a
-  block whose eight rounds all coast, late code and late updates, which cannot happen at the top
-  level, and a code rollover with a secondary-code boundary and a dump on the first sample of a
-  block. The command landings are reached only because `cmd_random` and `cmd_coast` aim their
-  command writes, and a change of restore or round timing can make an aim miss, which the
-  coverage report then shows.
-- The model answers a measurement set only after every pending command choice is known, so it
-  searches up to 64 kept lock results of a channel where the design keeps two. A set that the
-  design answered after its two results had moved past the latch would show as a record mismatch;
-  none has been seen. A direct query of the model searches two, as the design does.
-- `cmd_coast` writes no command to a channel of the round that coasts, because the round monitor
-  reports a coast in the round's run cycle, after the write, and the model must know a channel's
-  coasts before it is told of its command. While rounds coast, the case also holds back the update
-  reports, so the model cannot tell there whether a command was served by an update made before
-  its write.
-- The secondary-index command sets the data overlay index from the pilot index. A data secondary
-  code whose length does not divide the pilot's has no fixed phase against the pilot index, so the
-  command can leave it misaligned.
-- The whole large top was not timed this round. Both attempts of `make synth`'s timing step were
-  stopped when the shared machine had under 350 MB of memory free, and the timing in the table
-  comes from the same unit netlists with slices 1 to 14 taken out of the bound top. That top
-  misses the core clock by 3,738.2 ps with 771 failing endpoints, and it understates the load of
-  every net that the slices share (for example `latch.time_index`, `round.cfg` and the code
-  store's read data), so the margin of those broadcasts after layout is not known.
-- The acquisition engine was timed from its netlist of the RTL before the latest replica change
-  (`SYNTH_KEEP=bbp_acq`), because its synthesis takes over an hour. Its replica path from
-  `chip` to `negative` fails by 3,738.2 ps (depth 15) and its spectra snapshot row by 796.0 ps.
-- The measurement unit's snapshot grant index failed by 1,838.8 ps (248 endpoints), because one
-  register selected the 16-way snapshot multiplexer. The grant is now kept in one register copy
-  per 64 snapshot bits, as in the loop's dump queue, but that RTL has not been synthesized or
-  timed.
-- The path from the acquisition surface's `beat` register through the record FIFO's admission to
-  the measurement unit's `index_q` fails by 32.5 ps (depth 24). Its register drives 741 loads, and
-  the synthesized netlist gives a 6.7 ns slew to each gate that the measurement unit's reset
-  feeds, because the unbuffered reset nets keep their slew in the timing although their paths
-  are false. Neither case analysis on the reset nor disabled timing on its driver removed that
-  slew.
-- The top-level case on the netlist in `make gate` has not been run. Verilator 5.052 takes time
-  that grows with the square of the instance count in one module, whether the cells are inlined
-  or not, so `make gate` writes each cell as its Liberty function instead. Verilator then takes
-  499 s and 4.3 GB for the 586,109-cell netlist, but its C++ (895 MB in 607 files) compiles at
-  about 8 files a minute at two jobs, so the case needs well over an hour before it starts.
-- Writes to read-only registers are ignored without an error by the front end and the
-  scheduler, but answered with SLVERR by the measurement, host, loop, lock and acquisition units.
-  Each unit's section states its own rule.
-- The register header names the channel boundary registers `BBP_CHAN_TIME_LO` and `_HI`, while
-  the specification calls them `BOUNDARY_LO` and `BOUNDARY_HI`.
+Release and targets:
+
+- Release 1.0 is not declared. Its runs of `make test-long`, `make synth`, `make pnr` and
+  `make gate` were made on commit e972dd4, and the replay fault of design review case S10, found
+  afterwards with new seeds, is fixed only after that commit, so those runs must be repeated on the
+  fixed commit.
+- `acq_handoff` fails 14 of its 59,350 checks. The search hands off a Doppler 79.9 Hz from the truth
+  (which lies 7.6 Hz from a bin edge), and the FLL-assisted pull-in profile on 4 ms integrations
+  settles near -123 Hz, close to its -125 Hz false-lock point, so the channel never reaches phase
+  lock and its C/N0 reads 34.9 dB-Hz against 41.4 expected. Every record matches the model, so the
+  loop profile or the hand-off, not the datapath, must change. It passed on an earlier commit, and
+  what changed its outcome has not been found.
+- `long_acq` finds 47 of 50 seeds at 40 dB-Hz against the required 48. The ideal floating-point
+  search also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
+- The one-path search of the small build takes 19.67 ms against the 10 ms target, because one path
+  needs twice the transform time.
+- `make pnr` (e972dd4) stopped in macro placement: the region placement sizes each unit's region by
+  its cell area only, so the acquisition capture buffer got a region 35.5 um tall and its two RAM
+  macros were placed outside the core. The whole small build has therefore no slack figure with its
+  macros beside their logic.
+- `make synth` (e972dd4) did not time the large build: the acquisition engine's synthesis passed its
+  2-hour limit (`SYNTH_TIMEOUT`) on the loaded machine, so the top was neither bound nor timed. Its
+  last timing, on an earlier commit with slices 1 to 14 taken out, missed the core clock by 3,738.2
+  ps inside the acquisition replica.
+- The top-level case on the small build's netlist (`make gate`) has never been run. On e972dd4 its
+  testbench did not build for want of the dump and shadow links (fixed since), and Verilator's C++
+  for the 587,600-cell netlist compiles for well over an hour.
+- Only the ring bank of the large build has been laid out to the end (`make layout UNIT=ring`, an
+  earlier commit): every net routed, no DRC violation, setup +466.7 ps, but hold -15.1 ps at the
+  fast corner from the write data registers to the RAM macros. No other unit has been laid out, and
+  `make pnr` stops at global placement.
+- `.ci/run` was not timed from a cold build on this commit, and on two cores an earlier commit took
+  more than 81 minutes (stopped in its one-band cases), against the one-hour aim.
+- 9 of the 96 cover points are not hit by any CI case, each listed with its reason in
+  `dv/coverage/known_misses.txt`.
+
+Not built:
+
+- Block numbers are 32 bits wide, so boundary times and measurement sets go wrong about 4.97 days
+  after a core reset. The specification tells you to reset the core before then.
+- The secondary-index command sets the data overlay index from the pilot index, so a data code whose
+  length does not divide the pilot's can be left misaligned.
+- The register decode of several units (front end, scheduler, code store, host, loop, lock,
+  measurement, acquisition) still writes field positions, offsets and strobe masks as numbers rather
+  than named constants, and some pure data registers have no reset. Naming them is not done.
+- Writes to read-only registers are ignored by the front end, the scheduler and the code store but
+  answered with SLVERR by the other units, each as its own section states.
+- The scheduler's `BUILD` register holds its fields in the reverse order of the global `BUILD`
+  register.
+
+Verification weaknesses:
+
+- The model takes the coasted rounds, delivered stops, restores and the updates passed to the lock
+  engine from monitors of two internal interfaces, because it cannot predict cycle timing. It checks
+  the window of each command rather than the exact serving update.
+- Late updates cannot happen at the top level within the sample rate and round limits, so they are
+  tested in `tb_loop` only, and a fast sample clock coasts single blocks only at the top level (runs
+  of coasted blocks are tested in `tb_sched` and `tb_slice`).
+- `cmd_coast` writes no command to a channel of the round that coasts and holds back the update
+  reports while rounds coast.
+- The model answers a measurement set from up to 64 kept lock results where the design keeps two. A
+  set answered after its two results moved on would show as a record mismatch, and none has been
+  seen.
+- `tb_meas` answers lock queries at the fixed four-cycle latency that its checker requires.
+- `acq_surface` compares its cells with the bit-exact model for a BOC(1,1) replica only.
+- `corner_doppler_zero` runs its two zero-crossing channels on a 40 Hz loop, so their slip check is
+  the carrier NCO's phase course, and `retune_mid` compares its slip counts with the model, because
+  the loops are still pulling in.
+- The C/N0 bounds of `acq_handoff` come from `make cn0-track`, which runs the model from the start
+  Doppler and code phase that a top-level run of the design's search gave.
+- The loop coefficients of `tb_loop_targets` (21053/13, 16891/7) are written as numbers, and the
+  firmware loop design is checked against them rather than derived anew.
+- The drained-block order and bound proof is bounded to depth 30. Unbounded attempts closed neither
+  with k-induction nor with PDR in 10 minutes.
+- The refined acquisition Doppler has 33.2 Hz RMS error at 40 dB-Hz (106.5 Hz largest), because each
+  neighbour bin value is one noisy cell.
+- The coverage exclusions and the mutant table name source lines by number, so an edit that moves
+  lines must move them too.
+- Five top-level scenarios are named after the review that asked for them (`review_*`) rather than
+  the behaviour they test.
