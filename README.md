@@ -1,10 +1,10 @@
 # Bobr-BBP
 
-Bobr-BBP 1.0 is a multi-band GNSS acquisition and tracking engine in SystemVerilog. It takes 4-bit
+Bobr-BBP is a multi-band GNSS acquisition and tracking engine in SystemVerilog. It takes 4-bit
 complex samples from up to three RF bands at 40.92 Msps, replays them through time-shared
 correlator slices at 368.28 MHz, closes the carrier and code loops in hardware, and writes
 correlation and measurement records to memory through an AXI4 master. Firmware programs it through
-an AXI4-Lite port.
+an AXI4-Lite port. This is the release candidate of version 1.0.
 
 The ports, registers and records are specified in the Bobr-BBP interface specification. The design
 review lists the faults found in the architecture and the design with their fixes and the tests
@@ -118,11 +118,11 @@ unit (`syn/macro_place.tcl`) and each pin on the die edge nearest its unit (`syn
 ## Measured results
 
 Release 1.0 is not declared yet. Its long runs, synthesis, placement and gate-level runs were made
-on commit e972dd4 (the release candidate). A run of the CI cases with new seeds then found a replay
-fault (case S10 of the design review), which is fixed after that commit, so those runs must be
-repeated on the fixed design before the release. The CI targets ran on commit 0d0f93a, which
-differs from this commit only in documents and in the gate-level testbench. Each figure names the
-make target that measured it and, where it is not 0d0f93a, its commit.
+on commit e972dd4 (an earlier release candidate). A run of the CI cases with new seeds then found a
+replay fault (case S10 of the design review), which is fixed after that commit, so those runs must
+be repeated on the fixed design before the release. The CI targets ran on commit 0d0f93a, which
+differs from this commit only in documents, the gate-level testbench and the list of known failures.
+Each figure names the make target that measured it and, where it is not 0d0f93a, its commit.
 
 | Figure | Requirement | Measured | Make target (testbench or case) |
 | --- | --- | --- | --- |
