@@ -29,10 +29,12 @@ export GDS_ALLOW_EMPTY = fake.*
 include $(BBP_UNIT_DIR)/floorplan.mk
 export PLACE_DENSITY ?= 0.60
 
-# Keep a small slack margin
-# The router's detours and the final parasitics cost a few picoseconds after the last repair.
+# Keep a slack margin
+# The router's detours and the final parasitics cost a few picoseconds after the last repair. Hold
+# repair aims 40 ps high, because the ring bank's write data into its RAM macros ended 15.1 ps short
+# at the fast corner after routing with a 10 ps margin.
 export SETUP_SLACK_MARGIN ?= 10
-export HOLD_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 40
 
 # Share the machine
 export NUM_CORES ?= 2
