@@ -147,6 +147,20 @@ Each figure names the make target that measured it and, where it is not 0d0f93a,
 | Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
 | CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 1,556 s (25.9 min), 157.5 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 23 of 23 unit testbenches, 3 of 3 large, 22 of 22 small and 10 of 10 one-band cases, each with 0 failed checks. The run followed an identical run that a full disk had stopped, so its builds were already in place | `.ci/run` |
 
+### Layout results
+
+`make layout-all` ran on commit 9ab4cef with `LAYOUT_UNITS="ring code host meas lock"` and
+`NUM_CORES=8`, one unit at a time. Slack is the worst over the clock and port groups, setup at the
+slow corner (WC) and hold at the fast corner (BC). Area is the design area in um².
+
+| Unit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| ring | 3,038 | 3 | 10,803 | +412.4 | -3.9 | 0 | yes | 8 min | hold missed |
+| host | 15,954 | 2 | 5,007 | -653.7 | +3.1 | 0 | yes | 15 min | setup missed on a port path |
+| meas | 24,160 | 4 | 4,467 | -354.3 | +18.1 | 0 | yes | 27 min | setup missed on a port path |
+| code | 3,478 (synthesized) | 17 | | | | | no | | stopped in macro placement |
+| lock | 40,287 (synthesized) | 25 | | | | | no | | routing killed at 24 GB |
+
 ## Known issues
 
 Every failing test, missed target, unbuilt feature and known weakness is listed here, a line each.
@@ -179,10 +193,15 @@ Release and targets:
 - The top-level case on the small build's netlist (`make gate`) has never been run. On e972dd4 its
   testbench did not build for want of the dump and shadow links (fixed since), and Verilator's C++
   for the 587,600-cell netlist compiles for well over an hour.
-- Only the ring bank of the large build has been laid out to the end (`make layout UNIT=ring`, an
-  earlier commit): every net routed, no DRC violation, setup +466.7 ps, but hold -15.1 ps at the
-  fast corner from the write data registers to the RAM macros. No other unit has been laid out, and
-  `make pnr` stops at global placement.
+- No unit of the large build meets timing after routing yet (`make layout-all`, 9ab4cef; see
+  Layout results). The ring bank misses hold by 3.0 ps at the fast corner (register to RAM write
+  data) and 3.9 ps on its output ports, with hold repair aiming 40 ps high. The host misses setup by
+  653.7 ps on a combinational path from `records.data` to `records.ready`, and the measurement unit
+  by 354.3 ps from `rst_n` to `latch.ready`, so both ready outputs must come from registers. The
+  code store stopped in macro placement (MPL-0065, the movable cells do not fit beside its 17
+  macros in the sized core), and the lock engine's detailed routing was killed when it reached
+  the machine's 24 GB with 6,957 violations open. The scheduler, front end, slice, loop engine and
+  acquisition parts have not been laid out, and `make pnr` stops at global placement.
 - `.ci/run` was not timed from a cold build on this commit, and on two cores an earlier commit took
   more than 81 minutes (stopped in its one-band cases), against the one-hour aim.
 - 9 of the 96 cover points are not hit by any CI case, each listed with its reason in
