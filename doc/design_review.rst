@@ -154,7 +154,7 @@ issues.
      - Every built band is written and popped at all times, and the band enable is applied after
        the pop.
      - ``tb_frontend``
-     - ``review_band_enable`` (small)
+     - ``band_late_enable`` (small)
    * - S3
      - A command to a channel that is not running waits for an update that never comes, so every
        later command, start included, is refused until a core reset.
@@ -162,7 +162,7 @@ issues.
      - A command other than start to a channel that is not running completes at once with a
        rejected status, and a stop cancels a start still waiting for its block.
      - ``tb_loop``, ``tb_sched``
-     - ``review_cmd_stopped`` and ``review_cancel_start`` (one)
+     - ``cmd_stopped_channel`` and ``stop_cancels_start`` (one)
    * - S4
      - A sample discontinuity flagged the integration running when the break arrived. Replay was a
        block behind, so the integration that holds the break went unflagged.
@@ -170,7 +170,7 @@ issues.
      - Every ring word carries a mark of the break it holds, the replay raises the discontinuity
        bit on that sample, and the slice flags the integration that contains it.
      - ``tb_ring``, ``tb_slice``
-     - ``review_disc_flag`` (one), ``corner_three_breaks`` (small) with three breaks in one block
+     - ``break_after_boundary`` (one), ``corner_three_breaks`` (small) with three breaks in one block
    * - S5
      - The lock state joined to a measurement depended on the round number and on how deep the
        loop queue was.
@@ -179,7 +179,7 @@ issues.
        measurement unit waits until every dump of the latch block is processed, and then reads
        the newest result at or before the latch.
      - ``tb_meas``, ``tb_lock_query`` (the older of the two results answered)
-     - ``review_latch_round`` (one)
+     - ``latch_every_round`` (one)
    * - S6
      - The capture mixer's phase accumulated ``CENTER`` from reset, so a ``CENTER`` written after
        the first samples turned every snapshot by a constant phase, and the surface could not be

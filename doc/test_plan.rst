@@ -135,7 +135,7 @@ The cover properties are named ``c_<command>_<place>``, with the commands ``star
        restore that delivers it
 
 The tests are ``cmd_random``, ``cmd_coast`` and ``retune_mid`` (small), ``sec_index``,
-``review_cmd_stopped`` and ``review_cancel_start`` (one) and ``tb_loop``. The served commands as the
+``cmd_stopped_channel`` and ``stop_cancels_start`` (one) and ``tb_loop``. The served commands as the
 records report them are covered by ``cg_command_record`` (opcodes ``stop``, ``retune``,
 ``secondary`` and ``profile``, results ``done`` and ``refused``) and the correlation record flags
 by ``cg_corr_flags`` (``start``, ``overrun``, ``discontinuity``, ``late_code``, ``late_update`` and
@@ -211,7 +211,7 @@ two cycles of the release of each domain.
 
 The tests are ``resets``, ``reset_core``, ``reset_sample``, ``reset_both`` and
 ``reset_both_early_serve`` (small),
-``restart`` (one), ``review_disc_flag`` (one) and the unit testbenches ``tb_afifo``,
+``restart`` (one), ``break_after_boundary`` (one) and the unit testbenches ``tb_afifo``,
 ``tb_frontend`` and ``tb_host``. ``reset_core`` and ``reset_both`` check the first sample delivered
 after the core reset at its exact edge, and ``reset_both`` checks that it carries no flag.
 
@@ -262,7 +262,7 @@ The targets are measured, not covered. Each test below fails when its target is 
    * - The accumulated delta range changes only by loop updates or with a slip flag
      - every tracking case through the testbench's invariant checks
    * - All channels latch on the same sample index
-     - ``review_latch_round`` (one), ``corner_rollover`` (small), ``tb_meas``
+     - ``latch_every_round`` (one), ``corner_rollover`` (small), ``tb_meas``
 
 ``long_acq`` finds 47 of 50 seeds and is listed in ``dv/known_failures.txt``.
 

@@ -35,11 +35,11 @@ class tb_cases;
       "resets": resets();
       "dump_pressure": dump_pressure();
       "dma_backpressure": dma_backpressure();
-      "review_cmd_stopped": review_cmd_stopped();
-      "review_cancel_start": review_cancel_start();
-      "review_disc_flag": review_disc_flag();
-      "review_latch_round": review_latch_round();
-      "review_band_enable": review_band_enable();
+      "cmd_stopped_channel": cmd_stopped_channel();
+      "stop_cancels_start": stop_cancels_start();
+      "break_after_boundary": break_after_boundary();
+      "latch_every_round": latch_every_round();
+      "band_late_enable": band_late_enable();
       "pps_mark": pps_mark();
       "capacity": capacity();
       default: begin
@@ -1011,7 +1011,7 @@ class tb_cases;
   endtask
 
   // Reject commands to stopped channels
-  task review_cmd_stopped();
+  task cmd_stopped_channel();
     logic [1:0] resp;
     logic [31:0] status;
     longint start_block;
@@ -1050,7 +1050,7 @@ class tb_cases;
   endtask
 
   // Cancel a start with a stop
-  task review_cancel_start();
+  task stop_cancels_start();
     logic [1:0] resp;
     logic [31:0] status;
     longint far_block;
@@ -1099,7 +1099,7 @@ class tb_cases;
 
   // Break just after a boundary
   // The new integration is flagged, not the one being replayed.
-  task review_disc_flag();
+  task break_after_boundary();
     bring_up((1 << env.num_bands) - 1);
     start_mixed(8, (1 << env.num_bands) - 1);
     run_for_ms(5);
@@ -1117,7 +1117,7 @@ class tb_cases;
   endtask
 
   // Boundaries before latches
-  task review_latch_round();
+  task latch_every_round();
     longint start_block;
     longint latch_block;
 
@@ -1151,7 +1151,7 @@ class tb_cases;
   endtask
 
   // Enable a band late
-  task review_band_enable();
+  task band_late_enable();
     longint start_block;
     if (env.num_bands < 2) begin
       tb_log::fail("this case needs a build with two bands or more");

@@ -230,5 +230,3 @@ Verification weaknesses:
   neighbour bin value is one noisy cell.
 - The coverage exclusions and the mutant table name source lines by number, so an edit that moves
   lines must move them too.
-- Five top-level scenarios are named after the review that asked for them (`review_*`) rather than
-  the behaviour they test.
