@@ -185,7 +185,9 @@ strobes before it since the last core reset.
 
 Samples are numbered in the ``clk_sample`` domain. Sample *n* is the one captured at the *n*-th
 rising edge of ``clk_sample`` at which the front end sees ``rst_sample_n`` high, counted from 1
-after the last sample-domain reset. A core reset does not restart this count. Use
+after the last sample-domain reset. The sample-domain reset ends at the second ``clk_sample`` edge
+after ``rst_sample_n`` rises, so sample 1 is the one captured at the third. A core reset does not
+restart this count. Use
 ``SP_RESTART_SAMPLE`` and ``SP_RESTART_INDEX`` to pair a time index with a sample number.
 
 Sample rate
@@ -544,7 +546,8 @@ The front end answers the register region at ``REG_BAND_BASE``. Band *b* has a p
 0x100·\ *b*, and the sample-path page is at offset 0xF00. The register bus is acknowledged one cycle
 after the request. An offset that is not listed, or a page of a band that is not built, answers
 SLVERR. Writes to read-only registers are ignored and answered without error. Byte strobes apply to
-every writable field. The reset values below are those of a core reset. A sample-domain reset alone
+every writable field. Bits outside the listed fields read as 0.
+The reset values below are those of a core reset. A sample-domain reset alone
 resets only ``SP_RESTART_SAMPLE``, and the status and counters record it as a break when the next
 sample is delivered.
 
@@ -3075,6 +3078,8 @@ which leaves the loops open. Unused offsets answer SLVERR.
 ``UPDATE_COUNT``, ``STALE_COUNT`` and ``LATE_COUNT`` are 32 bits and wrap. Profile p runs from 0
 to 7. Writes to the profiles and to ``FCW_IF`` are honoured byte by byte, and a write to a
 read-only register answers SLVERR and changes nothing. Bits outside the listed fields read as 0.
+Every build has all three ``FCW_IF`` pairs. The pair of a band that the build lacks is plain
+storage, which answers OKAY and reads back what was written.
 ``cn0_offset`` and ``cn0_threshold`` are in 1/256 dB-Hz like ``cn0``. ``pli_threshold`` and
 ``slip_threshold`` are unsigned and in 2^-16 cycle, like ``pli`` and ``|dph|``.
 
@@ -3485,14 +3490,16 @@ Time mark
 ---------
 
 ``time_mark_in`` is asynchronous and passes a two-flop synchronizer. Let d be the first cycle in
-which the synchronizer output is high after being low, which is two clock edges after the first edge
-that sees the input high. In cycle d the unit captures:
+which the synchronizer output is high after being low. It is the cycle that begins at the edge after
+the first edge that sees the input high. In cycle d the unit captures:
 
 * ``MARK`` (64 bits), the time base at the end of cycle d, that is, the number of samples that
   have arrived up to and including cycle d, and
 * ``MARK_PHASE``, the number of core cycles since the most recent ``fe_in.valid``: 0 if
   ``fe_in.valid`` is high in cycle d, otherwise 1 to 8 (it saturates at 8). Before the first
-  sample after a core reset it counts the core cycles since the reset instead, and ``MARK`` is 0.
+  sample after a core reset ``MARK`` is 0 and ``MARK_PHASE`` counts core cycles instead. It is 0 in
+  the cycle that begins at the edge that ends the core reset, counts up by one a cycle and
+  saturates at 8.
 
 The capture sets ``STATUS.MARK_VALID`` and ``irq_time_mark`` pulses for one cycle. The mark
 registers then hold their value until firmware clears ``MARK_VALID``. A mark that arrives while
@@ -4587,8 +4594,10 @@ write, whatever its strobes, and a write to ``CONTROL`` with bit 0 clear is ackn
 nothing. ``CENTER`` honours the strobes byte by byte. A write to a register marked R and a read of
 ``SEARCH`` answer SLVERR.
 
-Bin numbers are 8-bit two's complement, so the first bin plus the count less one should stay
-within −128 to 127. Beyond that the bins still advance by 250 Hz but their numbers wrap.
+Bin numbers are 8-bit two's complement and the Doppler wraps with them, so the bin after 127 is
+−128. A search with first bin 126 and count 4, for example, covers bins 126, 127, −128 and −127
+(+31.5, +31.75, −32 and −31.75 kHz), and every reported bin number names the Doppler that was
+searched. Keep the first bin plus the count less one within −128 to 127.
 
 The result registers change together, in the cycle in which the last record beat is taken, and
 the completed-search count in ``STATUS`` counts up in the same cycle. To read a consistent result,
