@@ -187,8 +187,8 @@ Samples are numbered in the ``clk_sample`` domain. Sample *n* is the one capture
 rising edge of ``clk_sample`` at which the front end sees ``rst_sample_n`` high, counted from 1
 after the last sample-domain reset. The sample-domain reset ends at the second ``clk_sample`` edge
 after ``rst_sample_n`` rises, so sample 1 is the one captured at the third. A core reset does not
-restart this count. Use
-``SP_RESTART_SAMPLE`` and ``SP_RESTART_INDEX`` to pair a time index with a sample number.
+restart this count. Use ``SP_RESTART_SAMPLE`` and ``SP_RESTART_INDEX`` to pair a time index with a
+sample number.
 
 Sample rate
 -----------
@@ -546,10 +546,9 @@ The front end answers the register region at ``REG_BAND_BASE``. Band *b* has a p
 0x100·\ *b*, and the sample-path page is at offset 0xF00. The register bus is acknowledged one cycle
 after the request. An offset that is not listed, or a page of a band that is not built, answers
 SLVERR. Writes to read-only registers are ignored and answered without error. Byte strobes apply to
-every writable field. Bits outside the listed fields read as 0.
-The reset values below are those of a core reset. A sample-domain reset alone
-resets only ``SP_RESTART_SAMPLE``, and the status and counters record it as a break when the next
-sample is delivered.
+every writable field. Bits outside the listed fields read as 0. The reset values below are those
+of a core reset. A sample-domain reset alone resets only ``SP_RESTART_SAMPLE``, and the status and
+counters record it as a break when the next sample is delivered.
 
 .. list-table::
    :header-rows: 1
