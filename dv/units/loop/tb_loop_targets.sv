@@ -73,6 +73,10 @@ module tb_loop_targets #(
   localparam real START_PHASE = 0.3;
   localparam real START_CODE_ERROR = 0.02;
 
+  // Slip run C/N0
+  // It is the C/N0 of the whole E1 signal, so the correlated prompt sees less.
+  localparam real CN0_SLIP = 27.0;
+
   // Multipath delays in chips
   localparam int MP_DELAYS = 12;
   localparam real MP_DELAY_LIST[MP_DELAYS] = '{
@@ -586,13 +590,12 @@ module tb_loop_targets #(
   // Phase noise and slips
   task automatic carrier_runs(input bit use_cboc, input string name);
     scenario_t sc;
-    real total_45, total_27;
+    real total_45, prompt_27;
     string label;
     select_prompt(use_cboc);
-    total_45 = total_for_prompt(45.0, use_cboc);
-    total_27 = total_for_prompt(27.0, use_cboc);
-    $display("carrier: %s at 45 dB-Hz needs %.2f dB-Hz total, at 27 dB-Hz %.2f", name, total_45,
-             total_27);
+    total_45  = total_for_prompt(45.0, use_cboc);
+    prompt_27 = 2.0 * CN0_SLIP - total_for_prompt(CN0_SLIP, use_cboc);
+    $display("carrier: %s, phase run at %.2f dB-Hz total, 45 dB-Hz at the prompt", name, total_45);
     sc = '{
         cn0_total: total_45,
         mp_delay: 0.0,
@@ -624,7 +627,7 @@ module tb_loop_targets #(
           ));
 
     sc = '{
-        cn0_total: total_27,
+        cn0_total: CN0_SLIP,
         mp_delay: 0.0,
         mp_phase: 0.0,
         code_error0: START_CODE_ERROR,
@@ -632,13 +635,21 @@ module tb_loop_targets #(
         seed: SEED_SLIP_27
     };
     label = $sformatf("slip 27 %s", name);
+    $display("%s: signal at %.2f dB-Hz total, %.2f dB-Hz at the prompt, seed %0d", label, CN0_SLIP,
+             prompt_27, SEED_SLIP_27);
     track(sc, SETTLE_EPOCHS + MEASURE_EPOCHS, label);
     report_lock(label);
     count_slips(SETTLE_EPOCHS, MEASURE_EPOCHS, slips_27, excursion_27);
-    $display("%s: std %.4f cycle, largest excursion %.3f cycle, %0d slips", label, std_of(
-             phase_error, SETTLE_EPOCHS, MEASURE_EPOCHS), excursion_27, slips_27);
+    $display("%s: at %.2f dB-Hz total, std %.4f cycle, largest excursion %.3f cycle, %0d slips",
+             label, CN0_SLIP, std_of(phase_error, SETTLE_EPOCHS, MEASURE_EPOCHS), excursion_27,
+             slips_27);
     check(slips_27 == 0, $sformatf(
-          "%s: no cycle slip over %0d epochs (%0d seen)", label, MEASURE_EPOCHS, slips_27));
+          "%s: no cycle slip over %0d epochs at %.2f dB-Hz total (%0d seen)",
+          label,
+          MEASURE_EPOCHS,
+          CN0_SLIP,
+          slips_27
+          ));
   endtask
 
   // DLL discriminator slope
