@@ -128,8 +128,8 @@ Each figure names the make target that measured it and, where it is not 0d0f93a,
 | --- | --- | --- | --- |
 | Scheduler overhead, large build at full load (128 channels, three bands, 20 blocks) | at most 11% of slice cycles (506 cycles a round) | 4.17% (1,534 cycles a block), worst round 222 cycles, idle reported apart | `make test` (`capacity`) |
 | Loop engine throughput | one update per 255 cycles at most | 145.0 cycles an update with a full queue | `make test` (`tb_loop`) |
-| Carrier phase jitter, coherent pilot PLL, 10 Hz, 45 dB-Hz, 20,000 epochs of 1 ms | within 10% of formula (13) of the RTK tracking paper | 0.961 of the formula on the pilot prompt, 0.959 on the CBOC-matched prompt (C/N0 of the correlated signal; 1.467 at the total C/N0) | `make test-long` (`long_loop_targets`), e972dd4 |
-| Cycle slips at 27 dB-Hz, 20,000 epochs | none | none on either prompt | as above |
+| Carrier phase jitter, coherent pilot PLL, 10 Hz, 45 dB-Hz, 20,000 epochs of 1 ms | within 10% of formula (13) of the RTK tracking paper | 0.961 of the formula on the pilot prompt, 0.959 on the CBOC-matched prompt (C/N0 of the correlated signal; 1.467 at the total C/N0) | `make test-long` (`long_loop_targets`), 276265b |
+| Cycle slips at 27 dB-Hz, 20,000 epochs | none | none on either prompt with the signal generated at 27 dB-Hz total C/N0 (23.33 dB-Hz at the pilot prompt, 23.60 at the CBOC-matched prompt). Largest excursion 0.207 cycle on the pilot prompt and 0.189 cycle on the CBOC-matched prompt | as above |
 | DLL bias, CBOC with TM6(0.5), one 3 dB reflection at 12 delays, against the model's floating-point envelope | within 2 cm | worst 1.2 mm, DLL noise bandwidth 1.001 Hz against 1 Hz | as above |
 | E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,720 cycles (9.84 ms) in the unit testbench, 3,623,458 cycles at the top level | `make test` (`tb_acq`), `make test-long` (`acq_search`, e972dd4) |
 | The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test` (`tb_acq_one`) |
