@@ -279,12 +279,15 @@ module bbp_acq_ctrl
 
   assign frame_shift = block_shift[frame_block];
 
+  // Clear the capture counters in the cycle the capture is accepted. The first capture cycle then
+  // reads the block count of the new snapshot, not the five blocks of the one it replaces.
+  assign capture_restart = (state == ST_IDLE) && capture_cmd;
+
   // Sequence capture and search
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       arm <= 1'b0;
-      capture_restart <= 1'b0;
       blocks_copied <= '0;
       blocks_launched <= '0;
       snapshot_held <= 1'b0;
@@ -317,7 +320,6 @@ module bbp_acq_ctrl
       surface_start <= 1'b0;
       refine_start <= 1'b0;
       overlay_step <= {overlay_step[1:0], (state == ST_FLIP_RERUN) && frame_done};
-      capture_restart <= 1'b0;
       fetch_start <= 1'b0;
       queue_pop <= 1'b0;
       accum_clear <= 1'b0;
@@ -329,10 +331,9 @@ module bbp_acq_ctrl
 
       unique case (state)
         ST_IDLE: begin
-          if (capture_cmd) begin
+          if (capture_restart) begin
             state <= ST_CAPTURE;
             arm <= 1'b1;
-            capture_restart <= 1'b1;
             snapshot_held <= 1'b0;
             blocks_copied <= '0;
             blocks_launched <= '0;
