@@ -23,6 +23,10 @@ module bbp_acq_sva #(
     input logic [      1:0] mode,
     input logic             frame_active,
     input logic             copy_valid,
+    input logic             capturing,
+    input logic             snapshot_held,
+    input logic             arm,
+    input logic [      2:0] blocks_written,
     input logic             capture_pending,
     input logic             capture_sample,
     input logic             queue_full,
@@ -31,7 +35,17 @@ module bbp_acq_sva #(
 );
 
   localparam int unsigned FRAME = 1 << (POS_W + 1 - FFT_PATHS);
+  localparam int unsigned BLOCKS = 5;
+  localparam logic [1:0] MODE_CAPTURE = 2'd1;
   localparam logic [1:0] MODE_SEARCH = 2'd3;
+
+  logic was_capturing;
+  logic was_held;
+  logic was_frame_active;
+  logic [2:0] was_blocks_written;
+  logic capture_launch;
+  logic [2:0] new_written;
+  logic [2:0] new_launched;
 
   // Register bus answers one cycle after each request
   a_ack_follows_req :
@@ -81,6 +95,43 @@ module bbp_acq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_valid |-> !(frame_active && (mode == MODE_SEARCH)));
 
+  // Count the blocks of the new snapshot written and launched since its capture started
+  assign capture_launch = frame_active && !was_frame_active && (mode == MODE_CAPTURE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      was_capturing <= 1'b0;
+      was_held <= 1'b0;
+      was_frame_active <= 1'b0;
+      was_blocks_written <= '0;
+      new_written <= '0;
+      new_launched <= '0;
+    end else begin
+      was_capturing <= capturing;
+      was_held <= snapshot_held;
+      was_frame_active <= frame_active;
+      was_blocks_written <= blocks_written;
+      if (capturing && !was_capturing) begin
+        new_written  <= '0;
+        new_launched <= '0;
+      end else begin
+        if (blocks_written == was_blocks_written + 3'd1) new_written <= new_written + 3'd1;
+        if (capture_launch) new_launched <= new_launched + 3'd1;
+      end
+    end
+  end
+
+  // A capture transforms only blocks it has written, keeps arm until all five are written and
+  // holds the snapshot only after transforming all five
+  a_capture_launch_written :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_launch |-> new_launched < new_written);
+  a_capture_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capturing && was_capturing && (new_written < 3'(BLOCKS)) |-> arm);
+  a_snapshot_launched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot_held && !was_held |-> new_launched == 3'(BLOCKS));
+
   // A packed capture word is written before the next resampled sample arrives
   a_capture_word_free :
   assert property (@(posedge clk) disable iff (!rst_n) capture_pending |-> !capture_sample);
@@ -123,6 +174,10 @@ bind bbp_acq bbp_acq_sva #(
     .mode           (mode),
     .frame_active   (frame_active),
     .copy_valid     (copy_valid),
+    .capturing      (capturing),
+    .snapshot_held  (snapshot_held),
+    .arm            (arm),
+    .blocks_written (blocks_written),
     .capture_pending(u_capture.pending),
     .capture_sample (front_valid),
     .queue_full     (queue_full),
