@@ -13,6 +13,7 @@ module tb_acq_bench #(
   localparam int unsigned PROD_INDEX = 2;
   localparam int unsigned POINTS = 16384;
   localparam int unsigned PREROLL = 1000;
+  localparam int unsigned SECOND_PREROLL = 2000;
   localparam int unsigned CENTER_AT = 88;
   localparam int unsigned SEARCH_TARGET_CYCLES = 3682800;
   localparam int unsigned SNAPSHOT_TIMEOUT = 1200000;
@@ -247,6 +248,14 @@ module tb_acq_bench #(
   int feed_band;
   int discontinuity_at;
   bit feeding;
+  longint samples_fed;
+  longint feed_base;
+
+  // Count the samples since reset, as the engine numbers them
+  always_ff @(posedge clk) begin
+    if (!rst_n) samples_fed <= 0;
+    else if (fe.valid) samples_fed <= samples_fed + 1;
+  end
 
   always_ff @(posedge clk) begin
     if (feeding && feed_index < feed_i.size()) begin
@@ -309,51 +318,81 @@ module tb_acq_bench #(
     @(posedge clk);
   endtask
 
-  // Check the snapshot start
-  task automatic capture(output longint start, output int phase);
-    logic [31:0] status;
-    logic [31:0] low;
-    logic [31:0] high;
-    int command_index;
+  // Feed the band from the first sample of the file and arm a capture
+  task automatic start_capture(input int preroll, output longint command_index);
     bit err;
-    longint began;
     reg_write(OFS_CONFIG, 32'(REQUANT_SHIFT << 4) | 32'(feed_band), err);
+    feed_base = samples_fed;
     feed_index = 0;
     feeding = 1'b1;
 
     // Set the mixer in traffic
     while (feed_index < CENTER_AT) @(posedge clk);
     reg_write(OFS_CENTER, 32'd262400250, err);
-    while (feed_index < PREROLL) @(posedge clk);
-    command_index = feed_index;
+    while (feed_index < preroll) @(posedge clk);
+    command_index = feed_base + longint'(feed_index);
     reg_write(OFS_CONTROL, 32'd1, err);
     check(!err, "capture command accepted");
+  endtask
+
+  // Wait for the snapshot within the watchdog and check its start
+  task automatic await_snapshot(input longint command_index, input string label,
+                                output longint start, output int phase, output bit held);
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+    longint began;
     began = cycle;
     do begin
       repeat (4096) @(posedge clk);
       reg_read(OFS_STATUS, status);
-      if (cycle - began > 64'(SNAPSHOT_TIMEOUT)) $fatal(1, "snapshot never held");
-    end while (!status[1]);
+    end while (!status[1] && cycle - began <= 64'(SNAPSHOT_TIMEOUT));
     feeding = 1'b0;
+    held = status[1];
+    if (!held) begin
+      check(1'b0, $sformatf(
+            "%ssnapshot held within %0d cycles of the command (STATUS %h after %0d cycles)",
+            label,
+            SNAPSHOT_TIMEOUT,
+            status,
+            cycle - began
+            ));
+      return;
+    end
     reg_read(OFS_SNAP_INDEX_LO, low);
     reg_read(OFS_SNAP_INDEX_HI, high);
     start = {high, low};
     reg_read(OFS_SNAP_PHASE, status);
     phase = int'(status);
-    $display("snapshot held after %0d cycles: start sample %0d, resampler phase %0d",
-             cycle - began, start, phase);
+    $display(
+        "%ssnapshot held after %0d cycles: start sample %0d (file sample %0d), resampler phase %0d",
+        label, cycle - began, start, start - feed_base, phase);
     $fflush();
     check(
-        start >= 64'(command_index) && start < 64'(command_index + 40) &&
+        start >= command_index && start < command_index + 40 &&
           phase == int'((start * 512) % 5115) && phase < 512,
-        "snapshot starts on a resampler dump boundary just after the command");
+        {label, "snapshot starts on a resampler dump boundary just after the command"});
   endtask
+
+  // Capture a snapshot and check its start
+  task automatic capture(output longint start, output int phase);
+    longint command_index;
+    bit held;
+    start_capture(PREROLL, command_index);
+    await_snapshot(command_index, "", start, phase, held);
+    if (!held) $fatal(1, "snapshot never held");
+  endtask
+
+  function automatic logic [31:0] search_request(input int first_bin, input int bin_count,
+                                                 input bit short_code, input bit surfaces);
+    return {8'd0, surfaces, 7'(bin_count), 8'(first_bin), short_code, !short_code, 6'(SEARCH_SLOT)};
+  endfunction
 
   // Search one slot
   task automatic search_and_check(input int first_bin, input int bin_count, input longint start,
                                   input int phase, input bit short_code, input string label,
                                   output bit hit, output longint search_cycles,
-                                  input bit surfaces = 1'b0);
+                                  input bit surfaces = 1'b0, input bit queued = 1'b0);
     string command;
     int file;
     int count;
@@ -408,7 +447,7 @@ module tb_acq_bench #(
         },
         find_model(),
         work,
-        start,
+        start - feed_base,
         phase,
         REQUANT_SHIFT,
         first_bin,
@@ -439,12 +478,13 @@ module tb_acq_bench #(
     ideal_hit = (ideal_flag != 0);
     ideal_hit_unrefined = (ideal_unrefined_flag != 0);
 
-    beats.delete();
+    // Issue the search unless it waits in the queue already
     records_before = records_seen;
-    reg_write(OFS_SEARCH, {
-              8'd0, surfaces, 7'(bin_count), 8'(first_bin), short_code, !short_code, 6'(SEARCH_SLOT)
-              }, err);
-    check(!err, {label, ": search command accepted"});
+    if (!queued) begin
+      beats.delete();
+      reg_write(OFS_SEARCH, search_request(first_bin, bin_count, short_code, surfaces), err);
+      check(!err, {label, ": search command accepted"});
+    end
     issued = cycle;
     while (records_seen == records_before) begin
       @(posedge clk);
@@ -861,14 +901,45 @@ module tb_acq_bench #(
     end
   end
 
+  // Capture again with the engine idle and a surface search queued behind the capture
+  task automatic capture_again();
+    bit err;
+    bit held;
+    bit hit;
+    longint command_index;
+    longint start;
+    longint search_cycles;
+    int phase;
+    logic [31:0] status;
+    start_capture(SECOND_PREROLL, command_index);
+    beats.delete();
+    reg_write(OFS_SEARCH, search_request(SURFACE_FIRST_BIN, 3, 1'b0, 1'b1), err);
+    reg_read(OFS_STATUS, status);
+    check(!err && status[0] && !status[1] && !status[2] && status[6:4] == 3'd1,
+          "second capture: running with the old snapshot dropped and a search queued behind it");
+    await_snapshot(command_index, "second capture: ", start, phase, held);
+    if (!held) begin
+      pulse_reset();
+      return;
+    end
+    search_and_check(SURFACE_FIRST_BIN, 3, start, phase, 1'b0, "second capture", hit, search_cycles,
+                     1'b1, 1'b1);
+    check(hit, "second capture: surface search reports the true bin and code phase");
+  endtask
+
   // Sweep a capture write across the start of a queued search
   task automatic capture_meets_search();
     bit err;
     bit took;
+    bit held;
+    bit hit;
     int answers_start;
     int records_start;
     int refused;
+    int phase;
     longint began;
+    longint start;
+    longint search_cycles;
     logic [31:0] status;
     refused = 0;
     took = 1'b0;
@@ -876,7 +947,7 @@ module tb_acq_bench #(
       records_start = records_seen;
       @(posedge clk);
       answers_start = answers;
-      reg_post(OFS_SEARCH, {9'd0, 7'd1, 8'd0, 2'b01, 6'(SEARCH_SLOT)});
+      reg_post(OFS_SEARCH, search_request(0, 1, 1'b0, 1'b0));
       repeat (gap) @(posedge clk);
       reg_post(OFS_CONTROL, 32'd1);
       while (answers < answers_start + 2) @(posedge clk);
@@ -900,6 +971,35 @@ module tb_acq_bench #(
         check(status[0] && !status[1] && !status[2] && status[6:4] == 3'd1, $sformatf(
               "capture %0d cycles after a search write accepted and running, the search waits", gap
               ));
+
+        // Capture a new signal with a surface search queued behind the waiting one
+        load_signal(QUICK_SEED, 40.0, "");
+        beats.delete();
+        reg_write(OFS_SEARCH, search_request(SURFACE_FIRST_BIN, 3, 1'b0, 1'b1), err);
+        check(!err, "capture at a search start: a surface search queued behind the capture");
+        feed_base = samples_fed;
+        feed_index = 0;
+        feeding = 1'b1;
+        await_snapshot(feed_base, "capture at a search start: ", start, phase, held);
+        if (held) begin
+          check(records_seen == records_start,
+                "capture at a search start: the searches waited for the new snapshot");
+
+          // Check the waiting search ran on the new snapshot
+          began = cycle;
+          while (records_seen == records_start && cycle - began <= 64'(SEARCH_TIMEOUT)) begin
+            @(posedge clk);
+          end
+          check(
+              records_seen > records_start && beats[0][7:0] == REC_ACQ_RESULT &&
+                beats[0][127:64] == 64'(start),
+              "capture at a search start: the waiting search ran on the new snapshot");
+          beats.delete();
+          search_and_check(SURFACE_FIRST_BIN, 3, start, phase, 1'b0, "capture at a search start",
+                           hit, search_cycles, 1'b1, 1'b1);
+          check(hit,
+                "capture at a search start: surface search reports the true bin and code phase");
+        end
       end
     end
     check(refused > 0 && took, "the sweep crosses from a refused capture to a running one");
@@ -959,6 +1059,7 @@ module tb_acq_bench #(
     ideal_hits = 0;
     ideal_unrefined_hits = 0;
     feeding = 1'b0;
+    feed_base = 0;
     feed_band = 0;
     discontinuity_at = -1;
     regs.req = 1'b0;
@@ -1013,6 +1114,9 @@ module tb_acq_bench #(
         $display("surface search over 81 bins took %0d cycles (%.2f ms)", search_cycles,
                  real'(search_cycles) / 368280.0);
       end
+
+      // Second capture with the engine idle
+      capture_again();
 
       // Gain step in the snapshot
       load_signal(QUICK_SEED, 40.0, {"--gain-step ", GAIN_STEP});
