@@ -235,5 +235,20 @@ issues.
      - A capture write decoded in that cycle holds the search back, and the capture runs first.
      - ``tb_acq`` (a capture write swept across a search start)
      -
+   * - S12
+     - A second capture never ended. In its first cycle the controller still read the five blocks
+       written for the previous snapshot, because the capture buffer cleared its count one cycle
+       later. It dropped ``arm`` before a sample was taken and transformed the old buffer as
+       block 0, so the queued searches never ran and ``CONTROL`` was refused until a core reset.
+       A capture write decoded in the cycle in which a queued search would start did the same.
+     - high
+     - The capture buffer's counts are cleared in the cycle in which the controller accepts the
+       capture. The acquisition checker asserts that a capture transforms only blocks it has
+       written, keeps ``arm`` until all five are written and holds the snapshot only after five
+       transforms.
+     - ``tb_acq`` (a second capture with the engine idle, and the capture that meets a search
+       start fed to its end, each followed by a search of the new snapshot), ``tb_acq_one`` (the
+       second capture)
+     - ``acq_capture_twice`` (one)
 
 The overhead that ``capacity`` measures is given with the other measured results in the README.
