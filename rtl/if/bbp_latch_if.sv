@@ -14,4 +14,5 @@ interface bbp_latch_if #(
 
   modport meas(output armed, output time_index, input valid, input snap, output ready);
   modport slice(input armed, input time_index, output valid, output snap, input ready);
+  modport sched(input armed);
 endinterface

@@ -12,6 +12,7 @@ module bbp_sched
            bbp_replay_if.sched replay,
            bbp_round_if.sched  round,
            bbp_shadow_if.sched shadow,
+           bbp_latch_if.sched  latch,
     output logic               irq_overrun,
     output logic               irq_start_late
 );
@@ -45,6 +46,8 @@ module bbp_sched
   logic                            round_done;
   logic                            alive;
   logic                            enable;
+  logic                            latch_armed;
+  logic                            blocks_needed;
 
   logic         [ BLOCK_NUM_W-1:0] complete_diff;
   logic         [ BLOCK_NUM_W-1:0] writer_diff;
@@ -91,10 +94,12 @@ module bbp_sched
   logic         [ BLOCK_NUM_W-1:0] start_diff;
   chan_cfg_t                       cfg_rdata;
 
-  // Compare blocks with serial arithmetic
+  // Measure block distances
+  // The round's block never runs ahead of the ring, so both distances are unsigned. A long pause
+  // can leave the block more than 2^31 blocks behind, where a signed test would stall the rounds.
   assign complete_diff = replay.blocks_complete - block;
   assign writer_diff   = replay.writer_block - block;
-  assign block_ready   = (complete_diff != '0) && !complete_diff[BLOCK_NUM_W-1];
+  assign block_ready   = (complete_diff != '0);
 
   // Register the slot check
   // The coast decision uses writer_block as it was up to two cycles before the replay starts, so
@@ -105,9 +110,23 @@ module bbp_sched
     if (!rst_n) begin
       slot_overwritten <= 1'b0;
     end else begin
-      slot_overwritten <= !writer_diff[BLOCK_NUM_W-1] && (writer_diff >= BLOCK_NUM_W'(RING_BLOCKS));
+      slot_overwritten <= (writer_diff >= BLOCK_NUM_W'(RING_BLOCKS));
     end
   end
+
+  // Register the latch state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latch_armed <= 1'b0;
+    end else begin
+      latch_armed <= latch.armed;
+    end
+  end
+
+  // Hold the block while a channel or a latch needs it
+  // A latch is armed at least two blocks ahead of the ring, so the register delay passes none of
+  // its blocks.
+  assign blocks_needed = (|running) || (|start_wait) || latch_armed;
 
   // Decide in the last snapshot cycle
   assign decide = (state == ST_SNAP) && (snap_step == SNAP_LAST);
@@ -140,7 +159,9 @@ module bbp_sched
       unique case (state)
         ST_IDLE: begin
           if (!enable) begin
-            block <= replay.blocks_complete;
+            if (!blocks_needed) begin
+              block <= replay.blocks_complete;
+            end
           end else if (block_ready) begin
             state <= ST_SNAP;
             snap_step <= '0;

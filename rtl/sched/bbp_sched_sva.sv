@@ -25,6 +25,7 @@ module bbp_sched_sva
     input logic                   round_done,
     input logic                   enable,
     input logic                   block_ready,
+    input logic                   blocks_needed,
     input logic                   shadow_valid,
     input logic                   shadow_ready
 );
@@ -128,6 +129,21 @@ module bbp_sched_sva
   a_round_ends :
   assert property (@(posedge clk) disable iff (!rst_n) round_age < 16'(ROUND_LIMIT));
 
+  // Check no needed block is passed over
+  // While a channel or a latch needs the blocks, the block moves only as round 7 ends.
+  a_block_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      blocks_needed
+  ) && (block != $past(
+      block
+  )) |-> $past(
+      round_done && round_index == ROUND_W'(ROUNDS - 1)
+  ) && (block == $past(
+      block
+  ) + 1'b1));
+
   // Check one idle cycle between blocks
   a_idle_after_block :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -172,6 +188,7 @@ bind bbp_sched bbp_sched_sva #(
     .round_done     (round_done),
     .enable         (enable),
     .block_ready    (block_ready),
+    .blocks_needed  (blocks_needed),
     .shadow_valid   (shadow.valid),
     .shadow_ready   (shadow.ready)
 );

@@ -132,6 +132,7 @@ module bbp_top
       .replay        (replay_link),
       .round         (round_link),
       .shadow        (shadow_link),
+      .latch         (latch_link),
       .irq_overrun   (irq_event[IRQ_RING_OVERRUN]),
       .irq_start_late(irq_event[IRQ_START_LATE])
   );

@@ -19,6 +19,7 @@ module tb_sched;
 
   localparam logic [19:0] CTRL = REG_SCHED_BASE + 20'h000;
   localparam logic [19:0] STATUS = REG_SCHED_BASE + 20'h004;
+  localparam logic [19:0] BLOCK_REG = REG_SCHED_BASE + 20'h008;
   localparam logic [19:0] BUILD = REG_SCHED_BASE + 20'h00C;
   localparam logic [19:0] OVERHEAD_LO = REG_SCHED_BASE + 20'h010;
   localparam logic [19:0] OVERHEAD_HI = REG_SCHED_BASE + 20'h014;
@@ -38,6 +39,7 @@ module tb_sched;
   bbp_replay_if #(.NUM_BANDS(NUM_BANDS)) replay ();
   bbp_round_if #(.NUM_SLICES(NUM_SLICES)) round ();
   bbp_shadow_if shadow ();
+  bbp_latch_if #(.NUM_SLICES(NUM_SLICES)) latch ();
   logic irq_overrun;
   logic irq_start_late;
 
@@ -51,6 +53,7 @@ module tb_sched;
       .replay        (replay),
       .round         (round),
       .shadow        (shadow),
+      .latch         (latch),
       .irq_overrun   (irq_overrun),
       .irq_start_late(irq_start_late)
   );
@@ -212,6 +215,12 @@ module tb_sched;
     end
   end
 
+  // Measurement latch
+  bit latch_armed = 1'b0;
+
+  assign latch.armed = latch_armed;
+  assign latch.time_index = '0;
+
   // Behavioural slices
   int ready_max = 12;
   int saved_max = 6;
@@ -345,11 +354,10 @@ module tb_sched;
   logic [3:0][31:0] cfg_m[NUM_CHANNELS];
   logic [REP_PROFILES-1:0][3:0][31:0] profile_m;
   bit enable_m = 1'b0;
-  bit fresh_enable = 1'b0;
-  logic [31:0] fresh_block;
+  bit idle_state_m = 1'b1;
+  bit latch_armed_m = 1'b0;
   int exp_round;
   logic [31:0] exp_block;
-  bit exp_known = 1'b0;
 
   // Model bookkeeping per round
   bit mon_restore_prev = 1'b0;
@@ -397,6 +405,14 @@ module tb_sched;
   int entered_replays = 0;
   int replays_seen = 0;
 
+  // Rounds logged across a pause
+  bit pause_quiet = 1'b0;
+  int pause_restores = 0;
+  bit pause_log = 1'b0;
+  logic [31:0] pause_blocks[$];
+  int pause_rounds[$];
+  bit pause_coasts[$];
+
   task automatic model_reset();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       running_m[c] = 1'b0;
@@ -408,8 +424,9 @@ module tb_sched;
     end
     profile_m = '0;
     enable_m = 1'b0;
-    fresh_enable = 1'b0;
-    exp_known = 1'b0;
+    idle_state_m = 1'b1;
+    latch_armed_m = 1'b0;
+    exp_round = 0;
     mon_restore_prev = 1'b0;
     mon_busy = 1'b0;
     mon_wait = 1'b0;
@@ -427,10 +444,12 @@ module tb_sched;
     max_overhead_m = 0;
   endtask
 
-  function automatic bit writer_behind(input logic [31:0] writer, input logic [31:0] block);
-    logic signed [31:0] diff;
-    diff = writer - block;
-    return diff < 0;
+  // Channels and latches that need every block
+  function automatic bit blocks_needed_m();
+    bit needed;
+    needed = latch_armed_m;
+    for (int c = 0; c < NUM_CHANNELS; c++) needed |= running_m[c] || start_wait_m[c];
+    return needed;
   endfunction
 
   // Check against the model
@@ -438,6 +457,17 @@ module tb_sched;
     bit any_late;
     cycle <= cycle + 1;
     if (rst_n) begin
+
+      // Follow the ring while disabled, idle and not needed
+      // The scheduler takes the block of this edge from the values before it, so this runs ahead
+      // of the updates below.
+      if (idle_state_m) begin
+        if (!enable_m) begin
+          if (!blocks_needed_m()) exp_block = writer_block;
+        end else if (writer_block != exp_block) begin
+          idle_state_m = 1'b0;
+        end
+      end
 
       // Account the cycle that ends now
       if (mon_busy) begin
@@ -462,25 +492,17 @@ module tb_sched;
         mon_busy = 1'b1;
         mon_valid_in_span = 0;
 
-        if (fresh_enable) begin
-          check(round.round == 3'd0 && round.block == fresh_block, $sformatf(
-                "first round after enable on block %0d (got %0d round %0d)",
-                fresh_block,
-                round.block,
-                round.round
-                ));
-          fresh_enable = 1'b0;
-          exp_known = 1'b1;
-          exp_round = 0;
-          exp_block = fresh_block;
-        end else if (exp_known) begin
-          check(round.round == 3'(exp_round) && round.block == exp_block, $sformatf(
-                "round order: expected block %0d round %0d, got block %0d round %0d",
-                exp_block,
-                exp_round,
-                round.block,
-                round.round
-                ));
+        check(round.round == 3'(exp_round) && round.block == exp_block, $sformatf(
+              "round order: expected block %0d round %0d, got block %0d round %0d",
+              exp_block,
+              exp_round,
+              round.block,
+              round.round
+              ));
+        if (pause_quiet) pause_restores++;
+        if (pause_log) begin
+          pause_blocks.push_back(round.block);
+          pause_rounds.push_back(int'(round.round));
         end
         mon_round = round.round;
         mon_block = round.block;
@@ -539,8 +561,8 @@ module tb_sched;
       // Run cycle
       // The scheduler sees the writer's block as it was two cycles before the run cycle.
       if (round.run) begin
-        mon_coast = (writer_history[1] - mon_block) >= 3 &&
-            !writer_behind(writer_history[1], mon_block);
+        mon_coast = (writer_history[1] - mon_block) >= 3;
+        if (pause_log) pause_coasts.push_back(mon_coast);
         check(replay.start == !mon_coast, $sformatf(
               "replay of block %0d started iff its slot is intact", mon_block));
         check(round.coast == (mon_coast ? '1 : '0), "coast bits at run");
@@ -574,6 +596,7 @@ module tb_sched;
           rounds_m++;
           if (mon_round == 3'd7) begin
             mon_busy = 1'b0;
+            idle_state_m = 1'b1;
             if (mon_block_coasted) coasted_blocks_m++;
           end
         end
@@ -606,10 +629,6 @@ module tb_sched;
       // Model register writes
       if (regs.req && regs.we && regs.wstrb == 4'hF) begin
         if (regs.addr == CTRL) begin
-          if (regs.wdata[0] && !enable_m) begin
-            fresh_enable = 1'b1;
-            fresh_block  = writer_block;
-          end
           enable_m = regs.wdata[0];
           if (regs.wdata[1]) counters_reset();
         end
@@ -645,6 +664,7 @@ module tb_sched;
       if (irq_start_late) irq_start_late_count++;
 
       mon_restore_prev = round.restore;
+      latch_armed_m = latch_armed;
     end
     writer_history[1] = writer_history[0];
     writer_history[0] = writer_block;
@@ -722,6 +742,123 @@ module tb_sched;
             running_m[c]
             ));
     end
+  endtask
+
+  // Pause for some blocks, enable again and check the rounds that follow
+  // A held pause must go on from the block after the last one run, and a pause that follows the
+  // ring from the block being written when enable is set.
+  task automatic pause_case(input string name, input int blocks, input bit held);
+    logic [31:0] value;
+    logic [31:0] kept;
+    logic [31:0] writer_at_enable;
+    int replays_before;
+    int coasted_blocks;
+    int coasted_rounds;
+    int first_replay;
+    bit in_order;
+
+    reg_write(CTRL, 32'h0);
+    wait_idle();
+    kept = mon_block + 32'd1;
+    pause_restores = 0;
+    pause_quiet = 1'b1;
+    wait_cycles(block_period * blocks);
+    reg_read(BLOCK_REG, value);
+    if (held) begin
+      check(value == kept, $sformatf(
+            "%s: BLOCK holds %0d while paused (reads %0d, ring at %0d)",
+            name,
+            kept,
+            value,
+            writer_block
+            ));
+    end else begin
+      check((writer_block - value) <= 32'd1, $sformatf(
+            "%s: BLOCK follows the ring while paused (reads %0d, ring at %0d)",
+            name,
+            value,
+            writer_block
+            ));
+    end
+    reg_read(STATUS, value);
+    check(!value[2], $sformatf("%s: no round in progress while paused", name));
+    pause_quiet = 1'b0;
+    check(pause_restores == 0, $sformatf(
+          "%s: no round while paused (%0d seen)", name, pause_restores));
+
+    // Log every round from the enable on
+    pause_blocks.delete();
+    pause_rounds.delete();
+    pause_coasts.delete();
+    pause_log = 1'b1;
+    replays_before = replays_seen;
+    writer_at_enable = writer_block;
+    $display("[%0d] %s: enable with the ring at block %0d, %0d blocks after the last round", cycle,
+             name, writer_at_enable, writer_at_enable - kept);
+    reg_write(CTRL, 32'h1);
+    wait_rounds(8 * (blocks + 4));
+    pause_log = 1'b0;
+    check(replays_seen > replays_before, $sformatf("%s: replays resumed", name));
+
+    // Compare the logged rounds
+    if (held) begin
+      check(pause_blocks.size() > 0 && pause_blocks[0] == kept && pause_rounds[0] == 0, $sformatf(
+            "%s: first round after enable is round 0 of block %0d (got block %0d round %0d)",
+            name,
+            kept,
+            pause_blocks[0],
+            pause_rounds[0]
+            ));
+    end else begin
+      check(
+          pause_blocks.size() > 0 && (writer_at_enable - pause_blocks[0]) <= 32'd1 &&
+              pause_rounds[0] == 0,
+          $sformatf(
+          "%s: first round after enable is round 0 of the block being written (got block %0d)",
+          name,
+          pause_blocks[0]
+          ));
+    end
+    in_order = 1'b1;
+    for (int i = 0; i < pause_blocks.size(); i++) begin
+      if (pause_blocks[i] != pause_blocks[0] + 32'(i / ROUNDS) || pause_rounds[i] != i % ROUNDS) begin
+        in_order = 1'b0;
+      end
+    end
+    check(in_order, $sformatf(
+          "%s: %0d rounds from block %0d ran rounds 0 to 7 of each block once, with no gap",
+          name,
+          pause_blocks.size(),
+          pause_blocks[0]
+          ));
+
+    // Count the coasted rounds before the first replay
+    first_replay   = -1;
+    coasted_rounds = 0;
+    for (int i = 0; i < pause_coasts.size(); i++) begin
+      if (pause_coasts[i]) coasted_rounds++;
+      if (!pause_coasts[i] && first_replay < 0) first_replay = i;
+    end
+    coasted_blocks = (first_replay < 0) ? 0 : first_replay / ROUNDS;
+    check(first_replay >= 0 && first_replay % ROUNDS == 0, $sformatf(
+          "%s: the first replay after the pause is a round 0 (round %0d of the log)",
+          name,
+          first_replay
+          ));
+    if (held) begin
+      check(coasted_blocks > 0 && coasted_blocks >= int'(writer_at_enable - kept) - 2, $sformatf(
+            "%s: %0d blocks coasted with the ring %0d blocks ahead",
+            name,
+            coasted_blocks,
+            writer_at_enable - kept
+            ));
+    end else begin
+      check(coasted_rounds == 0, $sformatf(
+            "%s: no round coasted (%0d coasted)", name, coasted_rounds));
+    end
+    $display("[%0d] %s: %0d rounds logged, %0d blocks coasted, first replay at block %0d", cycle,
+             name, pause_blocks.size(), coasted_blocks,
+             (first_replay < 0) ? 32'd0 : pause_blocks[first_replay]);
   endtask
 
   // Random configuration and profiles
@@ -917,6 +1054,33 @@ module tb_sched;
     update_traffic = 1'b0;
     drain_shadow();
     wait_rounds(8 * 3);
+
+    $display("[%0d] pause: channels running, a start and a stop written while paused", cycle);
+    fork
+      pause_case("pause with channels running", 6, 1'b1);
+      begin
+        wait (pause_quiet);
+        wait_cycles(block_period);
+        send_shadow(0, SH_START, writer_block - 32'd1);
+        send_shadow(6, SH_STOP, '0);
+      end
+    join
+    check(running_m[0] && !running_m[6], "start and stop written while paused were applied");
+    check_channel_state("pause with channels running");
+
+    $display("[%0d] pause: a latch armed and no channel", cycle);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (running_m[c] || start_wait_m[c]) send_shadow(c, SH_STOP, '0);
+    end
+    drain_shadow();
+    wait_rounds(8 * 2);
+    check(!blocks_needed_m(), "every channel stopped");
+    latch_armed = 1'b1;
+    pause_case("pause with a latch armed", 5, 1'b1);
+    latch_armed = 1'b0;
+
+    $display("[%0d] pause: nothing needs the blocks", cycle);
+    pause_case("pause with nothing needed", 5, 1'b0);
 
     $display("[%0d] counters: disable, let the block finish, compare", cycle);
     reg_write(CTRL, 32'h0);
