@@ -3,10 +3,10 @@ Design review
 
 The architecture was reviewed independently before design work began. Concrete cases were worked
 through it and its budgets were recomputed, and every fault that could be shown is listed below
-with its fix. A second review of the architecture added cases S1 to S5. Cases S6 to S11 are design faults found
+with its fix. A second review of the architecture added cases S1 to S5. Cases S6 to S12 are design faults found
 later by the top-level surface test, the band FIFO proof, the top-level reset cases, the
-gate-level run from unknown values, a run of the CI cases with new seeds and a reading of the
-specification against the RTL.
+gate-level run from unknown values, a run of the CI cases with new seeds, a reading of the
+specification against the RTL and a bug report.
 
 The last two columns name the unit testbenches and the top-level cases or runs that cover each
 case. The build and suite of a top-level case are given in parentheses, and a case without a suite
@@ -235,5 +235,16 @@ issues.
      - A capture write decoded in that cycle holds the search back, and the capture runs first.
      - ``tb_acq`` (a capture write swept across a search start)
      -
+   * - S12
+     - Clearing ``CTRL.enable`` left the idle scheduler following the ring, so it passed over every
+       block written during the pause without a round. Running channels came back behind their
+       signals with unflagged dumps and a short carrier phase, and a latch whose block fell in the
+       pause never got its snapshots, so the measurement unit stayed busy until a core reset.
+     - high
+     - The idle scheduler follows the ring only while no channel runs or waits to start and no
+       latch is armed. Otherwise it keeps its block, and once enabled it runs every block in order
+       and coasts those whose slots were overwritten.
+     - ``tb_sched`` (pauses with channels running, with a latch armed and with nothing needed)
+     - ``sched_pause``
 
 The overhead that ``capacity`` measures is given with the other measured results in the README.

@@ -830,13 +830,36 @@ between the two through ``bbp_sched_cfg_if``.
 Rounds
 ------
 
-You enable the scheduler with ``CTRL.enable``. While it is disabled and idle, it follows the
-ring and does nothing else. Once enabled, it waits for the block that was being written when
-enable was set, and from then on it replays the blocks in order. Block ``k`` is replayed once
-``replay.blocks_complete - k`` is positive (serial arithmetic on 32 bits) and the rounds of block
-``k - 1`` have ended. Clearing ``CTRL.enable`` takes effect after the current block's round 7.
-The scheduler looks at ``enable`` only between blocks, so clearing it and setting it again before
-then changes nothing.
+You enable the scheduler with ``CTRL.enable``. Block ``k`` is replayed once
+``replay.blocks_complete - k`` is not 0 and the rounds of block ``k - 1`` have ended. The
+scheduler's block never runs ahead of the ring, so the difference is taken as an unsigned 32-bit
+number. Clearing ``CTRL.enable`` takes effect after the current block's round 7. The scheduler
+looks at ``enable`` only between blocks, so clearing it and setting it again before then changes
+nothing.
+
+While the scheduler is disabled and idle, it runs no round. If no channel is running or waiting to
+start and no measurement latch is armed (``latch.armed`` through ``bbp_latch_if.sched``), it
+follows the ring, and once enabled it waits for the block that was being written when enable was
+set. Otherwise it keeps the first block it has not run, which ``BLOCK`` shows, and once enabled it
+runs every block from there in order. The rounds of a block whose slot the writer has entered
+coast (see `Overrun and coasting`_), and the others are replayed. After such a pause you see the
+following:
+
+* Every running channel has advanced over the paused blocks as over any coasted block (see
+  `Coasting`_). Its dumps with a boundary in those blocks and the integration open after them carry
+  ``flags.overrun``, and its carrier phase follows the sample stream.
+* A latch whose block fell in the pause is completed from that block's round, with overrun
+  snapshots if the block coasted, and arming goes on.
+* Each coasted round pulses ``irq_overrun``, sets ``STATUS.overrun`` and counts in
+  ``OVERRUN_ROUNDS``, and each block with a coasted round counts in ``COASTED_BLOCKS``. No idle
+  time is counted while the scheduler is disabled.
+
+Every round, coasted ones included, stays within the overhead limit of 506 cycles (see
+`Counters`_), so a coasted block and the idle cycle after it take at most 4,049 cycles, while the
+writer needs at least 32,736 cycles for a block. The scheduler therefore makes up a pause of N
+blocks within N / 7 block times, and the sample stream is never stalled. The unsigned distance
+wraps only after 2\ :sup:`32` blocks, beyond the time at which you must reset the core (see
+`Ring`_).
 
 Each round runs through these steps:
 
@@ -1175,6 +1198,8 @@ and every counter. It covers these cases:
 * the writer jumping ahead during a replay, entering the slot during a restore, and entering it
   after the last slot check, when the replay still runs
 * counters and status registers, with blocks of 36,828 cycles and 4,092 samples
+* pauses of five and six blocks with channels running (a start and a stop written during the
+  pause), with a latch armed and no channel, and with nothing that needs the blocks
 * a reset in the middle of a round, and an access in the first cycle after it
 
 In the run with full blocks the behavioural slices raise ``ready`` within 120 cycles of the
