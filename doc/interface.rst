@@ -849,7 +849,8 @@ following:
   `Coasting`_). Its dumps with a boundary in those blocks and the integration open after them carry
   ``flags.overrun``, and its carrier phase follows the sample stream.
 * A latch whose block fell in the pause is completed from that block's round, with overrun
-  snapshots if the block coasted, and arming goes on.
+  snapshots if the block coasted, and arming goes on. If the set is completed less than two blocks
+  before the next latch block, that arm is late (see `Measurements, time base and PPS`_).
 * Each coasted round pulses ``irq_overrun``, sets ``STATUS.overrun`` and counts in
   ``OVERRUN_ROUNDS``, and each block with a coasted round counts in ``COASTED_BLOCKS``. No idle
   time is counted while the scheduler is disabled.
