@@ -294,6 +294,10 @@ Corner cases
    * - A pulse-blanked burst across a block boundary
      - ``corner_blank_block`` (small), ``tb_frontend``
      - ``cg_corr_flags.cp_flag.start`` with the case's own check of every blanked sample
+   * - A second capture without a reset, armed with the engine idle or decoded in the cycle in
+       which a queued search would start
+     - ``acq_capture_twice`` and ``acq_capture_at_start`` (one)
+     - ``cg_record.cp_type.acq_result`` with the cases' own checks of both snapshots
 
 The Doppler bin is sampled when the carrier word that a restore presents for a running channel
 changes the sign of its Doppler, read against the band's IF word.

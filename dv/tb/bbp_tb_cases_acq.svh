@@ -7,6 +7,8 @@
       "acq_search": acq_search();
       "acq_handoff": acq_handoff();
       "acq_surface": acq_surface();
+      "acq_capture_twice": acq_capture_twice();
+      "acq_capture_at_start": acq_capture_at_start();
       default: handled = 1'b0;
     endcase
   endtask
@@ -1070,4 +1072,349 @@
     if (cells.size() == 0) return;
     acq_check_against_surfaces(result, target, cells);
     acq_numpy_check(result, target, cells);
+  endtask
+
+  // Pick the second capture time
+  // The satellite keeps its Doppler, so only the snapshot start moves its code phase. Arming about
+  // half a code period (81,840 samples) away from the first start puts the peak of a stale search
+  // some 8,192 samples from the truth.
+  task automatic acq_wait_code_shift(input acq_target_t target, input real first_phase,
+                                     output real shift);
+    longint now = env.time_now();
+    longint arm_at = now;
+    shift = 0.0;
+    for (longint t = now + 20_000; t < now + 20_000 + 163_680; t += 341) begin
+      real moved = acq_phase_difference(
+          bbp_model_acq_code_phase(env.model, target.sat, t, 0), first_phase);
+      if (moved < 0.0) moved = -moved;
+      if (moved > shift) begin
+        shift = moved;
+        arm_at = t;
+      end
+    end
+    tb_log::note($sformatf("arming again at time index %0d, %0d samples from now, to move the code phase by %.1f samples",
+                           arm_at, arm_at - now, shift));
+    env.wait_time(arm_at);
+  endtask
+
+  // Two captures without a reset
+  task acq_capture_twice();
+    acq_target_t target;
+    acq_registers_t regs[2];
+    record_board::acq_result_t result;
+    longint unsigned snap_index[2];
+    real truth_phase[2];
+    int unsigned cells[];
+    logic [31:0] status;
+    logic [1:0] resp;
+    longint unsigned armed_before;
+    longint unsigned armed_after;
+    real shift;
+    bit reached;
+    bit written;
+    int unsigned rises;
+    int bin = int'($urandom_range(40)) - 20;
+
+    bring_up(1, 1024 * 1024);
+    acq_center = firmware::center_of(fw.band_if_hz[0]);
+    fw.acq_setup(0, 6, acq_center);
+    env.wr(R_IRQ_ENABLE, 32'(1) << ACQ_IRQ_BIT);
+    acq_add_satellite(0, 2, 45.0, bin, real'(int'($urandom_range(120)) - 60), target);
+    target.first_bin = bin - 1;
+    target.bin_count = 3;
+    env.cycles(40_000);
+
+    for (int unsigned k = 0; k < 2; k++) begin
+      string label = $sformatf("snapshot %0d", k);
+
+      // Wait for the code phase to move
+      if (k == 1) acq_wait_code_shift(target, truth_phase[0], shift);
+
+      // Arm the capture and queue a search
+      tb_log::note($sformatf("%s: arming a capture, then %0d bins from bin %0d with surfaces",
+                             label, target.bin_count, target.first_bin));
+      env.pins.fe_trace_band = 0;
+      env.pins.fe_trace_from = env.pins.fe_index;
+      fw.acq_capture(armed_before, armed_after, resp);
+      tb_log::check(resp == AXI_RESP_OKAY, $sformatf(
+                    "%s: capture with the engine idle answered %0d", label, resp));
+      env.rd(R_ACQ_STATUS, status);
+      tb_log::check(status === {16'(k), 16'h0001}, $sformatf(
+                    "%s: STATUS 0x%08h just after the capture was armed, expected 0x%08h",
+                    label,
+                    status,
+                    {16'(k), 16'h0001}
+                    ));
+      env.axil.write_expect(R_ACQ_CONTROL, 32'd1, AXI_RESP_SLVERR);
+      fw.acq_search(target.slot, 1'b1, 1'b0, target.first_bin, target.bin_count, resp, 1'b1);
+      tb_log::check(resp == AXI_RESP_OKAY, $sformatf("%s: search answered %0d", label, resp));
+      env.rd(R_ACQ_STATUS, status);
+      tb_log::check(status === {16'(k), 16'h0011}, $sformatf(
+                    "%s: STATUS 0x%08h with a search queued behind the capture, expected 0x%08h",
+                    label,
+                    status,
+                    {16'(k), 16'h0011}
+                    ));
+
+      // Wait for the snapshot
+      // The capture takes about 7,400,000 cycles, and the wait gives up after 9,000,000.
+      acq_finish_capture(armed_before, armed_after);
+      env.rd(R_ACQ_STATUS, status);
+      if (status[ACQ_SNAPSHOT] !== 1'b1) begin
+        env.axil.write(R_ACQ_CONTROL, 32'd1, resp, written);
+        tb_log::fail($sformatf(
+                     "%s: capture armed at time index %0d never ended, STATUS 0x%08h, another capture answered %0d",
+                     label,
+                     armed_before,
+                     status,
+                     resp
+                     ));
+        return;
+      end
+      tb_log::check(status[ACQ_CAPTURING] === 1'b0 && status[ACQ_SEARCHING] === 1'b1 &&
+                    status[6:4] == 3'd0 && status[31:16] == 16'(k), $sformatf(
+                    "%s: STATUS 0x%08h once the snapshot is held", label, status));
+      snap_index[k] = acq_snap_index;
+      truth_phase[k] = bbp_model_acq_code_phase(
+          env.model, target.sat, longint'(acq_snap_index), int'(acq_snap_phase));
+      if (k == 1) begin
+        real moved = acq_phase_difference(truth_phase[1], truth_phase[0]);
+        tb_log::check(snap_index[1] >= snap_index[0] + 818_400, $sformatf(
+                      "SNAP_INDEX %0d after the second capture, %0d after the first",
+                      snap_index[1],
+                      snap_index[0]
+                      ));
+        tb_log::note($sformatf("true code phase %.3f on the first snapshot, %.3f on the second",
+                               truth_phase[0], truth_phase[1]));
+        tb_log::check(moved > 4096.0 || moved < -4096.0, $sformatf(
+                      "code phase moved by only %.1f samples between the snapshots", moved));
+      end
+
+      // Collect the result
+      rises = env.monitor.irq_rise_cycles.size();
+      fw.acq_wait_completed(k + 1, 9_000_000, status, reached);
+      if (!reached) begin
+        tb_log::fail($sformatf("%s: search did not complete (STATUS 0x%08h)", label, status));
+        return;
+      end
+      tb_log::note($sformatf("%s: search complete, STATUS 0x%08h", label, status));
+      acq_read_registers(regs[k]);
+      acq_check_interrupt(rises, label);
+      expect_value(R_ACQ_STATUS, {16'(k + 1), 16'h0002}, $sformatf(
+                   "%s: acquisition STATUS after the search", label));
+      acq_drain_records();
+      env.dma_polling = 1'b1;
+      tb_log::note(env.board.summary());
+      if (env.board.acq_results.size() != k + 1) begin
+        tb_log::fail($sformatf("%s: %0d result records, expected %0d", label,
+                               env.board.acq_results.size(), k + 1));
+        return;
+      end
+      result = env.board.acq_results[k];
+      acq_compare_registers(result, regs[k], label);
+      acq_check_result(result, target, label);
+
+      // Check the surfaces
+      acq_collect_surfaces(result, target, cells);
+      if (cells.size() == 0) return;
+      acq_check_against_surfaces(result, target, cells);
+      acq_numpy_check(result, target, cells);
+      env.board.acq_surfaces.delete();
+      env.board.acq_surface_arrival.delete();
+    end
+
+    // Check the counters
+    expect_value(R_ACQ_SNAP_INDEX_LO, snap_index[1][31:0], "SNAP_INDEX_LO at the end");
+    expect_value(R_ACQ_SNAP_INDEX_HI, snap_index[1][63:32], "SNAP_INDEX_HI at the end");
+    acq_check_counters(2);
+  endtask
+
+  // Take the next search interrupt
+  // The interrupt is cleared and one more search queued at once, so one search always waits
+  // behind the one that runs. A rise may come before the call, while an aimed write is offered.
+  task automatic acq_next_rise(input acq_target_t target, inout int unsigned written,
+                               inout int unsigned taken, output longint unsigned rise,
+                               output bit seen);
+    longint unsigned waited = 0;
+    logic [1:0] resp;
+    seen = 1'b0;
+    while (env.monitor.irq_rise_cycles.size() <= taken) begin
+      if (waited >= 3_000_000) begin
+        tb_log::fail($sformatf("no search interrupt within %0d cycles", waited));
+        return;
+      end
+      env.cycles(1000);
+      waited += 1000;
+    end
+    seen = 1'b1;
+    rise = env.monitor.irq_rise_cycles[taken];
+    taken++;
+    env.wr(R_IRQ_STATUS, 32'(1) << ACQ_IRQ_BIT);
+    fw.acq_search(target.slot, 1'b1, 1'b0, target.first_bin, target.bin_count, resp);
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf("search %0d answered %0d", written, resp));
+    written++;
+  endtask
+
+  // Capture aimed at a search start
+  // The start cycle of a queued search is not seen at the pins. Back-to-back searches repeat with a
+  // fixed period, so the case predicts the next start from the interrupt and offers the capture
+  // one cycle earlier on every search, starting well after it. The first write accepted is decoded
+  // in the last cycle before the queued search would run, which is the start cycle itself.
+  task acq_capture_at_start();
+    acq_target_t target;
+    acq_registers_t regs;
+    record_board::acq_result_t result;
+    logic [31:0] status;
+    logic [1:0] resp;
+    longint unsigned armed_before;
+    longint unsigned armed_after;
+    longint unsigned first_snap;
+    longint unsigned rise;
+    longint unsigned last_rise;
+    longint unsigned period;
+    longint unsigned offer;
+    real truth_before;
+    real truth_after;
+    int offset = 8;
+    int unsigned written = 0;
+    int unsigned taken;
+    bit accepted = 1'b0;
+    bit seen;
+    bit ok;
+    int bin = int'($urandom_range(40)) - 20;
+
+    bring_up(1, 1024 * 1024);
+    acq_center = firmware::center_of(fw.band_if_hz[0]);
+    fw.acq_setup(0, 6, acq_center);
+    env.wr(R_IRQ_ENABLE, 32'(1) << ACQ_IRQ_BIT);
+    acq_add_satellite(0, 2, 45.0, bin, real'(int'($urandom_range(120)) - 60), target);
+    target.first_bin = bin;
+    target.bin_count = 1;
+    env.cycles(40_000);
+
+    // Take the first snapshot
+    tb_log::note("arming the first capture");
+    fw.acq_capture(armed_before, armed_after, resp);
+    tb_log::check(resp == AXI_RESP_OKAY, $sformatf("first capture answered %0d", resp));
+    acq_finish_capture(armed_before, armed_after);
+    env.rd(R_ACQ_STATUS, status);
+    if (status[ACQ_SNAPSHOT] !== 1'b1) begin
+      tb_log::fail($sformatf("first capture never ended, STATUS 0x%08h", status));
+      return;
+    end
+    first_snap = acq_snap_index;
+    truth_before = bbp_model_acq_code_phase(
+        env.model, target.sat, longint'(acq_snap_index), int'(acq_snap_phase));
+
+    // Keep the register port free
+    // A record poll in flight would delay the aimed write.
+    env.dma_polling = 1'b0;
+    env.cycles(8000);
+
+    // Measure the search period
+    for (int unsigned k = 0; k < 2; k++) begin
+      fw.acq_search(target.slot, 1'b1, 1'b0, target.first_bin, target.bin_count, resp);
+      tb_log::check(resp == AXI_RESP_OKAY, $sformatf("search %0d answered %0d", written, resp));
+      written++;
+    end
+    taken = env.monitor.irq_rise_cycles.size();
+    acq_next_rise(target, written, taken, last_rise, seen);
+    acq_next_rise(target, written, taken, rise, seen);
+    period = rise - last_rise;
+    last_rise = rise;
+    acq_next_rise(target, written, taken, rise, seen);
+    if (!seen) return;
+    tb_log::note($sformatf("searches of one bin repeat every %0d cycles, then %0d", period,
+                           rise - last_rise));
+    if (rise - last_rise != period) begin
+      tb_log::fail("search period not repeatable, so no start cycle can be aimed at");
+      return;
+    end
+    last_rise = rise;
+
+    // Offer the capture one cycle earlier each time
+    while (!accepted && offset >= -8) begin
+      offer = last_rise + period + longint'(offset);
+      if (env.pins.cycle + 400 >= offer) begin
+        tb_log::fail($sformatf("cycle %0d passed before the write could be aimed at it", offer));
+        return;
+      end
+      env.cycles(int'(offer - 200 - env.pins.cycle));
+      fw.read_time(armed_before);
+      env.cycles(int'(offer - env.pins.cycle));
+      tb_log::check(env.pins.cycle == offer, $sformatf(
+                    "aimed write offered in cycle %0d, not %0d", env.pins.cycle, offer));
+      env.axil.offer_now = 1'b1;
+      env.axil.write(R_ACQ_CONTROL, 32'd1, resp, ok, 4'hf, 1'b0);
+      tb_log::check(ok && env.axil.write_accept_wait == 0, $sformatf(
+                    "aimed write accepted after %0d cycles", env.axil.write_accept_wait));
+      tb_log::note($sformatf("capture offered %0d cycles from the predicted interrupt answered %0d",
+                             offset, resp));
+      if (resp == AXI_RESP_OKAY) begin
+        accepted = 1'b1;
+        fw.read_time(armed_after);
+      end else begin
+        acq_next_rise(target, written, taken, rise, seen);
+        if (!seen) return;
+        if (rise - last_rise != period) begin
+          tb_log::fail($sformatf("search ended %0d cycles after the one before, not %0d",
+                                 rise - last_rise, period));
+          return;
+        end
+        last_rise = rise;
+        offset--;
+      end
+    end
+    if (!accepted) begin
+      tb_log::fail("no capture accepted from 8 cycles after to 8 cycles before the predicted interrupt");
+      return;
+    end
+    tb_log::check(offset < 8, "capture accepted at the first offset, so the start cycle was not bracketed");
+
+    // Check that the queued search waits
+    env.rd(R_ACQ_STATUS, status);
+    tb_log::check(status === {16'(written - 1), 16'h0011}, $sformatf(
+                  "STATUS 0x%08h after the capture at the search start, expected 0x%08h",
+                  status,
+                  {16'(written - 1), 16'h0011}
+                  ));
+    acq_finish_capture(armed_before, armed_after);
+    env.rd(R_ACQ_STATUS, status);
+    if (status[ACQ_SNAPSHOT] !== 1'b1) begin
+      tb_log::fail($sformatf(
+                   "capture accepted at the search start never ended, STATUS 0x%08h", status));
+      return;
+    end
+    truth_after = bbp_model_acq_code_phase(
+        env.model, target.sat, longint'(acq_snap_index), int'(acq_snap_phase));
+    tb_log::note($sformatf("true code phase %.3f on the first snapshot, %.3f on the second",
+                           truth_before, truth_after));
+
+    // Search the new snapshot
+    fw.acq_wait_completed(written, 9_000_000, status, seen);
+    if (!seen) begin
+      tb_log::fail($sformatf("queued search did not complete (STATUS 0x%08h)", status));
+      return;
+    end
+    acq_read_registers(regs);
+    expect_value(R_ACQ_STATUS, {16'(written), 16'h0002}, "acquisition STATUS after the last search");
+    acq_drain_records();
+    tb_log::note(env.board.summary());
+    if (env.board.acq_results.size() != written) begin
+      tb_log::fail($sformatf("%0d result records, expected %0d", env.board.acq_results.size(),
+                             written));
+      return;
+    end
+    for (int unsigned k = 0; k + 1 < written; k++) begin
+      tb_log::check(env.board.acq_results[k].snap_index == first_snap, $sformatf(
+                    "search %0d reports snapshot %0d, the first snapshot starts at %0d",
+                    k,
+                    env.board.acq_results[k].snap_index,
+                    first_snap
+                    ));
+    end
+    result = env.board.acq_results[written-1];
+    acq_compare_registers(result, regs, "search after the capture");
+    acq_check_result(result, target, "search after the capture");
+    acq_check_counters(written);
   endtask
