@@ -191,8 +191,8 @@ Scheduling, queues and the memory port
      - ``cg_dma.cp_event.aw_backpressure``, ``cg_dma.cp_event.w_backpressure``,
        ``cg_dma.cp_event.b_delayed``, ``cg_dma.cp_event.error_response``
    * - Every record type
-     - ``acq_search_small`` (small), ``acq_search`` (large, long), ``track_one`` (one),
-       ``acq_surface`` (large, long)
+     - ``acq_search_small`` (small), ``acq_search`` (large, long), ``track_one`` and
+       ``acq_capture_twice`` (one), ``acq_surface`` (large, long)
      - ``cg_record.cp_type.*``
    * - Shadow entries held in a snapshot, fetch waits, configuration accesses
      - ``tb_sched``, ``tb_code``, every top-level case
@@ -319,8 +319,6 @@ shows.
      - ``bit_sync`` and ``sym_sync``, the only cases that measure while synchronization is found
        and lost. The checker points ``c_bit_sync_found`` to ``c_sym_lock_lost`` are reached in CI by
        ``tb_lock``.
-   * - ``cg_record.cp_type.acq_surface``
-     - ``acq_surface`` only, because the CI cases search without the diagnostic mode
    * - ``cg_round.cp_event.coasted_block``
      - no top-level case, because it needs all eight rounds of one block coasted and below the
        sample rate limit only round 7 can coast. ``cmd_coast`` reaches

@@ -204,7 +204,7 @@ Release and targets:
   acquisition parts have not been laid out, and `make pnr` stops at global placement.
 - `.ci/run` was not timed from a cold build on this commit, and on two cores an earlier commit took
   more than 81 minutes (stopped in its one-band cases), against the one-hour aim.
-- 9 of the 96 cover points are not hit by any CI case, each listed with its reason in
+- 8 of the 96 cover points are not hit by any CI case, each listed with its reason in
   `dv/coverage/known_misses.txt`.
 
 Not built:
