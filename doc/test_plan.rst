@@ -191,8 +191,8 @@ Scheduling, queues and the memory port
      - ``cg_dma.cp_event.aw_backpressure``, ``cg_dma.cp_event.w_backpressure``,
        ``cg_dma.cp_event.b_delayed``, ``cg_dma.cp_event.error_response``
    * - Every record type
-     - ``acq_search_small`` (small), ``acq_search`` (large, long), ``track_one`` (one),
-       ``acq_surface`` (large, long)
+     - ``acq_search_small`` (small), ``acq_search`` (large, long), ``track_one`` and
+       ``acq_capture_twice`` (one), ``acq_surface`` (large, long)
      - ``cg_record.cp_type.*``
    * - Shadow entries held in a snapshot, fetch waits, configuration accesses
      - ``tb_sched``, ``tb_code``, every top-level case
@@ -294,6 +294,10 @@ Corner cases
    * - A pulse-blanked burst across a block boundary
      - ``corner_blank_block`` (small), ``tb_frontend``
      - ``cg_corr_flags.cp_flag.start`` with the case's own check of every blanked sample
+   * - A second capture without a reset, armed with the engine idle or decoded in the cycle in
+       which a queued search would start
+     - ``acq_capture_twice`` and ``acq_capture_at_start`` (one)
+     - ``cg_record.cp_type.acq_result`` with the cases' own checks of both snapshots
 
 The Doppler bin is sampled when the carrier word that a restore presents for a running channel
 changes the sign of its Doppler, read against the band's IF word.
@@ -315,8 +319,6 @@ shows.
      - ``bit_sync`` and ``sym_sync``, the only cases that measure while synchronization is found
        and lost. The checker points ``c_bit_sync_found`` to ``c_sym_lock_lost`` are reached in CI by
        ``tb_lock``.
-   * - ``cg_record.cp_type.acq_surface``
-     - ``acq_surface`` only, because the CI cases search without the diagnostic mode
    * - ``cg_round.cp_event.coasted_block``
      - no top-level case, because it needs all eight rounds of one block coasted and below the
        sample rate limit only round 7 can coast. ``cmd_coast`` reaches
