@@ -260,6 +260,6 @@ issues.
      - ``tb_acq`` (a second capture with the engine idle, and the capture that meets a search
        start fed to its end, each followed by a search of the new snapshot), ``tb_acq_one`` (the
        second capture)
-     - ``acq_capture_twice`` (one)
+     - ``acq_capture_twice``, ``acq_capture_at_start`` (one)
 
 The overhead that ``capacity`` measures is given with the other measured results in the README.
