@@ -263,8 +263,13 @@ The targets are measured, not covered. Each test below fails when its target is 
      - every tracking case through the testbench's invariant checks
    * - All channels latch on the same sample index
      - ``latch_every_round`` (one), ``corner_rollover`` (small), ``tb_meas``
+   * - Channels advance over a scheduler pause as over coasted blocks, and a latch armed in it
+       completes
+     - ``sched_pause`` (one), ``sched_pause_large`` (large)
 
-``long_acq`` finds 47 of 50 seeds and is listed in ``dv/known_failures.txt``.
+``long_acq`` finds 47 of 50 seeds and is listed in ``dv/known_failures.txt``. ``sched_pause`` and
+``sched_pause_large`` fail, because the scheduler passes over the blocks of a pause instead of
+coasting them, and are listed there too.
 
 Corner cases
 ------------

@@ -42,6 +42,7 @@ class tb_cases;
       "band_late_enable": band_late_enable();
       "pps_mark": pps_mark();
       "capacity": capacity();
+      "sched_pause": sched_pause();
       default: begin
         bit handled;
         acq_cases(handled);
@@ -1411,4 +1412,5 @@ class tb_cases;
   `include "bbp_tb_cases_loop.svh"
   `include "bbp_tb_cases_signal.svh"
   `include "bbp_tb_cases_reset.svh"
+  `include "bbp_tb_cases_pause.svh"
 endclass

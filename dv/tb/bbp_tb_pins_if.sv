@@ -35,6 +35,13 @@ interface bbp_tb_pins_if;
   longint unsigned coast_block[256];
   logic [MAX_SLICES-1:0] coast_slices[256];
 
+  // Rounds run
+  localparam int unsigned RUN_KEEP = 2048;
+  int unsigned runs;
+  int unsigned run_round[RUN_KEEP];
+  longint unsigned run_block[RUN_KEEP];
+  bit run_coasted[RUN_KEEP];
+
   // Restores, starts and stops
   int unsigned restores;
   int unsigned restore_round;

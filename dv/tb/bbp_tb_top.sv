@@ -117,6 +117,18 @@ module bbp_tb_top
     end
   end
 
+  // Record every round run
+  // A case can then check that no block was passed over.
+  initial pins.runs = 0;
+  always @(posedge pins.clk) begin
+    if (pins.rst_n === 1'b1 && dut.round_link.run === 1'b1) begin
+      pins.run_round[pins.runs%pins.RUN_KEEP] <= 32'(dut.round_link.round);
+      pins.run_block[pins.runs%pins.RUN_KEEP] <= 64'(dut.round_link.block);
+      pins.run_coasted[pins.runs%pins.RUN_KEEP] <= |dut.round_link.coast === 1'b1;
+      pins.runs <= pins.runs + 1;
+    end
+  end
+
   // Record restores
   // The fields are stable from the rise of restore. Restores are counted from the last core reset.
   logic restore_before;

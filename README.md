@@ -178,6 +178,11 @@ Release and targets:
   lock and its C/N0 reads 34.9 dB-Hz against 41.4 expected. Every record matches the model, so the
   loop profile or the hand-off, not the datapath, must change. It passed on an earlier commit, and
   what changed its outcome has not been found.
+- `sched_pause` and `sched_pause_large` fail. After `CTRL.enable` of the scheduler is cleared and
+  set again, the scheduler goes on from the block being written and passes over the blocks in
+  between instead of coasting them. Every channel then comes back behind its signal by the paused
+  samples, its first dump after the pause lacks `flags.overrun`, and the set of a latch armed in a
+  passed block is never emitted (the measurement `STATUS` stays at 0x300).
 - `long_acq` finds 47 of 50 seeds at 40 dB-Hz against the required 48. The ideal floating-point
   search also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path search of the small build takes 19.67 ms against the 10 ms target, because one path
