@@ -172,8 +172,8 @@ Scheduling, queues and the memory port
      - Tests
      - Cover points
    * - Coasted round and coasted block
-     - ``cmd_coast`` (small), ``corner_overrun`` (large, long), ``resets`` (small), ``tb_sched``,
-       ``tb_slice``
+     - ``cmd_coast`` (small), ``corner_overrun`` (large, long), ``resets`` (small),
+       ``sched_pause`` (one), ``sched_pause_large`` (large), ``tb_sched``, ``tb_slice``
      - ``cg_round.cp_event.coasted_round``, ``cg_round.cp_event.coasted_block``, ``c_coast``,
        ``c_coast_latch``
    * - Band FIFO at its fullest
@@ -267,9 +267,7 @@ The targets are measured, not covered. Each test below fails when its target is 
        completes
      - ``sched_pause`` (one), ``sched_pause_large`` (large)
 
-``long_acq`` finds 47 of 50 seeds and is listed in ``dv/known_failures.txt``. ``sched_pause`` and
-``sched_pause_large`` fail, because the scheduler passes over the blocks of a pause instead of
-coasting them, and are listed there too.
+``long_acq`` finds 47 of 50 seeds and is listed in ``dv/known_failures.txt``.
 
 Corner cases
 ------------
@@ -322,10 +320,6 @@ shows.
        ``tb_lock``.
    * - ``cg_record.cp_type.acq_surface``
      - ``acq_surface`` only, because the CI cases search without the diagnostic mode
-   * - ``cg_round.cp_event.coasted_block``
-     - no top-level case, because it needs all eight rounds of one block coasted and below the
-       sample rate limit only round 7 can coast. ``cmd_coast`` reaches
-       ``cg_round.cp_event.coasted_round`` in CI, and ``c_coast`` is reached by ``tb_sched``.
    * - ``cg_corr_flags.cp_flag.late_code``
      - no case, because a late code word is a design error that cannot happen within the
        specified fetch bound

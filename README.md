@@ -178,11 +178,6 @@ Release and targets:
   lock and its C/N0 reads 34.9 dB-Hz against 41.4 expected. Every record matches the model, so the
   loop profile or the hand-off, not the datapath, must change. It passed on an earlier commit, and
   what changed its outcome has not been found.
-- `sched_pause` and `sched_pause_large` fail. After `CTRL.enable` of the scheduler is cleared and
-  set again, the scheduler goes on from the block being written and passes over the blocks in
-  between instead of coasting them. Every channel then comes back behind its signal by the paused
-  samples, its first dump after the pause lacks `flags.overrun`, and the set of a latch armed in a
-  passed block is never emitted (the measurement `STATUS` stays at 0x300).
 - `long_acq` finds 47 of 50 seeds at 40 dB-Hz against the required 48. The ideal floating-point
   search also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path search of the small build takes 19.67 ms against the 10 ms target, because one path
@@ -209,7 +204,7 @@ Release and targets:
   acquisition parts have not been laid out, and `make pnr` stops at global placement.
 - `.ci/run` was not timed from a cold build on this commit, and on two cores an earlier commit took
   more than 81 minutes (stopped in its one-band cases), against the one-hour aim.
-- 9 of the 96 cover points are not hit by any CI case, each listed with its reason in
+- 8 of the 96 cover points are not hit by any CI case, each listed with its reason in
   `dv/coverage/known_misses.txt`.
 
 Not built:
@@ -233,7 +228,8 @@ Verification weaknesses:
   the window of each command rather than the exact serving update.
 - Late updates cannot happen at the top level within the sample rate and round limits, so they are
   tested in `tb_loop` only, and a fast sample clock coasts single blocks only at the top level (runs
-  of coasted blocks are tested in `tb_sched` and `tb_slice`).
+  of coasted blocks are tested in `tb_sched` and `tb_slice`, and at the top level only through the
+  scheduler pauses of `sched_pause`).
 - `cmd_coast` writes no command to a channel of the round that coasts and holds back the update
   reports while rounds coast.
 - The model answers a measurement set from up to 64 kept lock results where the design keeps two. A
