@@ -172,8 +172,8 @@ Scheduling, queues and the memory port
      - Tests
      - Cover points
    * - Coasted round and coasted block
-     - ``cmd_coast`` (small), ``corner_overrun`` (large, long), ``resets`` (small), ``tb_sched``,
-       ``tb_slice``
+     - ``cmd_coast`` (small), ``corner_overrun`` (large, long), ``resets`` (small),
+       ``sched_pause`` (one), ``sched_pause_large`` (large), ``tb_sched``, ``tb_slice``
      - ``cg_round.cp_event.coasted_round``, ``cg_round.cp_event.coasted_block``, ``c_coast``,
        ``c_coast_latch``
    * - Band FIFO at its fullest
@@ -263,6 +263,9 @@ The targets are measured, not covered. Each test below fails when its target is 
      - every tracking case through the testbench's invariant checks
    * - All channels latch on the same sample index
      - ``latch_every_round`` (one), ``corner_rollover`` (small), ``tb_meas``
+   * - Channels advance over a scheduler pause as over coasted blocks, and a latch armed in it
+       completes
+     - ``sched_pause`` (one), ``sched_pause_large`` (large)
 
 ``long_acq`` finds 47 of 50 seeds and is listed in ``dv/known_failures.txt``.
 
@@ -319,10 +322,6 @@ shows.
      - ``bit_sync`` and ``sym_sync``, the only cases that measure while synchronization is found
        and lost. The checker points ``c_bit_sync_found`` to ``c_sym_lock_lost`` are reached in CI by
        ``tb_lock``.
-   * - ``cg_round.cp_event.coasted_block``
-     - no top-level case, because it needs all eight rounds of one block coasted and below the
-       sample rate limit only round 7 can coast. ``cmd_coast`` reaches
-       ``cg_round.cp_event.coasted_round`` in CI, and ``c_coast`` is reached by ``tb_sched``.
    * - ``cg_corr_flags.cp_flag.late_code``
      - no case, because a late code word is a design error that cannot happen within the
        specified fetch bound

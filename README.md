@@ -204,7 +204,7 @@ Release and targets:
   acquisition parts have not been laid out, and `make pnr` stops at global placement.
 - `.ci/run` was not timed from a cold build on this commit, and on two cores an earlier commit took
   more than 81 minutes (stopped in its one-band cases), against the one-hour aim.
-- 8 of the 96 cover points are not hit by any CI case, each listed with its reason in
+- 7 of the 96 cover points are not hit by any CI case, each listed with its reason in
   `dv/coverage/known_misses.txt`.
 
 Not built:
@@ -228,7 +228,8 @@ Verification weaknesses:
   the window of each command rather than the exact serving update.
 - Late updates cannot happen at the top level within the sample rate and round limits, so they are
   tested in `tb_loop` only, and a fast sample clock coasts single blocks only at the top level (runs
-  of coasted blocks are tested in `tb_sched` and `tb_slice`).
+  of coasted blocks are tested in `tb_sched` and `tb_slice`, and at the top level only through the
+  scheduler pauses of `sched_pause`).
 - `cmd_coast` writes no command to a channel of the round that coasts and holds back the update
   reports while rounds coast.
 - The model answers a measurement set from up to 64 kept lock results where the design keeps two. A
