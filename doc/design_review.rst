@@ -245,7 +245,7 @@ issues.
        latch is armed. Otherwise it keeps its block, and once enabled it runs every block in order
        and coasts those whose slots were overwritten.
      - ``tb_sched`` (pauses with channels running, with a latch armed and with nothing needed)
-     - ``sched_pause``
+     - ``sched_pause`` (one), ``sched_pause_large`` (large)
    * - S13
      - A second capture never ended. In its first cycle the controller still read the five blocks
        written for the previous snapshot, because the capture buffer cleared its count one cycle
