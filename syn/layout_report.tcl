@@ -72,3 +72,33 @@ foreach corner_name $::env(CORNERS) {
     }
   }
 }
+
+# Report the clock crossing
+# Every path between the clocks is bounded by syn/unit.sdc, so a unit with the sample clock must
+# show both directions at every corner.
+if { [llength [get_clocks -quiet clk_sample]] == 0 } {
+  puts "layout: crossing none"
+} else {
+  set core_clocks [get_clocks {clk clk_port}]
+  foreach corner_name $::env(CORNERS) {
+    foreach direction {sample_to_core core_to_sample} {
+      if { $direction eq "sample_to_core" } {
+        set from [get_clocks clk_sample]
+        set to $core_clocks
+      } else {
+        set from $core_clocks
+        set to [get_clocks clk_sample]
+      }
+      set paths [find_timing_paths -path_delay max -corner $corner_name -from $from -to $to \
+        -group_path_count 1 -sort_by_slack]
+      if { [llength $paths] == 0 } {
+        puts "layout: crossing $corner_name $direction none"
+        continue
+      }
+      puts [format "layout: crossing %s %s %.1f" $corner_name $direction \
+        [get_property [lindex $paths 0] slack]]
+      report_worst_paths 10 -path_delay max -corner $corner_name -from $from -to $to
+      report_checks -path_delay max -corner $corner_name -from $from -to $to -digits 1
+    }
+  }
+}

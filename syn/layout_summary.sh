@@ -62,6 +62,24 @@ for check in setup hold; do
   done
 done
 
+# Check the clock crossing
+# A unit with the sample clock must report its bounded crossing both ways at both corners.
+if [ -n "$(awk '$1 == "layout:" && $2 == "setup" && $4 == "clk_sample"' "$signoff")" ]; then
+  for corner in WC BC; do
+    for direction in sample_to_core core_to_sample; do
+      slack=$(field "$signoff" "\$1 == \"layout:\" && \$2 == \"crossing\" && \$3 == \"$corner\" &&
+        \$4 == \"$direction\" {print \$5}" "crossing slack $direction at $corner")
+      echo "summary: $unit crossing $corner $direction $slack ps"
+      if [ "$(lower "$slack" 0)" != 0 ]; then
+        status=1
+      fi
+    done
+  done
+elif ! grep -q '^layout: crossing none$' "$signoff"; then
+  echo "summary: $unit has no crossing section in $signoff"
+  exit 1
+fi
+
 # Check the routing
 echo "summary: $unit nets routed $routed of $nets, $drc DRC violations"
 if [ "$routed" -ne "$nets" ] || [ "$drc" -ne 0 ]; then

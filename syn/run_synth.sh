@@ -144,4 +144,4 @@ awk '/^unit/ {print $2, NF - 2}' "$out/boundaries.txt" | {
   done
   printf 'synth: %-14s %6s %9d %8d %7d\n' total "" "$total_cells" "$total_flops" "$total_macros"
 }
-grep -E '^(sta:|clock|all paths|ports|boundary|tns)' "$out/sta.log"
+grep -E '^(sta:|clock|all paths|crossing|ports|boundary|tns)' "$out/sta.log"

@@ -51,7 +51,7 @@ file_list=$(realpath "$out")/files.f
 
 export SYNTH_OUT=$out SYNTH_MODULE=$module SYNTH_FILE_LIST=$file_list STA_OUT=$out
 export SYNTH_NAME=$name
-export SYNTH_PERIOD=2715 SAMPLE_PERIOD=24438
+export SYNTH_PERIOD=2715 SAMPLE_PERIOD=21720
 export SYNTH_LIBS=${libs# }
 export SYNTH_MACRO_LIBS="$(ls "$lib_dir"/fake*.lib | tr '\n' ' ')"
 
@@ -80,6 +80,16 @@ TMPDIR=/tmp timeout 1800 openroad -no_init -threads 1 -exit syn/sta.tcl >"$out/s
 slack=$(awk '/^worst slack/ {print $NF; exit}' "$out/sta.log")
 reg_slack=$(awk '/^register slack/ {print $NF; exit}' "$out/sta.log")
 raw_slack=$(awk '/^synthesized slack/ {print $NF; exit}' "$out/sta.log")
-grep -E '^(sta:|path|worst slack|tns|synthesized slack)' "$out/sta.log"
+grep -E '^(sta:|path|crossing|worst slack|tns|synthesized slack)' "$out/sta.log"
+
+# Check the crossing report
+# A unit with the sample clock must report both directions of its crossing.
+if grep -Eq '^ *input +clk_sample *;' "$out/netlist.v"; then
+  crossings=$(grep -Ec '^crossing .* slack -?[0-9.]+ ps' "$out/sta.log" || true)
+  if [ "$crossings" -ne 2 ]; then
+    echo "timing: $unit clock crossing report missing"
+    exit 1
+  fi
+fi
 echo "timing: $unit worst setup slack $slack ps (register to register ${reg_slack:-none} ps," \
   "unbuffered ${raw_slack:-none} ps) at $SYNTH_PERIOD ps, $cells cells"

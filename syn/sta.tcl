@@ -22,7 +22,14 @@ create_clock -name clk -period $period [get_ports clk]
 set sample_ports [get_ports -quiet clk_sample]
 if { [llength $sample_ports] > 0 } {
   create_clock -name clk_sample -period $::env(SAMPLE_PERIOD) $sample_ports
-  set_clock_groups -asynchronous -group {clk} -group {clk_sample}
+
+  # Bound the clock crossing
+  # Every path between the clocks is held to one core period, as syn/unit.sdc explains. Clock
+  # groups would override the bounds.
+  set_max_delay -ignore_clock_latency $period -from [get_clocks clk] -to [get_clocks clk_sample]
+  set_max_delay -ignore_clock_latency $period -from [get_clocks clk_sample] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks clk_sample]
+  set_false_path -hold -from [get_clocks clk_sample] -to [get_clocks clk]
 }
 
 # Budget the unit ports
@@ -46,6 +53,7 @@ if { [llength $rf_ports] > 0 } {
 set_false_path -from [get_ports -quiet rst*]
 set_false_path -from [get_ports -quiet time_mark_in]
 set_load 3.898 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 
 # List the worst paths
 proc report_worst_paths { count args } {
@@ -103,6 +111,27 @@ if { [llength $reg_paths] > 0 } {
 report_worst_paths 10 -from [all_registers -clock_pins] -to [all_registers -data_pins]
 puts "sta: worst paths including ports"
 report_worst_paths 10
+
+# Report the clock crossing
+# A unit with the sample clock must show bounded paths in both directions, or the check fails.
+if { [llength $sample_ports] > 0 } {
+  puts "sta: clock crossing bounded to $period ps"
+  foreach {from to} {clk_sample clk clk clk_sample} {
+    set paths [find_timing_paths -path_delay max -from [get_clocks $from] -to [get_clocks $to] \
+      -group_path_count 1 -sort_by_slack]
+    if { [llength $paths] == 0 } {
+      puts "crossing $from -> $to no paths"
+      exit 1
+    }
+    set path [lindex $paths 0]
+    puts [format "crossing %s -> %s slack %.1f ps %s -> %s" $from $to \
+      [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+    report_worst_paths 10 -from [get_clocks $from] -to [get_clocks $to]
+    report_checks -path_delay max -from [get_clocks $from] -to [get_clocks $to] \
+      -group_path_count 1 -fields {fanout} -digits 1
+  }
+}
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -fields {fanout} \
   -digits 1 > $out/paths.txt
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \

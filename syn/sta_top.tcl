@@ -60,6 +60,18 @@ set failing [find_timing_paths -path_delay max -group_path_count 1000000 -endpoi
   -slack_max 0]
 puts "sta: [llength $failing] failing endpoints"
 
+# Time the clock crossing
+# Every path between the clocks is bounded by syn/constraints.sdc, so both directions must show one.
+puts "sta: worst setup slack across the clock crossing"
+foreach {from to} {clk_sample clk clk clk_sample} {
+  if { [llength [find_timing_paths -path_delay max -from [get_clocks $from] \
+      -to [get_clocks $to]]] == 0 } {
+    puts "crossing $from -> $to no paths"
+    exit 1
+  }
+  report_worst "crossing $from -> $to" -from [get_clocks $from] -to [get_clocks $to]
+}
+
 # Time every port group
 puts "sta: worst setup slack per port group"
 foreach group {s_axil m_axi rf irq pps_out time_mark_in} {

@@ -88,6 +88,11 @@ module bbp_afifo #(
   );
 
   // Cross pointers
+  // The crossing holds only while each pointer's bits reach their first synchronizer flops less
+  // than one period of the faster clock apart, and while the word read from mem settles before it
+  // is popped, two read periods after its write at the earliest. Timing must bound every path
+  // between the clocks, the reset synchronizer inputs included, to one period of the faster
+  // clock (one core period in the band FIFOs), because cutting them leaves placement free.
   bbp_sync #(
       .WIDTH(PTR_W)
   ) u_read_ptr_sync (
