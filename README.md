@@ -98,6 +98,13 @@ with its RAM wrappers mapped to the platform's macros, and `syn/unit.sdc` gives 
 port its share of the clock period. `make pnr` places the small build's macros in one region per
 unit (`syn/macro_place.tcl`) and each pin on the die edge nearest its unit (`syn/pin_place.tcl`).
 
+Both SDCs, `syn/constraints.sdc` for the top and `syn/unit.sdc` for a unit, time `clk_sample` at
+21,720 ps (8 core periods), the fastest sample clock that the specification supports. They hold
+every path between `clk` and `clk_sample` to one core period instead of cutting it, because the
+band FIFOs rely on that bound, and they load every output with 3.898 fF and drive every input from
+a BUFx2. The timing reports of `make synth`, `make layout` and `syn/run_unit_timing.sh` print the
+worst crossing path in each direction and fail when a design with the sample clock shows none.
+
 ## Layout
 
 | Folder | Contents |
@@ -142,6 +149,7 @@ Each figure names the make target that measured it and, where it is not 0d0f93a,
 | Formal proofs at small sizes | proved, or bounded with its depth stated | 16 of 16 passed. Proved: the code arbiter, the band FIFO's order, no loss and reset behaviour, the record FIFO's admission, the dump queue and the lock engine's drained-block hand-over. Bounded: the code store's reset (depth 12), the record FIFO's order (depth 10) and the drained-block order and bound (depth 30). Every cover trace reached | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every mutant killed or waived with a reason | 30 run, 28 killed, 2 waived as equivalent with their reasons in `dv/mutants/waivers.txt`, 0 survived | `make mutants` |
 | Large build synthesized unit by unit, ASAP7 slow corner | no negative setup slack at 2,715 ps | not measured: the acquisition engine's synthesis passed its 2-hour limit on the loaded machine, so the top was neither bound nor timed. Cells, flops and macros of the other units: slice 64,317, 7,733, 1 (16 copies); loop 72,506, 10,785, 20; scheduler 53,457, 9,233, 7; front end 44,200, 4,410, 0; lock 40,646, 5,410, 25; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; code store 3,423, 391, 17; ring bank 2,560, 575, 3 (three copies) | `make synth`, e972dd4 |
+| Front end, scheduler and acquisition controller synthesized alone, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps, and every path between `clk` and `clk_sample` within 2,715 ps | front end 44,535 cells, 4,410 flops, no macros, worst setup slack +11.3 ps from `regs.addr` into the notch registers (an input driven by a BUFx2 before the flow buffers it), +844.7 ps between registers. Its crossing from `clk_sample` to `clk`: +1,669.2 ps on the FIFO array read, +2,506.7 ps on the write pointer, +2,539.9 ps on the restart sample number, +2,545.2 ps into the reset synchronizers. From `clk` to `clk_sample`: +2,533.0 ps on the read pointer, +2,487.1 ps into the reset synchronizers. Scheduler 53,284 cells, 9,234 flops, 7 macros, +982.0 ps. Acquisition controller 11,000 cells, 1,656 flops, no macros, +993.7 ps | `bash syn/run_unit_timing.sh fe` (7f39a14), `sched` (81917a8) and `acq_ctrl` (272806c), the first step of `make layout` |
 | Whole small build after global placement, ASAP7 slow corner | no negative setup slack | not measured: the flow synthesized the small build (587,755 cells) and then stopped in macro placement, because `syn/macro_place.tcl` gave the acquisition capture buffer a region 35.5 um tall, too short for its two RAM macros, and placed them outside the core. Missed | `make pnr`, e972dd4 |
 | Small build netlist started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock | ready and valid low from the first edge in reset, every output known when the reset ends, the ready outputs high from the next edge | every output known and every stated value met: 1,541 checks with both resets together and 6,154 with each alone, 0 failed | `make gate`, netlist of e972dd4 |
 | Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
@@ -149,17 +157,25 @@ Each figure names the make target that measured it and, where it is not 0d0f93a,
 
 ### Layout results
 
-`make layout-all` ran on commit 9ab4cef with `LAYOUT_UNITS="ring code host meas lock"` and
-`NUM_CORES=8`, one unit at a time. Slack is the worst over the clock and port groups, setup at the
-slow corner (WC) and hold at the fast corner (BC). Area is the design area in um².
+The ring bank, host, measurement unit and acquisition controller were laid out under the present
+constraints (see Using it), with `NUM_CORES=4`, one unit at a time: the first three by
+`make layout-all LAYOUT_UNITS="ring host meas"` and the controller by `make layout UNIT=acq_ctrl`.
+The ring bank and host ran on commit 7f39a14, the measurement unit and the controller on 272806c,
+which adds only the scheduler and acquisition controller fixes. The code store and lock engine
+rows come from `make layout-all` on commit 9ab4cef under the earlier constraints (sample clock at
+24,438 ps and cut from the core clock, ports unloaded and ideally driven) and were not run again.
+Slack is the worst over the clock and port groups, setup at the slow corner (WC) and hold at the
+fast corner (BC). Area is the design area in um². None of these units has the sample clock, so
+their reports show no crossing paths.
 
-| Unit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| ring | 3,038 | 3 | 10,803 | +412.4 | -3.9 | 0 | yes | 8 min | hold missed |
-| host | 15,954 | 2 | 5,007 | -653.7 | +3.1 | 0 | yes | 15 min | setup missed on a port path |
-| meas | 24,160 | 4 | 4,467 | -354.3 | +18.1 | 0 | yes | 27 min | setup missed on a port path |
-| code | 3,478 (synthesized) | 17 | | | | | no | | stopped in macro placement |
-| lock | 40,287 (synthesized) | 25 | | | | | no | | routing killed at 24 GB |
+| Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| ring | 7f39a14 | 3,171 | 3 | 10,813 | +362.4 | +3.7 | 0 | yes | 8 min | met |
+| host | 7f39a14 | 16,151 | 2 | 5,026 | -719.6 | +4.1 | 0 | yes | 15 min | setup missed on a port path |
+| meas | 272806c | 25,789 | 4 | 4,611 | -377.5 | +26.8 | 0 | yes | 28 min | setup missed on a port path |
+| acq_ctrl | 272806c | 13,857 | 0 | 1,799 | -255.4 | +7.5 | 0 | yes | 9 min | setup missed on port paths |
+| code | 9ab4cef | 3,478 (synthesized) | 17 | | | | | no | | stopped in macro placement |
+| lock | 9ab4cef | 40,287 (synthesized) | 25 | | | | | no | | routing killed at 24 GB |
 
 ## Known issues
 
@@ -193,15 +209,24 @@ Release and targets:
 - The top-level case on the small build's netlist (`make gate`) has never been run. On e972dd4 its
   testbench did not build for want of the dump and shadow links (fixed since), and Verilator's C++
   for the 587,600-cell netlist compiles for well over an hour.
-- No unit of the large build meets timing after routing yet (`make layout-all`, 9ab4cef; see
-  Layout results). The ring bank misses hold by 3.0 ps at the fast corner (register to RAM write
-  data) and 3.9 ps on its output ports, with hold repair aiming 40 ps high. The host misses setup by
-  653.7 ps on a combinational path from `records.data` to `records.ready`, and the measurement unit
-  by 354.3 ps from `rst_n` to `latch.ready`, so both ready outputs must come from registers. The
-  code store stopped in macro placement (MPL-0065, the movable cells do not fit beside its 17
-  macros in the sized core), and the lock engine's detailed routing was killed when it reached
-  the machine's 24 GB with 6,957 violations open. The scheduler, front end, slice, loop engine and
-  acquisition parts have not been laid out, and `make pnr` stops at global placement.
+- The host and measurement unit miss setup after routing on a combinational path from an input
+  to a ready output, in their second layout as in their first (see Layout results). The host
+  misses by 719.6 ps from `records.data` to `records.ready` (653.7 ps at best, on 9ab4cef under
+  the earlier constraints with unloaded ports), and the measurement unit by 377.5 ps from `rst_n`
+  to `latch.ready` (354.3 ps at best, on 9ab4cef). Both ready outputs must come from registers.
+- The acquisition controller misses setup after its first routing by 255.4 ps on a combinational
+  path from `capture_cmd` to `capture_restart`, which the unit budget gives no share, and by up to
+  82.7 ps from `overlay_metric` through 17 levels of logic to the `result_bin` outputs.
+- The code store stopped in macro placement on 9ab4cef (MPL-0065, the movable cells do not fit
+  beside its 17 macros in the sized core), and the lock engine's detailed routing was killed when
+  it reached the machine's 24 GB with 6,957 violations open. The scheduler, front end, slice, loop
+  engine and the other acquisition parts have not been laid out, so the front end's crossing
+  bound has been checked before placement only, and `make pnr` stops at global placement.
+- `make synth`, `make pnr`, `make gate` and the scheduler's layout were not run under the present
+  constraints. The whole large synthesis takes over two hours, `make pnr` synthesizes and places
+  the whole small build, and `make gate` runs on the netlist of `make pnr`. Routing the
+  scheduler's 53,284 cells needs about 18 GB by the estimate in `syn/run_layout.sh`, which the
+  machine's 24 GB does not leave beside the other runs.
 - `.ci/run` was not timed from a cold build on this commit, and on two cores an earlier commit took
   more than 81 minutes (stopped in its one-band cases), against the one-hour aim.
 - 9 of the 96 cover points are not hit by any CI case, each listed with its reason in
