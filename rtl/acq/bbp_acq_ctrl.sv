@@ -279,15 +279,12 @@ module bbp_acq_ctrl
 
   assign frame_shift = block_shift[frame_block];
 
-  // Clear the capture counters in the cycle the capture is accepted. The first capture cycle then
-  // reads the block count of the new snapshot, not the five blocks of the one it replaces.
-  assign capture_restart = (state == ST_IDLE) && capture_cmd;
-
   // Sequence capture and search
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       arm <= 1'b0;
+      capture_restart <= 1'b0;
       blocks_copied <= '0;
       blocks_launched <= '0;
       snapshot_held <= 1'b0;
@@ -320,6 +317,7 @@ module bbp_acq_ctrl
       surface_start <= 1'b0;
       refine_start <= 1'b0;
       overlay_step <= {overlay_step[1:0], (state == ST_FLIP_RERUN) && frame_done};
+      capture_restart <= 1'b0;
       fetch_start <= 1'b0;
       queue_pop <= 1'b0;
       accum_clear <= 1'b0;
@@ -331,9 +329,10 @@ module bbp_acq_ctrl
 
       unique case (state)
         ST_IDLE: begin
-          if (capture_restart) begin
+          if (capture_cmd) begin
             state <= ST_CAPTURE;
             arm <= 1'b1;
+            capture_restart <= 1'b1;
             snapshot_held <= 1'b0;
             blocks_copied <= '0;
             blocks_launched <= '0;
@@ -355,11 +354,14 @@ module bbp_acq_ctrl
         end
 
         ST_CAPTURE: begin
-          if (blocks_written == 3'(BLOCKS)) begin
+          // Skip the block count in the first capture cycle
+          // The capture buffer clears it at the end of this cycle, so until then it still counts the
+          // blocks of the snapshot being replaced.
+          if (!capture_restart && (blocks_written == 3'(BLOCKS))) begin
             arm <= 1'b0;
           end
-          if ((blocks_launched < blocks_written) && drained && fft_ready && !launch &&
-              (blocks_launched == blocks_copied)) begin
+          if (!capture_restart && (blocks_launched < blocks_written) && drained && fft_ready &&
+              !launch && (blocks_launched == blocks_copied)) begin
             launch <= 1'b1;
             launch_frames <= 10'd1;
             blocks_launched <= blocks_launched + 1'b1;
