@@ -260,6 +260,9 @@ Verification weaknesses:
 - The model answers a measurement set from up to 64 kept lock results where the design keeps two. A
   set answered after its two results moved on would show as a record mismatch, and none has been
   seen.
+- The model places every latch on its fixed grid and never arms one late, so a top-level pause
+  (`sched_pause`) must end early enough that no set is completed after the next latch block less
+  two. A longer pause, which the design answers with `STATUS.LATE`, is tested in `tb_meas` only.
 - `tb_meas` answers lock queries at the fixed four-cycle latency that its checker requires.
 - `acq_surface` compares its cells with the bit-exact model for a BOC(1,1) replica only.
 - `corner_doppler_zero` runs its two zero-crossing channels on a 40 Hz loop, so their slip check is
