@@ -149,7 +149,8 @@ Each figure names the make target that measured it and, where it is not 0d0f93a,
 | Formal proofs at small sizes | proved, or bounded with its depth stated | 16 of 16 passed. Proved: the code arbiter, the band FIFO's order, no loss and reset behaviour, the record FIFO's admission, the dump queue and the lock engine's drained-block hand-over. Bounded: the code store's reset (depth 12), the record FIFO's order (depth 10) and the drained-block order and bound (depth 30). Every cover trace reached | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every mutant killed or waived with a reason | 30 run, 28 killed, 2 waived as equivalent with their reasons in `dv/mutants/waivers.txt`, 0 survived | `make mutants` |
 | Large build synthesized unit by unit, ASAP7 slow corner | no negative setup slack at 2,715 ps | not measured: the acquisition engine's synthesis passed its 2-hour limit on the loaded machine, so the top was neither bound nor timed. Cells, flops and macros of the other units: slice 64,317, 7,733, 1 (16 copies); loop 72,506, 10,785, 20; scheduler 53,457, 9,233, 7; front end 44,200, 4,410, 0; lock 40,646, 5,410, 25; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; code store 3,423, 391, 17; ring bank 2,560, 575, 3 (three copies) | `make synth`, e972dd4 |
-| Front end, scheduler and acquisition controller synthesized alone, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps, and every path between `clk` and `clk_sample` within 2,715 ps | front end 44,535 cells, 4,410 flops, no macros, worst setup slack +11.3 ps from `regs.addr` into the notch registers (an input driven by a BUFx2 before the flow buffers it), +844.7 ps between registers. Its crossing from `clk_sample` to `clk`: +1,669.2 ps on the FIFO array read, +2,506.7 ps on the write pointer, +2,539.9 ps on the restart sample number, +2,545.2 ps into the reset synchronizers. From `clk` to `clk_sample`: +2,533.0 ps on the read pointer, +2,487.1 ps into the reset synchronizers. Scheduler 53,284 cells, 9,234 flops, 7 macros, +982.0 ps. Acquisition controller 11,000 cells, 1,656 flops, no macros, +993.7 ps | `bash syn/run_unit_timing.sh fe` (7f39a14), `sched` (81917a8) and `acq_ctrl` (272806c), the first step of `make layout` |
+| Front end and scheduler synthesized alone, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps, and every path between `clk` and `clk_sample` within 2,715 ps | front end 44,535 cells, 4,410 flops, no macros, worst setup slack +11.3 ps from `regs.addr` into the notch registers (an input driven by a BUFx2 before the flow buffers it), +844.7 ps between registers. Its crossing from `clk_sample` to `clk`: +1,669.2 ps on the FIFO array read, +2,506.7 ps on the write pointer, +2,539.9 ps on the restart sample number, +2,545.2 ps into the reset synchronizers. From `clk` to `clk_sample`: +2,533.0 ps on the read pointer, +2,487.1 ps into the reset synchronizers. Scheduler 53,284 cells, 9,234 flops, 7 macros, +982.0 ps | `bash syn/run_unit_timing.sh fe` (7f39a14) and `sched` (81917a8), the first step of `make layout` |
+| Acquisition engine synthesized part by part, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps | every part positive after the pre-placement buffering of `syn/sta.tcl`. Cells, flops, macros and worst setup slack: FFT path 76,278, 10,343, 12, +401.6 ps (one of two); replica 28,879, 4,288, 0, +969.4 ps (-3,707.6 ps before buffering, on a register with thousands of loads); accumulator 20,384, 1,898, 8, +465.4 ps; spectra 19,454, 1,620, 24, +1,327.2 ps; controller 10,749, 1,657, 0, +961.5 ps; reorder 9,570, 1,058, 16, +1,048.2 ps; surface 5,139, 1,048, 0, +1,024.8 ps; capture 3,685, 826, 2, +1,449.7 ps; registers 2,538, 490, 0, +787.3 ps; front 2,501, 385, 0, +844.2 ps. The whole engine is not bound and timed from these parts | `bash syn/run_unit_timing.sh acq_<part>`, b2db46c |
 | Whole small build after global placement, ASAP7 slow corner | no negative setup slack | not measured: the flow synthesized the small build (587,755 cells) and then stopped in macro placement, because `syn/macro_place.tcl` gave the acquisition capture buffer a region 35.5 um tall, too short for its two RAM macros, and placed them outside the core. Missed | `make pnr`, e972dd4 |
 | Small build netlist started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock | ready and valid low from the first edge in reset, every output known when the reset ends, the ready outputs high from the next edge | every output known and every stated value met: 1,541 checks with both resets together and 6,154 with each alone, 0 failed | `make gate`, netlist of e972dd4 |
 | Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
@@ -157,23 +158,28 @@ Each figure names the make target that measured it and, where it is not 0d0f93a,
 
 ### Layout results
 
-The ring bank, host, measurement unit and acquisition controller were laid out under the present
-constraints (see Using it), with `NUM_CORES=4`, one unit at a time: the first three by
-`make layout-all LAYOUT_UNITS="ring host meas"` and the controller by `make layout UNIT=acq_ctrl`.
-The ring bank and host ran on commit 7f39a14, the measurement unit and the controller on 272806c,
-which adds only the scheduler and acquisition controller fixes. The code store and lock engine
-rows come from `make layout-all` on commit 9ab4cef under the earlier constraints (sample clock at
-24,438 ps and cut from the core clock, ports unloaded and ideally driven) and were not run again.
-Slack is the worst over the clock and port groups, setup at the slow corner (WC) and hold at the
-fast corner (BC). Area is the design area in um². None of these units has the sample clock, so
-their reports show no crossing paths.
+Six units were laid out under the present constraints (see Using it), one at a time. The ring
+bank, host and measurement unit ran by `make layout-all LAYOUT_UNITS="ring host meas"` with
+`NUM_CORES=4`, the ring bank and host on commit 7f39a14 and the measurement unit on 272806c, which
+adds only the scheduler and acquisition controller fixes. The acquisition controller, front end
+and scheduler ran by `make layout UNIT=...` on b2db46c, with `NUM_CORES=6` for the first two and
+8 for the scheduler. The code store and lock engine rows come from `make layout-all` on commit
+9ab4cef under the earlier constraints (sample clock at 24,438 ps and cut from the core clock, ports
+unloaded and ideally driven) and were not run again. Slack is the worst over the clock and port
+groups, setup at the slow corner (WC) and hold at the fast corner (BC). Area is the design area in
+um².
+
+The front end is the only unit with the sample clock. After routing, its worst path from
+`clk_sample` to `clk` has 1,593.4 ps of slack against the one-core-period bound at the slow corner
+(1,686.7 ps at the fast one), and its worst path from `clk` to `clk_sample` 1,261.8 ps (1,430.6 ps).
 
 | Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | ring | 7f39a14 | 3,171 | 3 | 10,813 | +362.4 | +3.7 | 0 | yes | 8 min | met |
 | host | 7f39a14 | 16,151 | 2 | 5,026 | -719.6 | +4.1 | 0 | yes | 15 min | setup missed on a port path |
 | meas | 272806c | 25,789 | 4 | 4,611 | -377.5 | +26.8 | 0 | yes | 28 min | setup missed on a port path |
-| acq_ctrl | 272806c | 13,857 | 0 | 1,799 | -255.4 | +7.5 | 0 | yes | 9 min | setup missed on port paths |
+| acq_ctrl | b2db46c | 13,479 | 0 | 1,767 | -107.4 | +6.7 | 0 | yes | 7 min | setup missed on a port path |
+| fe | b2db46c | 44,586 | 0 | 6,048 | +371.4 | +12.2 | 0 | yes | 23 min | met |
 | code | 9ab4cef | 3,478 (synthesized) | 17 | | | | | no | | stopped in macro placement |
 | lock | 9ab4cef | 40,287 (synthesized) | 25 | | | | | no | | routing killed at 24 GB |
 
@@ -184,10 +190,10 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 
 Release and targets:
 
-- Release 1.0 is not declared. Its runs of `make test-long`, `make synth`, `make pnr` and
-  `make gate` were made on commit e972dd4, and the replay fault of design review case S10, found
-  afterwards with new seeds, is fixed only after that commit, so those runs must be repeated on the
-  fixed commit.
+- Release 1.0 is not declared. Its runs of `make test-long` (but for `long_loop_targets`, run on
+  276265b), `make synth`, `make pnr` and `make gate` were made on commit e972dd4. The replay fault
+  of design review case S10 and the pause and capture faults of cases S12 and S13 are fixed only
+  after that commit, so those runs must be repeated on the fixed commit.
 - `acq_handoff` fails 14 of its 59,350 checks. The search hands off a Doppler 79.9 Hz from the truth
   (which lies 7.6 Hz from a bin edge), and the FLL-assisted pull-in profile on 4 ms integrations
   settles near -123 Hz, close to its -125 Hz false-lock point, so the channel never reaches phase
@@ -205,7 +211,9 @@ Release and targets:
 - `make synth` (e972dd4) did not time the large build: the acquisition engine's synthesis passed its
   2-hour limit (`SYNTH_TIMEOUT`) on the loaded machine, so the top was neither bound nor timed. Its
   last timing, on an earlier commit with slices 1 to 14 taken out, missed the core clock by 3,738.2
-  ps inside the acquisition replica.
+  ps inside the acquisition replica. Synthesized alone on b2db46c, every part of the acquisition
+  engine has positive slack after pre-placement buffering (the replica +969.4 ps), but `make synth`
+  still synthesizes the engine whole and was not run again.
 - The top-level case on the small build's netlist (`make gate`) has never been run. On e972dd4 its
   testbench did not build for want of the dump and shadow links (fixed since), and Verilator's C++
   for the 587,600-cell netlist compiles for well over an hour.
@@ -214,9 +222,10 @@ Release and targets:
   misses by 719.6 ps from `records.data` to `records.ready` (653.7 ps at best, on 9ab4cef under
   the earlier constraints with unloaded ports), and the measurement unit by 377.5 ps from `rst_n`
   to `latch.ready` (354.3 ps at best, on 9ab4cef). Both ready outputs must come from registers.
-- The acquisition controller misses setup after its first routing by 255.4 ps on a combinational
-  path from `capture_cmd` to `capture_restart`, which the unit budget gives no share, and by up to
-  82.7 ps from `overlay_metric` through 17 levels of logic to the `result_bin` outputs.
+- The acquisition controller misses setup after routing by 107.4 ps from `overlay_metric`
+  through 19 levels of logic to its `result_bin` outputs, in its second layout as in its first
+  (82.7 ps at best, on 272806c). The neighbour-bin choice that drives `result_bin` must be
+  registered.
 - The code store stopped in macro placement on 9ab4cef (MPL-0065, the movable cells do not fit
   beside its 17 macros in the sized core), and the lock engine's detailed routing was killed when
   it reached the machine's 24 GB with 6,957 violations open. The scheduler, front end, slice, loop
