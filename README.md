@@ -124,12 +124,12 @@ worst crossing path in each direction and fail when a design with the sample clo
 
 ## Measured results
 
-Release 1.0 is not declared yet. Its long runs, synthesis, placement and gate-level runs were made
-on commit e972dd4 (an earlier release candidate). A run of the CI cases with new seeds then found a
-replay fault (case S10 of the design review), which is fixed after that commit, so those runs must
-be repeated on the fixed design before the release. The CI targets ran on commit 0d0f93a, which
-differs from this commit only in documents, the gate-level testbench and the list of known failures.
-Each figure names the make target that measured it and, where it is not 0d0f93a, its commit.
+Release 1.0 is not declared yet. Most of its long runs, its whole-build synthesis, placement and
+gate-level runs were made on commit e972dd4 (an earlier release candidate), and the faults of
+design review cases S10, S12 and S13 were fixed after that commit, so those runs must be repeated
+on the fixed design before the release. The CI targets ran on commit 463684a, which differs from
+this commit only in the README. Each figure names the make target that measured it and, where it
+is not 463684a, its commit.
 
 | Figure | Requirement | Measured | Make target (testbench or case) |
 | --- | --- | --- | --- |
@@ -145,7 +145,7 @@ Each figure names the make target that measured it and, where it is not 0d0f93a,
 | Records against the C model | bit for bit | every record equal to the model in every CI case of the three builds, and in every long case on e972dd4 (`sym_sync`, `bit_sync`, `corner_drift`, `corner_overrun`, `sig_l2`, `cmd_random_large`, `cboc_prompt`, `acq_search`, `acq_surface`, `acq_handoff`). `acq_handoff` fails its tracking checks (see the known issues) | `make test`, `make test-long` (e972dd4) |
 | Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-long` (`acq_surface`), e972dd4 |
 | Drained-block bound of the loop engine, large build | 66 entries | longest wait 15 entries (3,947 cycles), lock hand-over at most 11 cycles | `make test` (`tb_lock_done`, `tb_lock`) |
-| Line and branch coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case | 90% of lines and of branches, every cover point hit | lines 99.4%, branches 97.7%, with the exclusions and their reasons in `dv/coverage/exclusions.txt`. 87 of 96 cover points hit, the other 9 listed with their reasons in `dv/coverage/known_misses.txt`, missed | `make coverage` |
+| Line and branch coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case | 90% of lines and of branches, every cover point hit | lines 99.4%, branches 97.7%, with the exclusions and their reasons in `dv/coverage/exclusions.txt`. 89 of 96 cover points hit, the other 7 listed with their reasons in `dv/coverage/known_misses.txt`, missed | `make coverage` |
 | Formal proofs at small sizes | proved, or bounded with its depth stated | 16 of 16 passed. Proved: the code arbiter, the band FIFO's order, no loss and reset behaviour, the record FIFO's admission, the dump queue and the lock engine's drained-block hand-over. Bounded: the code store's reset (depth 12), the record FIFO's order (depth 10) and the drained-block order and bound (depth 30). Every cover trace reached | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every mutant killed or waived with a reason | 30 run, 28 killed, 2 waived as equivalent with their reasons in `dv/mutants/waivers.txt`, 0 survived | `make mutants` |
 | Large build synthesized unit by unit, ASAP7 slow corner | no negative setup slack at 2,715 ps | not measured: the acquisition engine's synthesis passed its 2-hour limit on the loaded machine, so the top was neither bound nor timed. Cells, flops and macros of the other units: slice 64,317, 7,733, 1 (16 copies); loop 72,506, 10,785, 20; scheduler 53,457, 9,233, 7; front end 44,200, 4,410, 0; lock 40,646, 5,410, 25; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; code store 3,423, 391, 17; ring bank 2,560, 575, 3 (three copies) | `make synth`, e972dd4 |
@@ -154,7 +154,7 @@ Each figure names the make target that measured it and, where it is not 0d0f93a,
 | Whole small build after global placement, ASAP7 slow corner | no negative setup slack | not measured: the flow synthesized the small build (587,755 cells) and then stopped in macro placement, because `syn/macro_place.tcl` gave the acquisition capture buffer a region 35.5 um tall, too short for its two RAM macros, and placed them outside the core. Missed | `make pnr`, e972dd4 |
 | Small build netlist started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock | ready and valid low from the first edge in reset, every output known when the reset ends, the ready outputs high from the next edge | every output known and every stated value met: 1,541 checks with both resets together and 6,154 with each alone, 0 failed | `make gate`, netlist of e972dd4 |
 | Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
-| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 1,556 s (25.9 min), 157.5 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 23 of 23 unit testbenches, 3 of 3 large, 22 of 22 small and 10 of 10 one-band cases, each with 0 failed checks. The run followed an identical run that a full disk had stopped, so its builds were already in place | `.ci/run` |
+| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 545 s (9.1 min) from a clean clone, 61.8 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 16 of 16 proofs, 23 of 23 unit testbenches, 4 of 4 large, 22 of 22 small and 13 of 13 one-band cases, each with 0 failed checks, 30 mutants run | `.ci/run` |
 
 ### Layout results
 
@@ -236,8 +236,8 @@ Release and targets:
   the whole small build, and `make gate` runs on the netlist of `make pnr`. Routing the
   scheduler's 53,284 cells needs about 18 GB by the estimate in `syn/run_layout.sh`, which the
   machine's 24 GB does not leave beside the other runs.
-- `.ci/run` was not timed from a cold build on this commit, and on two cores an earlier commit took
-  more than 81 minutes (stopped in its one-band cases), against the one-hour aim.
+- `.ci/run` was not timed on two cores on this commit. On two cores an earlier commit took more
+  than 81 minutes (stopped in its one-band cases), against the one-hour aim.
 - 7 of the 96 cover points are not hit by any CI case, each listed with its reason in
   `dv/coverage/known_misses.txt`.
 
