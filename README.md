@@ -161,13 +161,18 @@ is not 463684a, its commit.
 Six units were laid out under the present constraints (see Using it), one at a time. The ring
 bank, host and measurement unit ran by `make layout-all LAYOUT_UNITS="ring host meas"` with
 `NUM_CORES=4`, the ring bank and host on commit 7f39a14 and the measurement unit on 272806c, which
-adds only the scheduler and acquisition controller fixes. The acquisition controller, front end
-and scheduler ran by `make layout UNIT=...` on b2db46c, with `NUM_CORES=6` for the first two and
-8 for the scheduler. The code store and lock engine rows come from `make layout-all` on commit
-9ab4cef under the earlier constraints (sample clock at 24,438 ps and cut from the core clock, ports
-unloaded and ideally driven) and were not run again. Slack is the worst over the clock and port
-groups, setup at the slow corner (WC) and hold at the fast corner (BC). Area is the design area in
-um².
+adds only the scheduler and acquisition controller fixes. The acquisition controller and front end
+ran by `make layout UNIT=...` on b2db46c with `NUM_CORES=6`. The code store and lock engine rows
+come from `make layout-all` on commit 9ab4cef under the earlier constraints (sample clock at 24,438
+ps and cut from the core clock, ports unloaded and ideally driven) and were not run again. Slack is
+the worst over the clock and port groups, setup at the slow corner (WC) and hold at the fast
+corner (BC). Area is the design area in um².
+
+The scheduler ran on b2db46c by `make layout UNIT=sched` with `NUM_CORES=8`, and again by the same
+flow command with `NUM_CORES=4`. Its detailed routing was killed both times when it reached the
+machine's 24 GB, at 20% of its first iteration with 3,478 violations
+open. Its setup figure is the slow-corner slack after global routing, on the path from
+`round_index` to the shadow RAM macro.
 
 The front end is the only unit with the sample clock. After routing, its worst path from
 `clk_sample` to `clk` has 1,593.4 ps of slack against the one-core-period bound at the slow corner
@@ -180,6 +185,7 @@ The front end is the only unit with the sample clock. After routing, its worst p
 | meas | 272806c | 25,789 | 4 | 4,611 | -377.5 | +26.8 | 0 | yes | 28 min | setup missed on a port path |
 | acq_ctrl | b2db46c | 13,479 | 0 | 1,767 | -107.4 | +6.7 | 0 | yes | 7 min | setup missed on a port path |
 | fe | b2db46c | 44,586 | 0 | 6,048 | +371.4 | +12.2 | 0 | yes | 23 min | met |
+| sched | b2db46c | 53,284 (synthesized) | 7 | | -114.0 after global routing | | | no | | detailed routing killed at 24 GB |
 | code | 9ab4cef | 3,478 (synthesized) | 17 | | | | | no | | stopped in macro placement |
 | lock | 9ab4cef | 40,287 (synthesized) | 25 | | | | | no | | routing killed at 24 GB |
 
@@ -228,14 +234,16 @@ Release and targets:
   registered.
 - The code store stopped in macro placement on 9ab4cef (MPL-0065, the movable cells do not fit
   beside its 17 macros in the sized core), and the lock engine's detailed routing was killed when
-  it reached the machine's 24 GB with 6,957 violations open. The scheduler, front end, slice, loop
-  engine and the other acquisition parts have not been laid out, so the front end's crossing
-  bound has been checked before placement only, and `make pnr` stops at global placement.
-- `make synth`, `make pnr`, `make gate` and the scheduler's layout were not run under the present
-  constraints. The whole large synthesis takes over two hours, `make pnr` synthesizes and places
-  the whole small build, and `make gate` runs on the netlist of `make pnr`. Routing the
-  scheduler's 53,284 cells needs about 18 GB by the estimate in `syn/run_layout.sh`, which the
-  machine's 24 GB does not leave beside the other runs.
+  it reached the machine's 24 GB with 6,957 violations open. The slice, loop engine and the
+  acquisition parts other than the controller have not been laid out, and `make pnr` stops at
+  global placement.
+- The scheduler's detailed routing (b2db46c) was killed at the machine's 24 GB in two runs alone on
+  the machine, with 8 and with 4 threads, so it has no routed figure. After global routing it
+  missed setup by 114.0 ps from `round_index` to its shadow RAM macro. It must be split or its
+  RAMs placed differently before it can be routed here.
+- `make synth`, `make pnr` and `make gate` were not run under the present constraints. The whole
+  large synthesis takes over two hours, `make pnr` synthesizes and places the whole small build,
+  and `make gate` runs on the netlist of `make pnr`.
 - `.ci/run` was not timed on two cores on this commit. On two cores an earlier commit took more
   than 81 minutes (stopped in its one-band cases), against the one-hour aim.
 - 7 of the 96 cover points are not hit by any CI case, each listed with its reason in
