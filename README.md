@@ -170,9 +170,9 @@ corner (BC). Area is the design area in um².
 
 The scheduler ran on b2db46c by `make layout UNIT=sched` with `NUM_CORES=8`, and again by the same
 flow command with `NUM_CORES=4`. Its detailed routing was killed both times when it reached the
-machine's 24 GB, at 20% of its first iteration with 3,478 violations
-open. Its setup figure is the slow-corner slack after global routing, on the path from
-`round_index` to the shadow RAM macro.
+machine's 24 GB, at 20% of its first iteration with 3,478 violations open. Its setup figure is
+the slow-corner slack after global routing, on the path from `round_index` to the shadow RAM
+macro.
 
 The front end is the only unit with the sample clock. After routing, its worst path from
 `clk_sample` to `clk` has 1,593.4 ps of slack against the one-core-period bound at the slow corner
