@@ -355,8 +355,8 @@ module bbp_acq_ctrl
 
         ST_CAPTURE: begin
           // Skip the block count in the first capture cycle
-          // The capture buffer clears it at the end of this cycle, so until then it still counts the
-          // blocks of the snapshot being replaced.
+          // The capture buffer clears it at the end of this cycle, so until then it still counts
+          // the blocks of the snapshot being replaced.
           if (!capture_restart && (blocks_written == 3'(BLOCKS))) begin
             arm <= 1'b0;
           end

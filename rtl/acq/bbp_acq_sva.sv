@@ -124,7 +124,8 @@ module bbp_acq_sva #(
   // A capture transforms only blocks it has written, keeps arm until all five are written and
   // holds the snapshot only after transforming all five
   a_capture_launch_written :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_launch |-> new_launched < new_written);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_launch |-> new_launched < new_written);
   a_capture_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
       capturing && was_capturing && (new_written < 3'(BLOCKS)) |-> arm);
