@@ -847,12 +847,14 @@ runs every block from there in order. The rounds of a block whose slot the write
 coast (see `Overrun and coasting`_), and the others are replayed. After such a pause you see the
 following:
 
-* Every running channel has advanced over the paused blocks as over any coasted block (see
-  `Coasting`_). Its dumps with a boundary in those blocks and the integration open after them carry
-  ``flags.overrun``, and its carrier phase follows the sample stream.
-* A latch whose block fell in the pause is completed from that block's round, with overrun
-  snapshots if the block coasted, and arming goes on. If the set is completed less than two blocks
-  before the next latch block, that arm is late (see `Measurements, time base and PPS`_).
+* Every running channel has advanced over its coasted rounds as over any coasted block (see
+  `Coasting`_) and has integrated the replayed ones. Its dumps with a boundary in a coasted block
+  and the integration open after it carry ``flags.overrun``, and its carrier phase follows the
+  sample stream. A pause that ends before the writer enters a kept block's slot coasts nothing.
+* A latch whose block fell in the pause is completed from that block's rounds (the snapshot of a
+  channel whose round coasted has ``overrun`` set), and arming goes on. If the set is completed
+  less than two blocks before the next latch block, that arm is late (see `Measurements, time
+  base and PPS`_).
 * Each coasted round pulses ``irq_overrun``, sets ``STATUS.overrun`` and counts in
   ``OVERRUN_ROUNDS``, and each block with a coasted round counts in ``COASTED_BLOCKS``. No idle
   time is counted while the scheduler is disabled.

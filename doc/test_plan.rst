@@ -263,8 +263,8 @@ The targets are measured, not covered. Each test below fails when its target is 
      - every tracking case through the testbench's invariant checks
    * - All channels latch on the same sample index
      - ``latch_every_round`` (one), ``corner_rollover`` (small), ``tb_meas``
-   * - Channels advance over a scheduler pause as over coasted blocks, and a latch armed in it
-       completes
+   * - After a scheduler pause, channels coast the rounds whose slot was overwritten and
+       integrate the replayed ones, and a latch armed in the pause completes
      - ``sched_pause`` (one), ``sched_pause_large`` (large)
 
 ``long_acq`` finds 47 of 50 seeds and is listed in ``dv/known_failures.txt``.
