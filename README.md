@@ -127,9 +127,9 @@ worst crossing path in each direction and fail when a design with the sample clo
 Release 1.0 is not declared yet. Most of its long runs, its whole-build synthesis, placement and
 gate-level runs were made on commit e972dd4 (an earlier release candidate), and the faults of
 design review cases S10, S12 and S13 were fixed after that commit, so those runs must be repeated
-on the fixed design before the release. The CI targets ran on commit 463684a, which differs from
+on the fixed design before the release. The CI targets ran on commit aece227, which differs from
 this commit only in the README. Each figure names the make target that measured it and, where it
-is not 463684a, its commit.
+is not aece227, its commit.
 
 | Figure | Requirement | Measured | Make target (testbench or case) |
 | --- | --- | --- | --- |
@@ -154,7 +154,7 @@ is not 463684a, its commit.
 | Whole small build after global placement, ASAP7 slow corner | no negative setup slack | not measured: the flow synthesized the small build (587,755 cells) and then stopped in macro placement, because `syn/macro_place.tcl` gave the acquisition capture buffer a region 35.5 um tall, too short for its two RAM macros, and placed them outside the core. Missed | `make pnr`, e972dd4 |
 | Small build netlist started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock | ready and valid low from the first edge in reset, every output known when the reset ends, the ready outputs high from the next edge | every output known and every stated value met: 1,541 checks with both resets together and 6,154 with each alone, 0 failed | `make gate`, netlist of e972dd4 |
 | Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
-| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 545 s (9.1 min) from a clean clone, 61.8 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 16 of 16 proofs, 23 of 23 unit testbenches, 4 of 4 large, 22 of 22 small and 13 of 13 one-band cases, each with 0 failed checks, 30 mutants run | `.ci/run` |
+| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 936 s (15.6 min) from a clean clone, 106.9 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 16 of 16 proofs, 23 of 23 unit testbenches, 4 of 4 large, 22 of 22 small and 13 of 13 one-band cases, each with 0 failed checks, 30 mutants run | `.ci/run` |
 
 ### Layout results
 
