@@ -850,7 +850,8 @@ following:
 * Every running channel has advanced over its coasted rounds as over any coasted block (see
   `Coasting`_) and has integrated the replayed ones. Its dumps with a boundary in a block over
   which it coasted and the integration open after that block carry ``flags.overrun``, and its
-  carrier phase follows the sample stream. A pause that ends before the writer enters a kept block's slot coasts nothing.
+  carrier phase follows the sample stream. A pause that ends before the writer enters a kept
+  block's slot coasts nothing.
 * A latch whose block fell in the pause is completed from that block's rounds (the snapshot of a
   channel whose round coasted has ``overrun`` set), and arming goes on. If the set is completed
   less than two blocks before the next latch block, that arm is late (see `Measurements, time
