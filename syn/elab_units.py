@@ -40,9 +40,15 @@ run(f"write_rtlil {out}/design.il")
 run("read_liberty -lib " + " ".join(macro_libs))
 
 # Find the units
-unit_name = re.compile(r"\S+\$bbp_top\.(u_[^.]+|g_slice\[[0-9]+\]\.u_slice)$")
+# Each child of the top is a unit. The acquisition engine and its FFT are split further, so each of
+# their children is a unit too, and the logic of their own stays in the parent's unit.
+split = ("u_acq", "u_acq.u_fft")
+child = r"(?:g_\w+\[[0-9]+\]\.)?u_\w+"
+parent = "|".join(re.escape(scope) for scope in split)
+unit_name = re.compile(rf"\S+\$bbp_top\.(?:(?:{parent})\.)?{child}$")
 units = [name.str()[1:] for name in design.modules_.keys() if unit_name.match(name.str()[1:])]
-print(f"elab: {len(units)} units under the top")
+parents = [unit for unit in units if unit.split("$bbp_top.", 1)[1] in split]
+print(f"elab: {len(units)} units, {len(parents)} of them split into units")
 
 # Flatten inside every unit
 for unit in units:
@@ -52,11 +58,12 @@ run("opt_clean")
 run("hierarchy -top bbp_top")
 
 # Keep the first and last slices
-# Their used bits show which ports carry one element per slice.
+# Their used bits show which ports carry one element per slice. A split unit keeps its own logic
+# and its children, which show the boundaries inside it.
 slices = sorted((u for u in units if u.startswith("bbp_slice$")),
                 key=lambda name: int(re.search(r"\[([0-9]+)\]", name).group(1)))
 for unit in units:
-    if unit not in (slices[0], slices[-1]):
+    if unit not in (slices[0], slices[-1]) and unit not in parents:
         module = design.module(ys.IdString("\\" + unit))
         for cell in list(module.cells_.values()):
             module.remove(cell)

@@ -23,24 +23,8 @@ case $unit in
 esac
 
 # Unpack the slow-corner libraries
-# Each run unpacks into its own temporary file because several runs can start together.
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-lib_cache=/tmp/bbp_asap7_lib
-mkdir -p "$lib_cache" "$out"
-libs=""
-for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
-  lib=$lib_cache/asap7sc7p5t_$group.lib
-  if [ ! -s "$lib" ]; then
-    if [ -f "$lib_dir/asap7sc7p5t_$group.lib.gz" ]; then
-      zcat "$lib_dir/asap7sc7p5t_$group.lib.gz" >"$lib.$$.tmp"
-    else
-      cp "$lib_dir/asap7sc7p5t_$group.lib" "$lib.$$.tmp"
-    fi
-    mv "$lib.$$.tmp" "$lib"
-  fi
-  libs="$libs $lib"
-done
+mkdir -p "$out"
+source syn/slow_libs.sh
 
 # Swap in the macro wrappers
 file_list=$(realpath "$out")/files.f
@@ -52,8 +36,6 @@ file_list=$(realpath "$out")/files.f
 export SYNTH_OUT=$out SYNTH_MODULE=$module SYNTH_FILE_LIST=$file_list STA_OUT=$out
 export SYNTH_NAME=$name
 export SYNTH_PERIOD=2715 SAMPLE_PERIOD=21720
-export SYNTH_LIBS=${libs# }
-export SYNTH_MACRO_LIBS="$(ls "$lib_dir"/fake*.lib | tr '\n' ' ')"
 
 # Synthesize unless asked not to
 if [ -n "${STA_ONLY:-}" ] && [ -s "$out/netlist.v" ]; then

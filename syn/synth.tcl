@@ -34,6 +34,24 @@ setattr -unset init
 # Keep only the requested unit
 puts "synth: top module $unit"
 hierarchy -check -top $unit
+
+# Keep a split unit's children as black boxes
+# Each child takes the name of its definition, which its own netlist carries, and identical
+# instances share one box.
+if { [info exists ::env(SYNTH_CHILDREN)] && $::env(SYNTH_CHILDREN) ne "" } {
+  set boxes [list]
+  foreach child $::env(SYNTH_CHILDREN) {
+    set definition [lindex [split $child "\$"] 0]
+    chtype -map $child $definition
+    if { $definition ni $boxes } {
+      yosys rename $child $definition
+      blackbox $definition
+      lappend boxes $definition
+    }
+  }
+  hierarchy -check -top $unit
+  puts "synth: children kept as black boxes: $boxes"
+}
 if { $unit ne $name } {
   yosys rename -top $name
 }
