@@ -112,7 +112,6 @@ for name, cell in instances:
         if cell["port_directions"][port] == "output":
             for bit in signal:
                 shared_nets[bit] += 1
-sources = defaultdict(set)
 lines = []
 for definition, members in groups.items():
     widths = element_widths(definition)
@@ -147,24 +146,88 @@ for definition, members in groups.items():
                 nets.append(net_of(bit))
                 if info["direction"] == "output" and isinstance(bit, int):
                     drivers[bit].append(f"{name}/{port}[{i}]")
-                    sources[bit].add(definition)
             connections.append(f"    .{escaped(port)}({{{', '.join(reversed(nets))}}})")
         lines.append(f"  {definition} \\{name}  (\n" + ",\n".join(connections) + "\n  );")
 
-# List unit pairs sharing a net
-group_of = {name: definition for definition, members in groups.items() for name in members}
+# Trace the nets below the top
+# A split unit's children share its nets, and its own logic counts as its unit. Its
+# combinational cells are traced through, so that a boundary names the units whose registers it
+# joins.
+def is_unit(cell):
+    return "$bbp_top." in cell["type"]
+
+
+def is_split(module):
+    return any(is_unit(cell) for cell in design[module]["cells"].values())
+
+
+paths = defaultdict(list)
+sources = defaultdict(set)
 loads = defaultdict(set)
-for name, cell in instances:
-    for port, signal in cell["connections"].items():
-        if cell["port_directions"][port] == "input":
-            for bit in signal:
-                loads[bit].add(group_of[name])
-pairs = sorted({(a, b) for bit in sources for a in sources[bit] for b in loads[bit] if a != b})
+fanout = defaultdict(list)
+
+
+def trace(module, path, net):
+    owner = module.split("$")[0]
+    for name, cell in design[module]["cells"].items():
+        connections = cell["connections"]
+        directions = cell["port_directions"]
+        if is_unit(cell):
+            definition = cell["type"].split("$")[0]
+            child = f"{path}/{name}" if path else name
+            paths[definition].append(child)
+            if is_split(cell["type"]):
+                outer = {}
+                for port, info in design[cell["type"]]["ports"].items():
+                    for inner, bit in zip(info["bits"], connections[port]):
+                        outer[inner] = net(bit)
+                trace(cell["type"], child,
+                      lambda bit, outer=outer, child=child: outer.get(bit, (child, bit)))
+                continue
+            for port, signal in connections.items():
+                ends = sources if directions[port] == "output" else loads
+                for bit in signal:
+                    if isinstance(bit, int):
+                        ends[net(bit)].add(definition)
+        elif re.search(r"dff|mem|latch", cell["type"]):
+            for port, signal in connections.items():
+                ends = sources if directions[port] == "output" else loads
+                for bit in signal:
+                    if isinstance(bit, int):
+                        ends[net(bit)].add(owner)
+        else:
+            outputs = [net(bit) for port, signal in connections.items()
+                       if directions[port] == "output" for bit in signal if isinstance(bit, int)]
+            for port, signal in connections.items():
+                if directions[port] == "input":
+                    for bit in signal:
+                        if isinstance(bit, int):
+                            fanout[net(bit)].extend(outputs)
+
+
+trace("bbp_top", "", lambda bit: ("", bit))
+
+
+# List unit pairs sharing a net
+def reached(start):
+    seen, stack, found = {start}, [start], set()
+    while stack:
+        node = stack.pop()
+        found |= loads[node]
+        for nxt in fanout[node]:
+            if nxt not in seen:
+                seen.add(nxt)
+                stack.append(nxt)
+    return found
+
+
+pairs = sorted({(a, b) for node in sources for b in reached(node) for a in sources[node] if a != b})
 with open(f"{out_dir}/boundaries.txt", "w") as file:
-    for definition, members in groups.items():
+    for definition, members in paths.items():
         file.write(f"unit {definition} {' '.join(members)}\n")
     for a, b in pairs:
         file.write(f"pair {a} {b}\n")
+print(f"bind: {len(paths)} units, {len(pairs)} unit pairs sharing a net")
 
 # Check for multiple drivers
 multiple = {bit: who for bit, who in drivers.items() if len(who) > 1}
