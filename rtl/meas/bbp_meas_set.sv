@@ -162,7 +162,7 @@ module bbp_meas_set
     end
   end
 
-  // Register the grant, so ready never depends on valid in the same cycle
+  // Register the grant, so ready depends on no input in the same cycle, rst_n included
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       grant_q      <= '0;
@@ -202,7 +202,7 @@ module bbp_meas_set
   end
 
   assign snap_take   = (state_q == M_ARMED) && |(grant_q & latch.valid);
-  assign latch.ready = rst_n ? grant_q : '0;
+  assign latch.ready = grant_q;
 
   // Register the taken snapshot
   always_ff @(posedge clk) begin

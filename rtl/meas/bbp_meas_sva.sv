@@ -42,6 +42,9 @@ module bbp_meas_sva
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(snap_ready));
   assert property (@(posedge clk) disable iff (!rst_n) (|snap_ready) |-> armed);
 
+  // Leave reset with the grant cleared
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> snap_ready == '0);
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     // Grant from a register, never twice in a row
     assert property (@(posedge clk) disable iff (!rst_n) snap_ready[s] |-> $past(snap_valid[s]));

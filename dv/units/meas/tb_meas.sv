@@ -864,7 +864,7 @@ module tb_meas;
     wait_cycles(3);
     rst_n <= 1'b0;
     wait_cycles(4);
-    check(!latch.armed && !rec.valid[PROD_INDEX] && !lockq.req && !rb.ack,
+    check(!latch.armed && latch.ready == '0 && !rec.valid[PROD_INDEX] && !lockq.req && !rb.ack,
           "outputs active in reset");
 
     // Request right after reset
