@@ -42,6 +42,8 @@ module bbp_lock_update
   logic                            in_bit_en;
   logic                            in_sym_en;
 
+  lock_state_e                     state_next;
+  logic                            ready_q;
   lock_tally_t                     tally;
   lock_tally_t                     next;
 
@@ -65,8 +67,8 @@ module bbp_lock_update
   logic                            sync_done;
   logic                            sync_ready;
 
-  assign accept = lock.valid && lock.ready;
-  assign lock.ready = rst_n && (state == L_IDLE);
+  assign accept = lock.valid && ready_q;
+  assign lock.ready = ready_q;
   assign channel = in_channel;
 
   // Latch the update
@@ -85,41 +87,56 @@ module bbp_lock_update
   end
 
   // Sequence an update
+  always_comb begin
+    unique case (state)
+      L_IDLE: begin
+        state_next = L_IDLE;
+        if (accept) begin
+          state_next = lock.clear ? L_CLEAR : L_LOAD;
+        end
+      end
+      L_CLEAR: state_next = L_IDLE;
+      L_LOAD: state_next = L_DIFF;
+      L_DIFF: state_next = L_SHIFT;
+      L_SHIFT: state_next = L_AVERAGE;
+      L_AVERAGE: state_next = L_MAX;
+      L_MAX: state_next = L_NORM;
+      L_NORM: state_next = L_SCALE;
+      L_SCALE: state_next = L_MUL_NOISE;
+      L_MUL_NOISE: state_next = L_MUL_PROMPT;
+      L_MUL_PROMPT: state_next = L_NOISE_RMS;
+      L_NOISE_RMS: state_next = L_POWER_PROMPT;
+      L_POWER_PROMPT: state_next = L_MUL_WAIT;
+      L_MUL_WAIT: state_next = L_POWER_NOISE;
+      L_POWER_NOISE: state_next = L_POWER_DIFF;
+      L_POWER_DIFF: state_next = L_LOG_EXP;
+      L_LOG_EXP: state_next = L_LOG_TABLE;
+      L_LOG_TABLE: state_next = L_SNR;
+      L_SNR: state_next = L_MUL_SNR;
+      L_MUL_SNR: state_next = L_SNR_WAIT;
+      L_SNR_WAIT: state_next = L_OFFSET;
+      L_OFFSET: state_next = L_DECIDE;
+      L_DECIDE: state_next = L_WRITE;
+      L_WRITE: state_next = L_IDLE;
+      default: state_next = L_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= L_IDLE;
     end else begin
-      unique case (state)
-        L_IDLE: begin
-          if (accept) begin
-            state <= lock.clear ? L_CLEAR : L_LOAD;
-          end
-        end
-        L_CLEAR: state <= L_IDLE;
-        L_LOAD: state <= L_DIFF;
-        L_DIFF: state <= L_SHIFT;
-        L_SHIFT: state <= L_AVERAGE;
-        L_AVERAGE: state <= L_MAX;
-        L_MAX: state <= L_NORM;
-        L_NORM: state <= L_SCALE;
-        L_SCALE: state <= L_MUL_NOISE;
-        L_MUL_NOISE: state <= L_MUL_PROMPT;
-        L_MUL_PROMPT: state <= L_NOISE_RMS;
-        L_NOISE_RMS: state <= L_POWER_PROMPT;
-        L_POWER_PROMPT: state <= L_MUL_WAIT;
-        L_MUL_WAIT: state <= L_POWER_NOISE;
-        L_POWER_NOISE: state <= L_POWER_DIFF;
-        L_POWER_DIFF: state <= L_LOG_EXP;
-        L_LOG_EXP: state <= L_LOG_TABLE;
-        L_LOG_TABLE: state <= L_SNR;
-        L_SNR: state <= L_MUL_SNR;
-        L_MUL_SNR: state <= L_SNR_WAIT;
-        L_SNR_WAIT: state <= L_OFFSET;
-        L_OFFSET: state <= L_DECIDE;
-        L_DECIDE: state <= L_WRITE;
-        L_WRITE: state <= L_IDLE;
-        default: state <= L_IDLE;
-      endcase
+      state <= state_next;
+    end
+  end
+
+  // Raise ready with the return to idle. The reset clears it rather than gating it, to keep the
+  // port off every input path. The loop engine is reset on the same edge, so nothing is taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= (state_next == L_IDLE);
     end
   end
 

@@ -670,8 +670,10 @@ module tb_lock;
     query.time_index = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) model_clear(c);
     repeat (5) @(posedge clk);
+    check(!lk.ready, "ready low in reset");
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+    check(lk.ready, "ready high once reset ends");
 
     test_registers();
     test_bit_sync();
