@@ -2731,8 +2731,10 @@ for the PLL. For bit and symbol synchronization it also passes the dump's ``epoc
 synchronization state, both results and the channel's ``COUNTS``. It does not change the
 synchronization settings.
 
-The update is held on ``bbp_lock_if`` with ``valid`` until ``ready``. ``ready`` is high while the
-lock engine is idle, is low while ``rst_n`` is low and never depends on ``valid`` in the same cycle.
+The update is held on ``bbp_lock_if`` with ``valid`` until ``ready``. ``ready`` comes from a
+register and never depends on an input in the same cycle. It is high in every cycle in which the
+lock engine is idle, except the first cycle after a reset. The reset clears it, so it is low from
+the first clock edge at which ``rst_n`` is low until the reset ends.
 
 .. list-table::
    :header-rows: 1
@@ -3353,8 +3355,9 @@ cycles in a row. A slice that raises ``valid`` in cycle t sees ``ready`` by cycl
 and ``ready`` is never a function of ``valid`` in the same cycle.
 
 Each channel must deliver exactly one snapshot per latch. ``armed`` falls in the cycle after the
-last of the 8 x ``NUM_SLICES`` snapshots has been taken. ``ready`` is low while ``armed`` is low
-and in every cycle in which ``rst_n`` is low.
+last of the 8 x ``NUM_SLICES`` snapshots has been taken. ``ready`` is low while ``armed`` is low.
+The reset clears the register that drives ``ready``, so it is low from the first clock edge at
+which ``rst_n`` is low until the reset ends.
 
 Clearing ``ENABLE`` stops further arming. A latch that is already armed, or whose arithmetic has
 begun (``STATUS.BUSY`` is 1), is completed and its set is emitted.
