@@ -4665,7 +4665,7 @@ and for its 512 records (4,608 beats) to be taken, so the search time then depen
      - 3,623,720 cycles (9.84 ms)
      - 3,682,800 cycles (10 ms)
    * - search time, one path, 81 bins
-     - 7,244,582 cycles (19.67 ms)
+     - 7,244,586 cycles (19.67 ms)
      - 3,682,800 cycles (10 ms), missed
    * - search time with surface records, two paths, 81 bins
      - 4,921,233 cycles (13.36 ms)

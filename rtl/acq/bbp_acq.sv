@@ -38,7 +38,6 @@ module bbp_acq
 
   // Register bus
   logic capture_cmd;
-  logic capture_write;
   logic search_push;
   logic [23:0] search_word;
   logic queue_full;
@@ -179,7 +178,6 @@ module bbp_acq
       .requant_shift         (requant_shift),
       .center_fcw            (center_fcw),
       .capture_cmd           (capture_cmd),
-      .capture_write         (capture_write),
       .search_push           (search_push),
       .search_word           (search_word),
       .queue_full            (queue_full),
@@ -411,7 +409,6 @@ module bbp_acq
       .clk                   (clk),
       .rst_n                 (rst_n),
       .capture_cmd           (capture_cmd),
-      .capture_write         (capture_write),
       .search_push           (search_push),
       .search_slot           (search_word[SLOT_W-1:0]),
       .search_boc            (search_word[6]),

@@ -14,7 +14,6 @@ module bbp_acq_ctrl
     input  logic                      rst_n,
     // Commands
     input  logic                      capture_cmd,
-    input  logic                      capture_write,
     input  logic                      search_push,
     input  logic        [ SLOT_W-1:0] search_slot,
     input  logic                      search_boc,
@@ -103,6 +102,7 @@ module bbp_acq_ctrl
 
   typedef enum logic [3:0] {
     ST_IDLE,
+    ST_START,
     ST_CAPTURE,
     ST_FETCH,
     ST_REPLICA,
@@ -163,6 +163,8 @@ module bbp_acq_ctrl
   logic [VALUE_W-1:0] plain_aligned;
   logic [VALUE_W-1:0] flip_aligned;
   logic [VALUE_W-1:0] stronger;
+  logic metrics_done;
+  logic [1:0] choice;
   logic [1:0] chosen;
   logic refine_start;
   logic refine_done;
@@ -312,10 +314,12 @@ module bbp_acq_ctrl
       surface_mode <= 1'b0;
       surface_start <= 1'b0;
       scan_over <= 1'b0;
+      metrics_done <= 1'b0;
       refine_start <= 1'b0;
     end else begin
       surface_start <= 1'b0;
-      refine_start <= 1'b0;
+      metrics_done <= 1'b0;
+      refine_start <= metrics_done;
       overlay_step <= {overlay_step[1:0], (state == ST_FLIP_RERUN) && frame_done};
       capture_restart <= 1'b0;
       fetch_start <= 1'b0;
@@ -328,7 +332,10 @@ module bbp_acq_ctrl
       end
 
       unique case (state)
-        ST_IDLE: begin
+        // Start a queued search a cycle after picking it
+        // The registers accept a capture write on the flags of its decode cycle, so a capture
+        // written in the cycle the search was picked arrives in ST_START and goes first.
+        ST_IDLE, ST_START: begin
           if (capture_cmd) begin
             state <= ST_CAPTURE;
             arm <= 1'b1;
@@ -336,8 +343,11 @@ module bbp_acq_ctrl
             snapshot_held <= 1'b0;
             blocks_copied <= '0;
             blocks_launched <= '0;
-          end else if (queue_count != '0 && snapshot_held && fft_ready && !queue_pop &&
-                       !capture_write) begin
+          end else if (state == ST_IDLE) begin
+            if (queue_count != '0 && snapshot_held && fft_ready && !queue_pop) begin
+              state <= ST_START;
+            end
+          end else begin
             state <= ST_FETCH;
             queue_pop <= 1'b1;
             fetch_start <= 1'b1;
@@ -494,7 +504,7 @@ module bbp_acq_ctrl
           end
           if (overlay_step[2] && (probe_count == 4'(RERUN_BINS * BLOCKS))) begin
             state <= ST_REFINE;
-            refine_start <= 1'b1;
+            metrics_done <= 1'b1;
           end
         end
 
@@ -540,12 +550,29 @@ module bbp_acq_ctrl
 
   // Move to a neighbour bin only when it beats the peak bin outright
   always_comb begin
-    chosen = 2'd1;
+    choice = 2'd1;
     if (overlay_metric[0] > overlay_metric[1] && overlay_metric[0] >= overlay_metric[2]) begin
-      chosen = 2'd0;
+      choice = 2'd0;
     end else if (overlay_metric[2] > overlay_metric[1] &&
                  overlay_metric[2] > overlay_metric[0]) begin
-      chosen = 2'd2;
+      choice = 2'd2;
+    end
+  end
+
+  // Register the choice and the reported bin
+  // The refinement starts a cycle after the last overlay sum for this, because the comparison
+  // and the bin sum are too long for the result outputs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chosen <= 2'd1;
+    end else if (metrics_done) begin
+      chosen <= choice;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (metrics_done) begin
+      result_bin <= first_bin + 8'(best_index) + 8'(choice) - 8'sd1;
     end
   end
 
@@ -586,7 +613,6 @@ module bbp_acq_ctrl
   // Drive the result fields
   assign result_moved = (chosen != 2'd1);
   assign flip_below = POS_W'(0) - best_phase;
-  assign result_bin = first_bin + 8'(best_index) + 8'(chosen) - 8'sd1;
   assign result_phase = POS_W'((result_refined_phase + (POS_W + 8)'(128)) >> 8);
   assign result_peak_phase = best_phase;
   assign result_peak = best_value;

@@ -15,7 +15,6 @@ module bbp_acq_regs
     output logic              [        3:0] requant_shift,
     output logic              [       31:0] center_fcw,
     output logic                            capture_cmd,
-    output logic                            capture_write,
     output logic                            search_push,
     output logic              [       23:0] search_word,
     input  logic                            queue_full,
@@ -90,10 +89,6 @@ module bbp_acq_regs
 
   // Decode register accesses
   assign offset = regs.addr[11:0];
-
-  // Flag a capture write in its decode cycle, so that a queued search waits for it
-  assign capture_write = regs.req && regs.we && (offset == OFS_CONTROL) && regs.wdata[0] &&
-      !capturing && !searching;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

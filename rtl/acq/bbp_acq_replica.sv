@@ -42,6 +42,7 @@ module bbp_acq_replica
   logic [WORD_INDEX_W:0] request_count;
   logic [WORD_INDEX_W:0] response_count;
   logic [WORD_INDEX_W:0] word_total;
+  logic [SLOT_W-1:0] fetch_slot;
   logic fetching;
   logic return_valid;
   logic [CODE_WORD_W-1:0] return_word;
@@ -60,9 +61,16 @@ module bbp_acq_replica
   // Fetch the code words in order, one request outstanding per grant. The whole code (up to 4,096
   // chips) is fetched into a register file first, so the replica runs at one sample per cycle per
   // path.
-  assign word_total = short_code ? (WORD_INDEX_W + 1)'(SHORT_WORDS) : (WORD_INDEX_W + 1)'(WORDS);
-  assign code_req   = fetching && (request_count < word_total);
-  assign code_addr  = {slot, SLOT_WORD_W'(CODE_PILOT_BASE) + SLOT_WORD_W'(request_count)};
+  assign code_req  = fetching && (request_count < word_total);
+  assign code_addr = {fetch_slot, SLOT_WORD_W'(CODE_PILOT_BASE) + SLOT_WORD_W'(request_count)};
+
+  // Hold the slot and length of the fetch, so that no input reaches the code requests
+  always_ff @(posedge clk) begin
+    if (fetch_start) begin
+      fetch_slot <= slot;
+      word_total <= short_code ? (WORD_INDEX_W + 1)'(SHORT_WORDS) : (WORD_INDEX_W + 1)'(WORDS);
+    end
+  end
 
   // Register the returned word here, because it crosses the die from the code store
   always_ff @(posedge clk) begin

@@ -122,20 +122,26 @@ module bbp_acq_surface
     end
   end
 
-  // Form the header and select the beat
-  assign header = {
-    snap_index,
-    exponent,
-    bin,
-    2'b00,
-    POS_W'({record, 5'd0}),
-    flags,
-    2'b00,
-    slot,
-    8'(BEATS),
-    REC_ACQ_SURFACE
-  };
+  // Register the header once the record's words are in
+  // Its fields hold for the whole bin, so taking them here keeps every input off the record port.
+  always_ff @(posedge clk) begin
+    if ((state == ST_READ) && (returned == 3'(WORDS_PER_RECORD))) begin
+      header <= {
+        snap_index,
+        exponent,
+        bin,
+        2'b00,
+        POS_W'({record, 5'd0}),
+        flags,
+        2'b00,
+        slot,
+        8'(BEATS),
+        REC_ACQ_SURFACE
+      };
+    end
+  end
 
+  // Select the beat
   assign rec_valid = (state == ST_OFFER);
   assign rec_last = (beat == 4'(BEATS - 1));
   assign data_beat = 3'(beat - 1'b1);

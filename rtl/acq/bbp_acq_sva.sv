@@ -23,6 +23,7 @@ module bbp_acq_sva #(
     input logic [      1:0] mode,
     input logic             frame_active,
     input logic             copy_valid,
+    input logic             capture_cmd,
     input logic             capturing,
     input logic             snapshot_held,
     input logic             arm,
@@ -133,6 +134,10 @@ module bbp_acq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       snapshot_held && !was_held |-> new_launched == 3'(BLOCKS));
 
+  // An accepted capture starts in the next cycle, also when a queued search was picked as it came
+  a_capture_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_cmd |=> capturing);
+
   // A packed capture word is written before the next resampled sample arrives
   a_capture_word_free :
   assert property (@(posedge clk) disable iff (!rst_n) capture_pending |-> !capture_sample);
@@ -175,6 +180,7 @@ bind bbp_acq bbp_acq_sva #(
     .mode           (mode),
     .frame_active   (frame_active),
     .copy_valid     (copy_valid),
+    .capture_cmd    (capture_cmd),
     .capturing      (capturing),
     .snapshot_held  (snapshot_held),
     .arm            (arm),

@@ -139,7 +139,7 @@ reads. Each figure names the make target that measured it and, where it is not a
 | Cycle slips at 27 dB-Hz, 20,000 epochs | none | none on either prompt with the signal generated at 27 dB-Hz total C/N0 (23.33 dB-Hz at the pilot prompt, 23.60 at the CBOC-matched prompt). Largest excursion 0.207 cycle on the pilot prompt and 0.189 cycle on the CBOC-matched prompt | as above |
 | DLL bias, CBOC with TM6(0.5), one 3 dB reflection at 12 delays, against the model's floating-point envelope | within 2 cm | worst 1.2 mm, DLL noise bandwidth 1.001 Hz against 1 Hz | as above |
 | E1 pilot search, 81 bins, five 4 ms blocks, two FFT paths | at most 10 ms | 3,623,720 cycles (9.84 ms) in the unit testbench, 3,623,458 cycles at the top level | `make test` (`tb_acq`), `make test-long` (`acq_search`, e972dd4) |
-| The same search with one FFT path (small build) | at most 10 ms | 7,244,582 cycles (19.67 ms), missed | `make test` (`tb_acq_one`) |
+| The same search with one FFT path (small build) | at most 10 ms | 7,244,586 cycles (19.67 ms), missed | `make test` (`tb_acq_one`) |
 | Acquisition hits at 40 dB-Hz, seeds 1001 to 1050 | 48 of 50 | 47 of 50, missed. The ideal floating-point search on the same inputs also finds 47 | `make test-long` (`long_acq`), e972dd4 |
 | Refined code phase and Doppler, same seeds | none stated | 0.131 sample RMS (0.347 largest), 33.2 Hz RMS (106.5 Hz largest), from the `long_acq` log by the summary of `dv/units/acq/run_long.sh` | as above |
 | Records against the C model | bit for bit | every record equal to the model in every CI case of the three builds, and in every long case on e972dd4 (`sym_sync`, `bit_sync`, `corner_drift`, `corner_overrun`, `sig_l2`, `cmd_random_large`, `cboc_prompt`, `acq_search`, `acq_surface`, `acq_handoff`). `acq_handoff` fails its tracking checks (see the known issues) | `make test`, `make test-long` (e972dd4) |
@@ -228,10 +228,10 @@ Release and targets:
   misses by 719.6 ps from `records.data` to `records.ready` (653.7 ps at best, on 9ab4cef under
   the earlier constraints with unloaded ports), and the measurement unit by 377.5 ps from `rst_n`
   to `latch.ready` (354.3 ps at best, on 9ab4cef). Both ready outputs must come from registers.
-- The acquisition controller misses setup after routing by 107.4 ps from `overlay_metric`
-  through 19 levels of logic to its `result_bin` outputs, in its second layout as in its first
-  (82.7 ps at best, on 272806c). The neighbour-bin choice that drives `result_bin` must be
-  registered.
+- The acquisition controller missed setup after routing by 107.4 ps from `overlay_metric`
+  through 19 levels of logic to its `result_bin` outputs (see Layout results). The neighbour-bin
+  choice and `result_bin` now come from registers, and the refinement starts one cycle later for
+  it, but the controller has not been laid out again.
 - The code store stopped in macro placement on 9ab4cef (MPL-0065, the movable cells do not fit
   beside its 17 macros in the sized core), and the lock engine's detailed routing was killed when
   it reached the machine's 24 GB with 6,957 violations open. The slice, loop engine and the
