@@ -154,20 +154,21 @@ synth:
 pnr:
 	@bash syn/run_pnr.sh $(BUILD)/pnr
 
-# Lay out the large build's units
+# Lay out one build's units
 # Units run one at a time, smallest first.
 UNIT        ?= meas
+LAYOUT_BUILD ?= small
 LAYOUT_UNITS ?= ring code host meas lock fe sched slice loop acq_fft_path acq_spectra \
                 acq_accum acq_front acq_capture acq_replica acq_reorder acq_ctrl acq_regs acq_surface
 
 .PHONY: layout layout-all
 
 layout:
-	@bash syn/run_layout.sh $(UNIT) $(BUILD)/layout/$(UNIT)
+	@bash syn/run_layout.sh $(UNIT) $(BUILD)/layout/$(UNIT) $(LAYOUT_BUILD)
 
 layout-all:
 	@status=0; for unit in $(LAYOUT_UNITS); do \
-	  bash syn/run_layout.sh $$unit $(BUILD)/layout/$$unit || status=1; \
+	  bash syn/run_layout.sh $$unit $(BUILD)/layout/$$unit $(LAYOUT_BUILD) || status=1; \
 	done; exit $$status
 
 # Run the netlist at gate level

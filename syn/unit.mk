@@ -1,4 +1,4 @@
-# One large-build unit on ASAP7
+# One unit on ASAP7
 
 export UNIT ?= meas
 export BBP_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -11,7 +11,7 @@ export DESIGN_NICKNAME = $(UNIT)
 export PLATFORM = asap7
 
 # Take the presynthesized netlist
-# The flow's own Yosys step would elaborate the unit as its own top, without the large build's
+# The flow's own Yosys step would elaborate the unit as its own top, without its build's
 # parameters and with its interface ports unbound.
 export SYNTH_NETLIST_FILES = $(BBP_UNIT_DIR)/synth/netlist.v
 export SDC_FILE = $(BBP_ROOT)/syn/unit.sdc
@@ -35,6 +35,10 @@ export PLACE_DENSITY ?= 0.60
 # at the fast corner after routing with a 10 ps margin.
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 40
+
+# Cap hold buffers by the outputs
+export PRE_CTS_TCL = $(BBP_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BBP_ROOT)/syn/hold_buffers.tcl
 
 # Share the machine
 export NUM_CORES ?= 2
