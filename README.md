@@ -72,7 +72,7 @@ All three are in `doc/`.
 | `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenSTA timing of the whole top at the slow corner (outside CI). With `SYNTH_REUSE=1`, a unit whose elaborated RTL is unchanged keeps its netlist. |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
 | `make gate` | the netlist from `make pnr` (or `NETLIST`) started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
-| `make layout UNIT=meas` | the OpenROAD flow on one unit of the large build to the final layout, timed at both corners (outside CI) |
+| `make layout UNIT=meas` | the OpenROAD flow on one unit of the small build (or of `LAYOUT_BUILD`) to the final layout, timed at both corners (outside CI) |
 | `make layout-all` | the same for every unit in `LAYOUT_UNITS`, one at a time, smallest first |
 
 CI runs `.ci/run`. Run as root, it installs the Debian packages it uses. It then runs `make lint`,
@@ -92,11 +92,17 @@ file. `make coverage` merges the data that the run's testbenches and cases wrote
 their testbench's C++ objects through ccache. You can run one top-level case by hand with
 `dv/run_top.sh build/top rtl/bbp_small.f sig_l5`.
 
-`make layout` takes the large build through the flow one unit at a time, because the whole small
-build is too large to route in 24 GB. `syn/synth.tcl` cuts each unit from the elaborated large top
-with its RAM wrappers mapped to the platform's macros, and `syn/unit.sdc` gives each side of a unit
-port its share of the clock period. `make pnr` places the small build's macros in one region per
-unit (`syn/macro_place.tcl`) and each pin on the die edge nearest its unit (`syn/pin_place.tcl`).
+`make layout` takes the small build through the flow one unit at a time, because the whole small
+build is too large to route in 24 GB. `LAYOUT_BUILD=large`, or a third argument to
+`syn/run_layout.sh`, lays out a unit of another build. `LAYOUT_STOP=grt` stops the run after
+global routing, and such a run has no sign-off and fails. `syn/synth.tcl` cuts each unit from the
+elaborated top of its build with its RAM wrappers mapped to the platform's macros, and
+`syn/unit.sdc` gives each side of a unit port its share of the clock period. The core is sized so
+that the macros with their 10 um halos fit in rows across it and leave a strip in which the cells
+take 40% of the area. Hold repair may insert up to 12 buffers per output port
+(`syn/hold_buffers.tcl`) where that is more than the flow's 20% of the instance count. `make pnr`
+places the small build's macros in one region per unit (`syn/macro_place.tcl`) and each pin on the
+die edge nearest its unit (`syn/pin_place.tcl`).
 
 Both SDCs, `syn/constraints.sdc` for the top and `syn/unit.sdc` for a unit, time `clk_sample` at
 21,720 ps (8 core periods), the fastest sample clock that the specification supports. They hold
@@ -189,6 +195,31 @@ The front end is the only unit with the sample clock. After routing, its worst p
 | code | 9ab4cef | 3,478 (synthesized) | 17 | | | | | no | | stopped in macro placement |
 | lock | 9ab4cef | 40,287 (synthesized) | 25 | | | | | no | | routing killed at 24 GB |
 
+### Small build unit layouts
+
+The small build's units were laid out on 1ca5ef2 with `NUM_CORES=3` on a machine shared with other
+layout runs, so their times are long. Only the acquisition registers reached sign-off. They route
+with no violations and meet hold at both corners (+26.1 ps at the fast corner on an output, +48.8
+ps into registers), and miss setup by 404.5 ps on the combinational path from `regs.addr` to
+`capture_write`. Hold repair put 1,415 buffers on their 177 outputs in the clock tree step, which
+the flow's 20% cap had stopped at 694 (RSZ-0060), and one more after global routing. Their sign-off
+report was run by hand after the flow, so the time is that of the flow alone.
+
+| Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| acq_regs | 1ca5ef2 | 4,583 | 0 | 536 | -404.5 | +26.1 | 0 | yes | 59 min | setup missed on a port path |
+
+The capture buffer's two RAMs were placed side by side along the bottom of a 126 um core, where
+the flow stopped with MPL-0040 at 111 um and at 117 um. Its detailed routing had 1,223 violations
+open after its first pass (468 of them end-of-line keep-out on M2 in the strip of cells above the
+RAMs), at 4.3 GB, when these results were written. The code store's 17 RAMs were placed in two
+rows along the bottom and top edges of a 389 um core with the cells between, where the flow had
+stopped with MPL-0065. The macro placer took 50 minutes for it on the loaded machine, and the run
+was stopped after the floorplan. The lock engine (51,427 cells, 31 macros) was run to global
+routing on a 212 um core and routed there with no overflow on any layer and 12% of the routing
+resources used, after 30 minutes of pin access. It missed setup by 258.5 ps on `lock.ready` after
+global routing. Its detailed routing was not run, and the scheduler was not run.
+
 ## Known issues
 
 Every failing test, missed target, unbuilt feature and known weakness is listed here, a line each.
@@ -232,11 +263,14 @@ Release and targets:
   through 19 levels of logic to its `result_bin` outputs, in its second layout as in its first
   (82.7 ps at best, on 272806c). The neighbour-bin choice that drives `result_bin` must be
   registered.
-- The code store stopped in macro placement on 9ab4cef (MPL-0065, the movable cells do not fit
-  beside its 17 macros in the sized core), and the lock engine's detailed routing was killed when
-  it reached the machine's 24 GB with 6,957 violations open. The slice, loop engine and the
-  acquisition parts other than the controller have not been laid out, and `make pnr` stops at
-  global placement.
+- The code store stopped in macro placement on 9ab4cef (MPL-0065), and the lock engine's detailed
+  routing was killed when it reached the machine's 24 GB with 6,957 violations open. In the small
+  build the code store and capture buffer now pass macro placement and the lock engine routes
+  globally without overflow, but none of the three has a routed figure (see Small build unit
+  layouts). The slice, loop engine and the other acquisition parts have not been laid out, and
+  `make pnr` stops at global placement.
+- The acquisition registers miss setup by 404.5 ps after routing on the combinational path from
+  `regs.addr` to `capture_write`, which must be registered.
 - The scheduler's detailed routing (b2db46c) was killed at the machine's 24 GB in two runs alone on
   the machine, with 8 and with 4 threads, so it has no routed figure. After global routing it
   missed setup by 114.0 ps from `round_index` to its shadow RAM macro. It must be split or its
