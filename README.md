@@ -198,27 +198,29 @@ The front end is the only unit with the sample clock. After routing, its worst p
 ### Small build unit layouts
 
 The small build's units were laid out on 1ca5ef2 with `NUM_CORES=3` on a machine shared with other
-layout runs, so their times are long. Only the acquisition registers reached sign-off. They route
-with no violations and meet hold at both corners (+26.1 ps at the fast corner on an output, +48.8
-ps into registers), and miss setup by 404.5 ps on the combinational path from `regs.addr` to
-`capture_write`. Hold repair put 1,415 buffers on their 177 outputs in the clock tree step, which
-the flow's 20% cap had stopped at 694 (RSZ-0060), and one more after global routing. Their sign-off
-report was run by hand after the flow, so the time is that of the flow alone.
+layout runs, so their times are long. The acquisition registers and the capture buffer reached
+sign-off. The registers route with no violations and meet hold at both corners (+26.1 ps at the
+fast corner on an output, +48.8 ps into registers), and miss setup by 404.5 ps on the
+combinational path from `regs.addr` to `capture_write`. Hold repair put 1,415 buffers on their 177
+outputs in the clock tree step, which the flow's 20% cap had stopped at 694 (RSZ-0060), and one
+more after global routing. The capture buffer's two RAMs are placed side by side along the bottom
+of a 126 um core, where the flow stopped with MPL-0040 at 111 um and at 117 um, and it meets every
+check. Both runs were continued by hand from an earlier step of the same commit (the registers from
+placement, the capture buffer from its floorplan) and then signed off by `syn/layout_report.tcl`,
+so their times leave out the steps before.
 
 | Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | acq_regs | 1ca5ef2 | 4,583 | 0 | 536 | -404.5 | +26.1 | 0 | yes | 59 min | setup missed on a port path |
+| acq_capture | 1ca5ef2 | 4,852 | 2 | 6,341 | +472.0 | +9.9 | 0 | yes | 36 min | met |
 
-The capture buffer's two RAMs were placed side by side along the bottom of a 126 um core, where
-the flow stopped with MPL-0040 at 111 um and at 117 um. Its detailed routing had 1,223 violations
-open after its first pass (468 of them end-of-line keep-out on M2 in the strip of cells above the
-RAMs), at 4.3 GB, when these results were written. The code store's 17 RAMs were placed in two
-rows along the bottom and top edges of a 389 um core with the cells between, where the flow had
-stopped with MPL-0065. The macro placer took 50 minutes for it on the loaded machine, and the run
-was stopped after the floorplan. The lock engine (51,427 cells, 31 macros) was run to global
-routing on a 212 um core and routed there with no overflow on any layer and 12% of the routing
-resources used, after 30 minutes of pin access. It missed setup by 258.5 ps on `lock.ready` after
-global routing. Its detailed routing was not run, and the scheduler was not run.
+The code store's 17 RAMs were placed in two rows along the bottom and top edges of a 389 um core
+with the cells between, where the flow had stopped with MPL-0065. The macro placer took 50 minutes
+for it on the loaded machine, and the run was stopped after the floorplan. The lock engine (51,427
+cells, 31 macros) was run to global routing on a 212 um core and routed there with no overflow on
+any layer and 12% of the routing resources used, after 30 minutes of pin access. It missed setup
+by 258.5 ps on `lock.ready` after global routing. Its detailed routing was not run, and neither
+the scheduler nor the acquisition front were run.
 
 ## Known issues
 
@@ -265,9 +267,8 @@ Release and targets:
   registered.
 - The code store stopped in macro placement on 9ab4cef (MPL-0065), and the lock engine's detailed
   routing was killed when it reached the machine's 24 GB with 6,957 violations open. In the small
-  build the code store and capture buffer now pass macro placement and the lock engine routes
-  globally without overflow, but none of the three has a routed figure (see Small build unit
-  layouts). The slice, loop engine and the other acquisition parts have not been laid out, and
+  build the code store now passes macro placement and the lock engine routes globally without
+  overflow, but neither has a routed figure (see Small build unit layouts). The slice, loop engine and the other acquisition parts have not been laid out, and
   `make pnr` stops at global placement.
 - The acquisition registers miss setup by 404.5 ps after routing on the combinational path from
   `regs.addr` to `capture_write`, which must be registered.
