@@ -150,29 +150,22 @@ formal:
 synth:
 	@bash syn/run_synth.sh $(BUILD)/synth
 
-# Place the small build
+# Lay out every unit of the small build
 pnr:
 	@bash syn/run_pnr.sh $(BUILD)/pnr
 
-# Lay out one build's units
-# Units run one at a time, smallest first.
-UNIT        ?= meas
+# Lay out one unit
+# LAYOUT_BUILD=large takes the unit with the large build's parameters.
+UNIT         ?= meas
 LAYOUT_BUILD ?= small
-LAYOUT_UNITS ?= ring code host meas lock fe sched slice loop acq_fft_path acq_spectra \
-                acq_accum acq_front acq_capture acq_replica acq_reorder acq_ctrl acq_regs acq_surface
 
-.PHONY: layout layout-all
+.PHONY: layout
 
 layout:
 	@bash syn/run_layout.sh $(UNIT) $(BUILD)/layout/$(UNIT) $(LAYOUT_BUILD)
 
-layout-all:
-	@status=0; for unit in $(LAYOUT_UNITS); do \
-	  bash syn/run_layout.sh $$unit $(BUILD)/layout/$$unit $(LAYOUT_BUILD) || status=1; \
-	done; exit $$status
-
 # Run the netlist at gate level
-# The netlist comes from make pnr unless NETLIST names another.
+# The small build is synthesized whole unless NETLIST names another netlist.
 gate:
 	@NETLIST=$(NETLIST) bash dv/gate/run_gate.sh $(BUILD)
 

@@ -1,4 +1,4 @@
-# Small build on ASAP7
+# Small build synthesis on ASAP7
 
 export DESIGN_NAME = bbp_top
 export DESIGN_NICKNAME = bbp_small
@@ -23,25 +23,6 @@ export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fake*.lef))
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fake*.lib))
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
-
-# Place macros by script
-# The automatic macro placer spent over 20 minutes partitioning the flat netlist without placing a
-# macro.
-export MACRO_PLACEMENT_TCL = $(BBP_ROOT)/syn/macro_place.tcl
-
-# Place pins before global placement
-# The flow then runs one global placement instead of two.
-export POST_MACRO_PLACE_TCL = $(BBP_ROOT)/syn/pin_place.tcl
-export GDS_ALLOW_EMPTY = fake.*
-
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
-
-# Skip the timing and routability loops
-# The run stops at global placement and is timed afterwards from estimated parasitics.
-export GPL_TIMING_DRIVEN = 0
-export GPL_ROUTABILITY_DRIVEN = 0
 
 # Share the machine
 export NUM_CORES ?= 2

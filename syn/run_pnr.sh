@@ -1,42 +1,48 @@
 #!/usr/bin/env bash
-# Small build synthesis and placement
+# Small build layout, unit by unit
 set -euo pipefail
+
 out=${1:-build/pnr}
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 mkdir -p "$out"
 out=$(realpath "$out")
-: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 
-# Run the flow's make serially
-# Under -j the flow's make runs its two-output synthesis rule twice at once, and asks for
-# 2_1_floorplan.sdc before the step that writes it.
-flow=(env -u MAKEFLAGS -u MFLAGS make -C "$FLOW_HOME" DESIGN_CONFIG="$(pwd)/syn/config.mk"
-  WORK_HOME="$out" BBP_ROOT="$(pwd)" NUM_CORES="${NUM_CORES:-2}")
-results=$out/results/asap7/bbp_small/base
+# Every unit of the small build, smallest first
+# The acquisition engine is laid out by parts, because whole it is past what routes in 24 GB.
+units=(${PNR_UNITS:-rst_sync ring code acq_front acq_regs acq_capture acq_surface acq_reorder
+  acq_ctrl meas host acq_accum acq_spectra acq_replica fe sched lock slice loop acq_fft_path})
+jobs=${PNR_JOBS:-1}
+cores=${NUM_CORES:-$(( $(nproc) / jobs ))}
+echo "pnr: ${#units[@]} units of the small build, $jobs at a time on $cores cores each"
 
-# Run the flow to global placement
-echo "pnr: small build up to global placement, log in $out/flow.log"
-start=$(date +%s)
-TMPDIR=/tmp "${flow[@]}" "$results/3_3_place_gp.odb" >"$out/flow.log" 2>&1 || {
-  echo "pnr: flow FAILED after $(($(date +%s) - start)) s"
-  tail -n 20 "$out/flow.log"
-  exit 1
+# Lay out one unit
+layout_unit() {
+  local unit=$1 status=0
+  NUM_CORES=$cores bash syn/run_layout.sh "$unit" "$out/$unit" small >"$out/$unit.log" 2>&1 ||
+    status=$?
+  echo "$status" >"$out/$unit.status"
+  echo "pnr: $unit $([ "$status" = 0 ] && echo passed || echo FAILED), log in $out/$unit.log"
 }
-echo "pnr: placed in $(($(date +%s) - start)) s"
-grep -E "Chip area|cells$" "$out/reports/asap7/bbp_small/base/synth_stat.txt" | tail -n 2 || true
+export -f layout_unit
+export out cores
+rm -f "$out"/*.status
+printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I {} bash -c 'layout_unit {}'
 
-# Time the placement
-echo "pnr: static timing, log in $out/place_timing.log"
-TMPDIR=/tmp BBP_REPORT_DIR="$out" "${flow[@]}" run RUN_SCRIPT="$(pwd)/syn/report_place.tcl" \
-  RUN_LOG_NAME_STEM=place_timing >"$out/place_timing.out" 2>&1 || {
-  echo "pnr: static timing FAILED"
-  tail -n 20 "$out/place_timing.out"
+# Summarize every unit
+echo "pnr: | Unit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time |"
+failed=()
+for unit in "${units[@]}"; do
+  row=$(grep -m1 "^| $unit |" "$out/$unit.log" || true)
+  echo "pnr: ${row:-| $unit | no summary |}"
+  if [ "$(cat "$out/$unit.status" 2>/dev/null)" != 0 ] || [ -z "$row" ]; then
+    failed+=("$unit")
+  fi
+done
+if [ ${#failed[@]} -gt 0 ]; then
+  echo "pnr: FAILED ${failed[*]}"
+  for unit in "${failed[@]}"; do
+    grep -E '^(layout|summary):' "$out/$unit.log" | tail -n 8 | sed "s/^/pnr: $unit: /"
+  done
   exit 1
-}
-cp "$out/logs/asap7/bbp_small/base/place_timing.log" "$out/place_timing.log"
-grep -E '^(place:|clock|group|path|worst slack|tns)' "$out/place_timing.log"
-grep -q '^group core_reg2reg' "$out/place_timing.log" || {
-  echo "pnr: timing report incomplete"
-  exit 1
-}
-echo "pnr: reached global placement only; detailed placement, clock tree, routing and the fast" \
-  "corner were not run"
+fi
+echo "pnr: every unit routed with no DRC violation and no negative slack at either corner"

@@ -12,6 +12,7 @@ case $unit in
   slice) name=bbp_slice module='bbp_slice$bbp_top.g_slice[0].u_slice' ;;
   fe | frontend) name=bbp_frontend module='bbp_frontend$bbp_top.u_frontend' ;;
   ring) name=bbp_ring_bank module='bbp_ring_bank$bbp_top.u_ring' ;;
+  rst_sync) name=bbp_rst_sync module='bbp_rst_sync$bbp_top.u_core_rst_sync' ;;
   sched | code | loop | lock | meas | host | acq) name=bbp_$unit module="$name\$bbp_top.u_$unit" ;;
   acq_fft_path) name=bbp_acq_fft_path module='bbp_acq_fft_path$bbp_top.u_acq.u_fft.g_path[0].u_path' ;;
   acq_*) name=bbp_$unit module="$name\$bbp_top.u_acq.u_${unit#acq_}" ;;

@@ -3,7 +3,8 @@
 set -u
 if [ $# -lt 1 ]; then
   echo "usage: dv/gate/run_gate.sh BUILD_DIR [CASE]" >&2
-  echo "  NETLIST=FILE takes another netlist, GATE_STEPS='reset case' picks the runs" >&2
+  echo "  NETLIST=FILE takes another netlist than the small build's own synthesis" >&2
+  echo "  GATE_STEPS='reset case' picks the runs" >&2
   exit 2
 fi
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
@@ -22,19 +23,25 @@ out=$build/gate
 mkdir -p "$out"
 cd "$root"
 
-# Pick the netlist
+# Synthesize the small build whole unless a netlist is given
 netlist=${NETLIST:-}
 if [ -z "$netlist" ]; then
-  results=$build/pnr/results/asap7/bbp_small/base
-  for name in 1_synth.v 1_2_yosys.v; do
-    if [ -s "$results/$name" ]; then
-      netlist=$results/$name
-      break
-    fi
-  done
+  results=$out/flow/results/asap7/bbp_small/base
+  netlist=$results/1_2_yosys.v
+  if [ ! -s "$netlist" ]; then
+    echo "gate: synthesizing the small build whole, log in $out/synth.log"
+    start=$SECONDS
+    TMPDIR=/tmp env -u MAKEFLAGS -u MFLAGS make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" \
+      WORK_HOME="$out/flow" BBP_ROOT="$root" NUM_CORES="${NUM_CORES:-$(nproc)}" \
+      "$netlist" >"$out/synth.log" 2>&1 || {
+      echo "gate: FAIL synthesis of the small build after $((SECONDS - start)) s"
+      tail -n 20 "$out/synth.log"
+      exit 1
+    }
+  fi
 fi
-if [ -z "$netlist" ] || [ ! -s "$netlist" ]; then
-  echo "gate: FAIL no synthesized netlist (${netlist:-none in $build/pnr/results}), run make pnr first"
+if [ ! -s "$netlist" ]; then
+  echo "gate: FAIL no synthesized netlist at $netlist"
   exit 1
 fi
 echo "gate: netlist $netlist ($(stat -c %s "$netlist") bytes, $(stat -c %y "$netlist" | cut -d. -f1))"
