@@ -140,9 +140,10 @@ xargs -P "${SYNTH_JOBS:-2}" -L 1 bash -c 'synthesize "$@"' synthesize <"$out/uni
 python3 syn/bind_top.py "$out/units.json" "$out"
 
 # Time the whole top
+# The whole top takes about two hours, most of it in the boundary searches.
 echo "synth: static timing of the whole top, log in $out/sta.log"
 rm -f "$out/timing.txt"
-TMPDIR=/tmp timeout "${STA_TIMEOUT:-7200}" openroad -no_init -threads "${SYNTH_JOBS:-2}" -exit \
+TMPDIR=/tmp timeout "${STA_TIMEOUT:-14400}" openroad -no_init -threads "${SYNTH_JOBS:-2}" -exit \
   syn/sta_top.tcl >"$out/sta.log" 2>&1 || {
   echo "synth: static timing FAILED"
   tail -n 20 "$out/sta.log"
@@ -170,12 +171,12 @@ awk '/^unit/ {print $2, NF - 2}' "$out/boundaries.txt" | {
 }
 
 # Judge the timing report
-# Every line must parse, and every slack must be positive or zero. Port groups and boundaries may
+# Every line must parse, and every slack after buffering must be positive or zero. Port groups and boundaries may
 # have no path between registers, but the clocks, the crossing and the whole top must show one.
 verdict=$(awk '
-  /^(clock|crossing|ports|boundary|all paths|synthesized) .* -?[0-9.]+ ps depth +[0-9]+ / {
+  /^(clock|crossing|ports|boundary|all paths|synthesized,) .* -?[0-9.]+ ps depth +[0-9]+ / {
     for (i = NF - 1; i >= 1; i--) if ($(i + 1) == "ps") slack = $i + 0
-    if ($1 != "synthesized" && slack < 0) { print "negative slack: " $0; bad = 1 }
+    if ($1 != "synthesized," && slack < 0) { print "negative slack: " $0; bad = 1 }
     if ($1 == "all") whole = 1
     if ($1 == "clock") clocks++
     if ($1 == "crossing") crossings++
