@@ -69,7 +69,7 @@ All three are in `doc/`.
 | `make mutants` | the mutant table, each mutant run against its unit's own testbench after that testbench's own run |
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
 | `make coverage` | line and branch coverage of the unit testbenches and of the top level in the one-band CI cases, against 90% each, and every cover point of the test plan over every CI case on every build |
-| `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenSTA timing of the whole top at the slow corner (outside CI). With `SYNTH_REUSE=1`, a unit whose elaborated RTL is unchanged keeps its netlist. |
+| `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenROAD timing of the whole top at the slow corner after the same pre-placement buffering as a unit gets (outside CI). The acquisition engine and its FFT are synthesized part by part, each child a unit of its own and the parent's own logic a unit around black boxes. The run fails on a unit that does not synthesize, an incomplete or unparsed timing report, or negative setup slack on any clock, crossing, port group or unit boundary. It takes about 2.5 hours and 7.6 GB at most. With `SYNTH_REUSE=1`, a unit whose elaborated RTL is unchanged keeps its netlist. |
 | `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
 | `make gate` | the netlist from `make pnr` (or `NETLIST`) started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
 | `make layout UNIT=meas` | the OpenROAD flow on one unit of the large build to the final layout, timed at both corners (outside CI) |
@@ -148,7 +148,7 @@ reads. Each figure names the make target that measured it and, where it is not a
 | Line and branch coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case | 90% of lines and of branches, every cover point hit | lines 99.4%, branches 97.7%, with the exclusions and their reasons in `dv/coverage/exclusions.txt`. 89 of 96 cover points hit, the other 7 listed with their reasons in `dv/coverage/known_misses.txt`, missed | `make coverage` |
 | Formal proofs at small sizes | proved, or bounded with its depth stated | 16 of 16 passed. Proved: the code arbiter, the band FIFO's order, no loss and reset behaviour, the record FIFO's admission, the dump queue and the lock engine's drained-block hand-over. Bounded: the code store's reset (depth 12), the record FIFO's order (depth 10) and the drained-block order and bound (depth 30). Every cover trace reached | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every mutant killed or waived with a reason | 30 run, 28 killed, 2 waived as equivalent with their reasons in `dv/mutants/waivers.txt`, 0 survived | `make mutants` |
-| Large build synthesized unit by unit, ASAP7 slow corner | no negative setup slack at 2,715 ps | not measured: the acquisition engine's synthesis passed its 2-hour limit on the loaded machine, so the top was neither bound nor timed. Cells, flops and macros of the other units: slice 64,317, 7,733, 1 (16 copies); loop 72,506, 10,785, 20; scheduler 53,457, 9,233, 7; front end 44,200, 4,410, 0; lock 40,646, 5,410, 25; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; code store 3,423, 391, 17; ring bank 2,560, 575, 3 (three copies) | `make synth`, e972dd4 |
+| Large build synthesized unit by unit, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps | met after pre-placement buffering (173,138 buffers): 1,538,313 cells, 192,944 flops, 168 macros, worst setup slack +799.8 ps inside the loop engine's filter (`w_next` to `fcw`, 43 levels), 0 failing endpoints. `clk_sample` +2,495.8 ps, crossing from `clk_sample` to `clk` +1,720.6 ps and back +2,495.8 ps, ports +1,107.1 ps at worst (`s_axil` in), unit boundaries +1,134.6 ps at worst (FFT first stage into an FFT path). As synthesized, before buffering, -3,597.1 ps inside the acquisition replica. Cells, flops and macros: slice 64,662, 7,733, 1 (16 copies); loop 72,430, 10,785, 20; FFT path 76,230, 10,343, 12 (two copies); scheduler 53,350, 9,234, 7; front end 44,309, 4,410, 0; lock 40,563, 5,410, 25; replica 28,769, 4,288, 0; accumulator 20,285, 1,898, 8; spectra 19,597, 1,620, 24; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; acquisition controller 10,961, 1,657, 0; reorder 9,550, 1,058, 16; surface 5,139, 1,048, 0; capture 3,686, 826, 2; code store 3,476, 391, 17; ring bank 2,561, 575, 3; acquisition front 2,555, 385, 0; acquisition registers 2,538, 490, 0; the acquisition engine's own logic 1,582, 2, 0; the FFT's own logic 797, 105, 0. Run time 8,772 s. The run on ffafdce printed these figures and then failed its own report check on the as-synthesized line, whose label its parser did not accept; b1356b0 fixes the parser, and its check passes on the same report | `make synth`, ffafdce |
 | Front end and scheduler synthesized alone, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps, and every path between `clk` and `clk_sample` within 2,715 ps | front end 44,535 cells, 4,410 flops, no macros, worst setup slack +11.3 ps from `regs.addr` into the notch registers (an input driven by a BUFx2 before the flow buffers it), +844.7 ps between registers. Its crossing from `clk_sample` to `clk`: +1,669.2 ps on the FIFO array read, +2,506.7 ps on the write pointer, +2,539.9 ps on the restart sample number, +2,545.2 ps into the reset synchronizers. From `clk` to `clk_sample`: +2,533.0 ps on the read pointer, +2,487.1 ps into the reset synchronizers. Scheduler 53,284 cells, 9,234 flops, 7 macros, +982.0 ps | `bash syn/run_unit_timing.sh fe` (7f39a14) and `sched` (81917a8), the first step of `make layout` |
 | Acquisition engine synthesized part by part, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps | every part positive after the pre-placement buffering of `syn/sta.tcl`. Cells, flops, macros and worst setup slack: FFT path 76,278, 10,343, 12, +401.6 ps (one of two); replica 28,879, 4,288, 0, +969.4 ps (-3,707.6 ps before buffering, on a register with thousands of loads); accumulator 20,384, 1,898, 8, +465.4 ps; spectra 19,454, 1,620, 24, +1,327.2 ps; controller 10,749, 1,657, 0, +961.5 ps; reorder 9,570, 1,058, 16, +1,048.2 ps; surface 5,139, 1,048, 0, +1,024.8 ps; capture 3,685, 826, 2, +1,449.7 ps; registers 2,538, 490, 0, +787.3 ps; front 2,501, 385, 0, +844.2 ps. The whole engine is not bound and timed from these parts | `bash syn/run_unit_timing.sh acq_<part>`, b2db46c |
 | Whole small build after global placement, ASAP7 slow corner | no negative setup slack | not measured: the flow synthesized the small build (587,755 cells) and then stopped in macro placement, because `syn/macro_place.tcl` gave the acquisition capture buffer a region 35.5 um tall, too short for its two RAM macros, and placed them outside the core. Missed | `make pnr`, e972dd4 |
@@ -197,7 +197,7 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 Release and targets:
 
 - Release 1.0 is not declared. Its runs of `make test-long` (but for `long_loop_targets`, run on
-  276265b), `make synth`, `make pnr` and `make gate` were made on commit e972dd4. The replay fault
+  276265b), `make pnr` and `make gate` were made on commit e972dd4, and `make synth` on ffafdce. The replay fault
   of design review case S10 and the pause and capture faults of cases S12 and S13 are fixed only
   after that commit, so those runs must be repeated on the fixed commit.
 - `acq_handoff` fails 14 of its 59,350 checks. The search hands off a Doppler 79.9 Hz from the truth
@@ -214,12 +214,11 @@ Release and targets:
   its cell area only, so the acquisition capture buffer got a region 35.5 um tall and its two RAM
   macros were placed outside the core. The whole small build has therefore no slack figure with its
   macros beside their logic.
-- `make synth` (e972dd4) did not time the large build: the acquisition engine's synthesis passed its
-  2-hour limit (`SYNTH_TIMEOUT`) on the loaded machine, so the top was neither bound nor timed. Its
-  last timing, on an earlier commit with slices 1 to 14 taken out, missed the core clock by 3,738.2
-  ps inside the acquisition replica. Synthesized alone on b2db46c, every part of the acquisition
-  engine has positive slack after pre-placement buffering (the replica +969.4 ps), but `make synth`
-  still synthesizes the engine whole and was not run again.
+- `make synth` times the large build only before placement, with the resets left out and the
+  high-fanout nets buffered by `repair_design -pre_placement`. Its run on ffafdce met 2,715 ps with
+  +799.8 ps, but it failed its own report check on the as-synthesized line (fixed in b1356b0, not
+  run again). Unbuffered, the acquisition replica misses by 3,597.1 ps on a register with thousands
+  of loads.
 - The top-level case on the small build's netlist (`make gate`) has never been run. On e972dd4 its
   testbench did not build for want of the dump and shadow links (fixed since), and Verilator's C++
   for the 587,600-cell netlist compiles for well over an hour.
@@ -241,9 +240,8 @@ Release and targets:
   the machine, with 8 and with 4 threads, so it has no routed figure. After global routing it
   missed setup by 114.0 ps from `round_index` to its shadow RAM macro. It must be split or its
   RAMs placed differently before it can be routed here.
-- `make synth`, `make pnr` and `make gate` were not run under the present constraints. The whole
-  large synthesis takes over two hours, `make pnr` synthesizes and places the whole small build,
-  and `make gate` runs on the netlist of `make pnr`.
+- `make pnr` and `make gate` were not run under the present constraints. `make pnr` synthesizes
+  and places the whole small build, and `make gate` runs on the netlist of `make pnr`.
 - `.ci/run` was not timed on two cores on this commit. On two cores an earlier commit took more
   than 81 minutes (stopped in its one-band cases), against the one-hour aim.
 - 7 of the 96 cover points are not hit by any CI case, each listed with its reason in
