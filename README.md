@@ -124,8 +124,8 @@ worst crossing path in each direction and fail when a design with the sample clo
 
 ## Measured results
 
-Release 1.0 is not declared yet. Most of its long runs, its whole-build synthesis, placement and
-gate-level runs were made on commit e972dd4 (an earlier release candidate), and the faults of design
+Release 1.0 is not declared yet. Most of its long runs, its placement and gate-level runs were made
+on commit e972dd4 (an earlier release candidate), the whole-build synthesis on ffafdce, and the faults of design
 review cases S10, S12 and S13 were fixed after that commit, so those runs must be repeated on the
 fixed design before the release. The CI targets ran on commit aece227, which differs from this
 commit only in the README and in one sentence of the interface specification, neither of which CI
