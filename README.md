@@ -70,10 +70,9 @@ All three are in `doc/`.
 | `make formal` | SymbiYosys proofs of the code arbiter, the band FIFO, the record FIFO, the dump queue and the drained-block hand-over |
 | `make coverage` | line and branch coverage of the unit testbenches and of the top level in the one-band CI cases, against 90% each, and every cover point of the test plan over every CI case on every build |
 | `make synth` | Yosys synthesis of every distinct unit of the large build once, with the hierarchy kept, and OpenROAD timing of the whole top at the slow corner after the same pre-placement buffering as a unit gets (outside CI). The acquisition engine and its FFT are synthesized part by part, each child a unit of its own and the parent's own logic a unit around black boxes. The run fails on a unit that does not synthesize, an incomplete or unparsed timing report, or negative setup slack on any clock, crossing, port group or unit boundary. It takes about 2.5 hours and 7.6 GB at most. With `SYNTH_REUSE=1`, a unit whose elaborated RTL is unchanged keeps its netlist. |
-| `make pnr` | the OpenROAD flow on the whole small build to global placement, and its timing (outside CI) |
-| `make gate` | the netlist from `make pnr` (or `NETLIST`) started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
-| `make layout UNIT=meas` | the OpenROAD flow on one unit of the small build (or of `LAYOUT_BUILD`) to the final layout, timed at both corners (outside CI) |
-| `make layout-all` | the same for every unit in `LAYOUT_UNITS`, one at a time, smallest first |
+| `make pnr` | the OpenROAD flow on every unit of the small build to the final layout, each timed at both corners, `PNR_JOBS` units at a time (1 by default). It fails when any unit misses (outside CI) |
+| `make gate` | the small build synthesized whole by the flow (or `NETLIST`), started from unknown values in Icarus through each reset, and one top-level case on it in Verilator (outside CI) |
+| `make layout UNIT=meas` | the same flow on one unit of the small build (or of `LAYOUT_BUILD`) (outside CI) |
 
 CI runs `.ci/run`. Run as root, it installs the Debian packages it uses. It then runs `make lint`,
 `make elab` and `make formal test mutants coverage` in one make run. Verilator 5.052, slang,
@@ -92,17 +91,20 @@ file. `make coverage` merges the data that the run's testbenches and cases wrote
 their testbench's C++ objects through ccache. You can run one top-level case by hand with
 `dv/run_top.sh build/top rtl/bbp_small.f sig_l5`.
 
-`make layout` takes the small build through the flow one unit at a time, because the whole small
-build is too large to route in 24 GB. `LAYOUT_BUILD=large`, or a third argument to
-`syn/run_layout.sh`, lays out a unit of another build. `LAYOUT_STOP=grt` stops the run after
+`make pnr` takes the small build through the flow one unit at a time, because the whole small
+build (about 590,000 cells) is far past what routes in 24 GB. Each unit is laid out once with the
+small build's parameters, the four slices by one slice and the two reset synchronizers by one. The
+acquisition engine is laid out by its parts (`acq_*`), because whole it is too large as well.
+`make layout UNIT=...` runs one unit, and `LAYOUT_BUILD=large` (or a third argument to
+`syn/run_layout.sh`) lays out a unit of the large build. `LAYOUT_STOP=grt` stops a run after
 global routing, and such a run has no sign-off and fails. `syn/synth.tcl` cuts each unit from the
 elaborated top of its build with its RAM wrappers mapped to the platform's macros, and
 `syn/unit.sdc` gives each side of a unit port its share of the clock period. The core is sized so
 that the macros with their 10 um halos fit in rows across it and leave a strip in which the cells
 take 40% of the area. Hold repair may insert up to 12 buffers per output port
-(`syn/hold_buffers.tcl`) where that is more than the flow's 20% of the instance count. `make pnr`
-places the small build's macros in one region per unit (`syn/macro_place.tcl`) and each pin on the
-die edge nearest its unit (`syn/pin_place.tcl`).
+(`syn/hold_buffers.tcl`) where that is more than the flow's 20% of the instance count. A unit
+passes when every net is routed with no DRC violation and no setup or hold slack is negative at
+either corner.
 
 Both SDCs, `syn/constraints.sdc` for the top and `syn/unit.sdc` for a unit, time `clk_sample` at
 21,720 ps (8 core periods), the fastest sample clock that the specification supports. They hold
