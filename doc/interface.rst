@@ -3851,20 +3851,49 @@ beats) and a round of correlation records. The three producers are numbered 0 (l
 correlation records), 1 (measurement unit) and 2 (acquisition engine).
 
 A producer offers a record with ``valid`` high from the header beat to the last beat and ``last`` on
-the final beat. The host takes one record at a time. When no record is being taken, the producers
-with ``valid`` high are granted in round-robin order, starting after the producer granted last. The
-granted producer's header is taken in that cycle (``ready`` high), and every later beat of the
-record is taken in the cycle it is offered. Because ``valid`` stays high, this means one beat per
-cycle. The header of the next record can be taken at the earliest in the cycle after the previous
-record's last beat.
+the final beat. It must hold ``valid``, ``data`` and ``last`` while ``ready`` is low. The host
+admits one record at a time. When no record is being admitted, the offered headers are granted in
+round-robin order, starting after the producer granted last, and the granted header is admitted in
+that cycle. Every later beat of the record is taken in the cycle it is offered. Because ``valid``
+stays high, this means one beat per cycle. The next header can be admitted at the earliest in the
+cycle after the previous record's last beat.
+
+Each ``ready`` is a register, so it never depends on ``valid`` or ``data`` in the same cycle. The
+host raises ``ready`` ahead of admission from what it already knows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Producer in the cycle before
+     - ``ready``
+   * - admitted, record not yet complete
+     - high, and low for every other producer
+   * - offering a header that was not taken
+     - high if its header wins the grant among the headers already known, else low
+   * - not offering a header
+     - high unless a header already known wins the grant
+   * - header held by the host
+     - low
+
+A header can therefore be taken while another header wins the grant in the same cycle. The host
+then holds it in a one-beat register per producer and offers it in the following grants exactly as
+if it were still on the wire. The producer sees its header taken and waits on its second beat, with
+``ready`` low, until the held header is admitted. Its second beat is then taken in the cycle after
+the admission, which is the cycle in which it would have been taken had the header waited on the
+wire. Admission, drops and the cycles of every later beat are the same as with a ``ready`` that
+followed ``valid`` in the same cycle. Only a one-beat record that is held ends early for its
+producer, because its only beat is taken before it is admitted.
+
+Every producer is reset with the host, so ``ready`` is low from the first edge in reset to the first
+edge after it. No producer offers a record in that cycle.
 
 Admission is decided at the header from the length field. The record is admitted if its length does
 not exceed the free beats of the FIFO. Beats stay in the FIFO until the DMA has written the record
 and received its responses, or has dropped it. A record of the loop engine or the measurement unit
 that does not fit is still taken beat by beat, but discarded, and the ``DROP_FIFO`` counter of its
 type is incremented. These producers therefore never wait longer than one record of each other
-producer. An acquisition record is never dropped at admission. Its ``ready`` stays low until it
-fits, while records of the other producers are taken as usual, because acquisition is not real time
+producer. An acquisition record is never dropped at admission. It waits until it fits, while
+records of the other producers are taken as usual, because acquisition is not real time
 and waits for the DMA instead. An acquisition surface record (type 0x05) is admitted only if its
 length does not exceed the free beats less 448. Surface records therefore never hold more than 64
 beats, and at least 448 beats stay free for tracking records while surface records wait.

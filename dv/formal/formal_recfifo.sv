@@ -30,17 +30,42 @@ module formal_recfifo
   logic                           head_valid;
   logic [   PTR_W-1:0]            level;
   logic                           started;
+  logic                           settled;
 
   // Producer state
   logic [NUM_PROD-1:0]            in_record;
-  logic [NUM_PROD-1:0]            record_kept;
   logic [NUM_PROD-1:0][      4:0] beat_index;
   logic [NUM_PROD-1:0][      4:0] record_length;
   logic [NUM_PROD-1:0]            offer_held;
   logic [NUM_PROD-1:0][REC_W-1:0] data_held;
   logic [NUM_PROD-1:0]            taken;
   logic [NUM_PROD-1:0]            header_taken;
-  logic [NUM_PROD-1:0]            header_fits;
+
+  // Reference admission
+  // It sees every header on the wire in the cycle it is offered, as a FIFO whose ready follows
+  // valid in the same cycle would.
+  logic [NUM_PROD-1:0]            held;
+  logic [NUM_PROD-1:0][REC_W-1:0] held_data;
+  logic                           busy;
+  logic [         1:0]            grant;
+  logic [         1:0]            last_grant;
+  logic                           kept;
+  logic [NUM_PROD-1:0]            offered;
+  logic [NUM_PROD-1:0][REC_W-1:0] offered_data;
+  logic [NUM_PROD-1:0]            offered_fits;
+  logic [NUM_PROD-1:0]            eligible;
+  logic                           admit;
+  logic [         1:0]            pick;
+  logic                           admit_fits;
+  logic [COUNT_W-1:0]             admit_length;
+  logic [NUM_PROD-1:0]            admitted;
+
+  // Headers known a cycle ahead
+  logic [NUM_PROD-1:0]            known;
+  logic [NUM_PROD-1:0]            known_eligible;
+  logic                           known_valid;
+  logic [         1:0]            known_pick;
+  logic [NUM_PROD-1:0]            outranked;
 
   // FIFO model
   logic [ COUNT_W-1:0]            held_beats;
@@ -103,10 +128,52 @@ module formal_recfifo
     return (record_type == REC_ACQ_SURFACE) ? COUNT_W'(448) : '0;
   endfunction
 
+  function automatic logic fits_free(input logic [REC_W-1:0] header);
+    return COUNT_W'(header[12:8]) + surface_reserve(header[7:0]) <= free_beats;
+  endfunction
+
+  // Pick round robin after a grant
+  function automatic logic [2:0] round_robin(input logic [NUM_PROD-1:0] request,
+                                             input logic [1:0] after);
+    for (int step = 1; step <= NUM_PROD; step++) begin
+      if (request[(int'(after) + step) % NUM_PROD]) begin
+        return {1'b1, 2'((int'(after) + step) % NUM_PROD)};
+      end
+    end
+    return '0;
+  endfunction
+
+  // Arbitrate over every offered header
   always_comb begin
     for (int p = 0; p < NUM_PROD; p++) begin
-      header_taken[p] = taken[p] && !in_record[p];
-      header_fits[p]  = COUNT_W'(length_in[p]) + surface_reserve(type_in[p]) <= free_beats;
+      header_taken[p] = taken[p] && !in_record[p] && !held[p];
+      offered[p]      = held[p] || (valid[p] && !in_record[p]);
+      offered_data[p] = held[p] ? held_data[p] : data[p];
+      offered_fits[p] = fits_free(offered_data[p]);
+      eligible[p]     = offered[p] && (!WAIT_PROD[p] || offered_fits[p]);
+      admitted[p]     = busy && (grant == 2'(p));
+    end
+    {admit, pick} = busy ? 3'b000 : round_robin(eligible, last_grant);
+    admit_fits   = offered_fits[pick];
+    admit_length = COUNT_W'(offered_data[pick][12:8]);
+  end
+
+  // Restate the ready rule from the headers offered in the cycle before
+  always_comb begin
+    logic passed;
+    for (int p = 0; p < NUM_PROD; p++) begin
+      known[p] = held[p] || (offer_held[p] && !in_record[p]);
+      known_eligible[p] = known[p] && (!WAIT_PROD[p] || fits_free(offered_data[p]));
+    end
+    {known_valid, known_pick} = round_robin(known_eligible, last_grant);
+    passed = 1'b0;
+    outranked = '0;
+    for (int step = 1; step <= NUM_PROD; step++) begin
+      if (known_valid && known_pick == 2'((int'(last_grant) + step) % NUM_PROD)) begin
+        passed = 1'b1;
+      end else begin
+        outranked[(int'(last_grant) + step) % NUM_PROD] = passed;
+      end
     end
   end
 
@@ -119,6 +186,7 @@ module formal_recfifo
 
   // Follow the record protocol and release only popped beats
   always_ff @(posedge clk) begin
+    settled    <= rst_n;
     offer_held <= rst_n ? (valid & ~taken) : '0;
     data_held  <= data;
   end
@@ -126,6 +194,11 @@ module formal_recfifo
   always_comb begin
     if (!started) begin
       assume (!rst_n);
+    end
+
+    // Every producer leaves reset with the host
+    if (!settled) begin
+      assume (valid == '0);
     end
     for (int p = 0; p < NUM_PROD; p++) begin
       if (!in_record[p]) begin
@@ -151,7 +224,11 @@ module formal_recfifo
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_record    <= '0;
-      record_kept  <= '0;
+      held         <= '0;
+      busy         <= 1'b0;
+      grant        <= '0;
+      last_grant   <= 2'(NUM_PROD - 1);
+      kept         <= 1'b0;
       held_beats   <= '0;
       stored_beats <= '0;
       popped_beats <= '0;
@@ -159,18 +236,29 @@ module formal_recfifo
       for (int p = 0; p < NUM_PROD; p++) begin
         if (header_taken[p]) begin
           in_record[p]     <= !last[p];
-          record_kept[p]   <= header_fits[p];
           beat_index[p]    <= 5'd1;
           record_length[p] <= length_in[p];
         end else if (taken[p]) begin
           in_record[p]  <= !last[p];
           beat_index[p] <= beat_index[p] + 1'b1;
         end
+        if (admit && pick == 2'(p)) begin
+          held[p] <= 1'b0;
+        end else if (header_taken[p]) begin
+          held[p]      <= 1'b1;
+          held_data[p] <= data[p];
+        end
       end
-      held_beats <= held_beats + ((header_taken & header_fits) != '0 ?
-          COUNT_W'(length_in[onehot_index(
-          header_taken
-      )]) : '0) - (release_valid ? COUNT_W'(release_beats) : '0);
+      if (admit) begin
+        busy       <= offered_data[pick][12:8] != 5'd1;
+        grant      <= pick;
+        last_grant <= pick;
+        kept       <= admit_fits;
+      end else if (busy && taken[grant] && last[grant]) begin
+        busy <= 1'b0;
+      end
+      held_beats <= held_beats + ((admit && admit_fits) ? admit_length : '0) -
+          (release_valid ? COUNT_W'(release_beats) : '0);
       stored_beats <= stored_beats + COUNT_W'(stored_now) -
           (release_valid ? COUNT_W'(release_beats) : '0);
       popped_beats <= popped_beats + COUNT_W'(head_pop) -
@@ -178,26 +266,10 @@ module formal_recfifo
     end
   end
 
-  assign stored_now = ((header_taken & header_fits) != '0) ||
-      ((taken & in_record & record_kept) != '0);
+  assign stored_now = (admit && admit_fits) || (busy && taken[grant] && kept);
 
-  function automatic int unsigned onehot_index(logic [NUM_PROD-1:0] bits);
-    for (int p = 0; p < NUM_PROD; p++) begin
-      if (bits[p]) begin
-        return p;
-      end
-    end
-    return 0;
-  endfunction
 
-  always_comb begin
-    taken_data = '0;
-    for (int p = 0; p < NUM_PROD; p++) begin
-      if (taken[p]) begin
-        taken_data = data[p];
-      end
-    end
-  end
+  assign taken_data = admit ? offered_data[pick] : data[grant];
 
   // Follow one stored beat, picked freely, to the head
   always_ff @(posedge clk) begin
@@ -255,26 +327,21 @@ module formal_recfifo
 `endif
 
   // Remaining beats of the record in progress
-  always_comb begin
-    remaining_beats = '0;
-    kept_progress   = '0;
-    for (int p = 0; p < NUM_PROD; p++) begin
-      if (in_record[p] && record_kept[p]) begin
-        remaining_beats = COUNT_W'(record_length[p] - beat_index[p]);
-        kept_progress   = COUNT_W'(beat_index[p]);
-      end
-    end
-  end
+  assign remaining_beats = (busy && kept) ? COUNT_W'(record_length[grant] - beat_index[grant]) : '0;
+  assign kept_progress   = (busy && kept) ? COUNT_W'(beat_index[grant]) : '0;
 
   // Tie the model to the pointers, so that induction closes
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      a_busy : assert (dut.busy_q == (in_record != '0));
-      a_grant_range : assert (dut.last_grant_q < 2'(NUM_PROD) && dut.grant_q < 2'(NUM_PROD));
+      a_busy : assert (dut.busy_q == busy && (!busy || dut.grant_q == grant));
+      a_last_grant : assert (dut.last_grant_q == last_grant && last_grant < 2'(NUM_PROD));
+      a_grant_range : assert (grant < 2'(NUM_PROD) && (!busy || in_record[grant]));
+      a_keep : assert (!busy || dut.keep_q == kept);
+      a_hold : assert (dut.hold_q == held);
       a_popped : assert (popped_beats <= stored_beats && held_beats <= COUNT_W'(DEPTH));
       a_commit : assert (COUNT_W'(PTR_W'(dut.write_q - dut.commit_q)) == kept_progress);
       a_record_end :
-      assert (!dut.busy_q || !dut.keep_q ||
+      assert (!busy || !kept ||
                             COUNT_W'(PTR_W'(dut.record_end_q - dut.write_q)) == remaining_beats);
       a_read_side :
       assert (COUNT_W'(PTR_W'(dut.read_q - dut.release_q)) ==
@@ -290,28 +357,47 @@ module formal_recfifo
 
   for (genvar p = 0; p < NUM_PROD; p++) begin : g_producer
     always_ff @(posedge clk) begin
-      if (started && rst_n && in_record[p]) begin
-        a_grant :
-        assert (dut.grant_q == 2'(p) && dut.keep_q == record_kept[p] &&
-                         beat_index[p] < record_length[p]);
+      if (started && rst_n) begin
+        if (in_record[p]) begin
+          a_past_header :
+          assert ((held[p] || (busy && grant == 2'(p))) && beat_index[p] >= 5'd1 &&
+                                 beat_index[p] < record_length[p]);
+        end
+        if (busy && grant == 2'(p)) begin
+          a_grant : assert (in_record[p] && beat_index[p] < record_length[p] && !held[p]);
+        end
+        if (held[p]) begin
+          a_held_header :
+          assert (held_data[p] == dut.hold_data_q[p] && held_data[p][15:8] >= 8'd1 &&
+                                 held_data[p][15:8] <= 8'd16 &&
+                                 dut.hold_last_q[p] == (held_data[p][12:8] == 5'd1) &&
+                                 (in_record[p] ? beat_index[p] == 5'd1 &&
+                                  record_length[p] == held_data[p][12:8] :
+                                  held_data[p][12:8] == 5'd1));
+        end
       end
     end
   end
 
-  // Check admission, drops and the level
+  // Check admission, drops and the ready rule
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      a_one_record : assert ((in_record & (in_record - 1'b1)) == '0);
-      a_one_ready : assert ((ready & (ready - 1'b1)) == '0);
-      a_ready_in_record : assert ((in_record & ~ready) == '0);
-      a_drop_exact : assert (drop_valid == ((header_taken & ~header_fits) != '0));
-      a_wait_fits : assert ((header_taken & WAIT_PROD & ~header_fits) == '0);
+      a_admit : assert (dut.header_take == admit && (!admit || dut.pick == pick));
+      a_take_pick : assert (!admit || held[pick] || taken[pick]);
+      a_hold_waits : assert ((held & ready) == '0);
+      a_body_ready : assert (!busy || ready == NUM_PROD'(1 << grant));
+      a_reset_ready : assert (settled || ready == '0);
+      a_idle_ready :
+      assert (busy || !settled ||
+              ready == (~held & ((known & (known_valid ? NUM_PROD'(1 << known_pick) : '0)) |
+                                 (~known & ~outranked))));
+      a_drop_exact : assert (drop_valid == (admit && !admit_fits));
+      a_wait_fits : assert (!admit || !WAIT_PROD[pick] || admit_fits);
       a_level : assert (COUNT_W'(level) == stored_beats);
       a_held : assert (held_beats == stored_beats + remaining_beats);
       a_free : assert (COUNT_W'(dut.free_q) == free_beats);
-      a_take_offer : assert (in_record != '0 || (valid & ~WAIT_PROD) == '0 || taken != '0);
       if (drop_valid) begin
-        a_drop_type : assert (drop_type == type_in[onehot_index(header_taken)]);
+        a_drop_type : assert (drop_type == offered_data[pick][7:0]);
       end
     end
   end
@@ -325,7 +411,9 @@ module formal_recfifo
       c_drop : cover (drop_valid);
 `endif
       c_wait : cover (valid[2] && !ready[2] && !in_record[2] && in_record == '0);
-      c_admit_long : cover ((header_taken & header_fits) != '0 && length_in[0] == 5'd16);
+      c_admit_long : cover (admit && admit_fits && offered_data[pick][12:8] == 5'd16);
+      c_admit_held : cover (admit && held[pick] && in_record[pick]);
+      c_two_held : cover (held[0] && held[1]);
     end
   end
 

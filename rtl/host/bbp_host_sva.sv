@@ -33,6 +33,9 @@ module bbp_host_sva
     input logic [  NUM_PROD-1:0][REC_W-1:0] rec_data,
     input logic [  NUM_PROD-1:0]            rec_last,
     input logic [  NUM_PROD-1:0]            rec_ready,
+    input logic [  NUM_PROD-1:0]            rec_hold,
+    input logic                             admit,
+    input logic [          15:0]            admit_header,
     input logic [           9:0]            fifo_level,
     input logic                             publish,
     input logic                             rewind,
@@ -46,8 +49,8 @@ module bbp_host_sva
   logic                      error_seen_q;
   logic [31:0]               okay_total_q;
   logic [31:0]               published_total_q;
-  logic [ 8:0]               beats_left_q;
-  logic                      in_record_q;
+  logic [NUM_PROD-1:0][8:0]  beats_left_q;
+  logic [NUM_PROD-1:0]       in_record_q;
 
   // Mirror of the write data buffer
   logic [ 1:0]               beat_count_q;
@@ -89,18 +92,13 @@ module bbp_host_sva
   // Follow record lengths as producers offer them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_record_q  <= 1'b0;
+      in_record_q  <= '0;
       beats_left_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PROD; p++) begin
         if (rec_valid[p] && rec_ready[p]) begin
-          if (!in_record_q) begin
-            in_record_q  <= !rec_last[p];
-            beats_left_q <= 9'(rec_data[p][15:8]) - 9'd1;
-          end else begin
-            in_record_q  <= !rec_last[p];
-            beats_left_q <= beats_left_q - 9'd1;
-          end
+          in_record_q[p]  <= !rec_last[p];
+          beats_left_q[p] <= in_record_q[p] ? beats_left_q[p] - 9'd1 : 9'(rec_data[p][15:8]) - 9'd1;
         end
       end
     end
@@ -189,23 +187,29 @@ module bbp_host_sva
   assert property (@(posedge clk) disable iff (!rst_n) fifo_level <= 10'd512);
 
   // Check producer grants and lengths
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rec_ready));
+  // A header taken while another record is admitted waits in its hold register, and the rest of
+  // its record is then taken one beat per offered cycle from the cycle after its admission.
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rec_ready & in_record_q));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|(in_record_q & ~rec_hold)) |-> $onehot(rec_ready));
   for (genvar p = 0; p < NUM_PROD; p++) begin : g_prod
+    assert property (@(posedge clk) disable iff (!rst_n) rec_hold[p] |-> !rec_ready[p]);
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rec_valid[p] && rec_ready[p] && !rec_last[p] |=> rec_ready[p]);
+                     in_record_q[p] |-> (rec_ready[p] == !rec_hold[p]));
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rec_valid[p] && rec_ready[p] && !in_record_q |->
+                     $rose(rec_hold[p]) |-> $past(rec_valid[p] && rec_ready[p] && !in_record_q[p]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rec_valid[p] && rec_ready[p] && !in_record_q[p] |->
                      (rec_last[p] == (rec_data[p][15:8] == 8'd1)));
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rec_valid[p] && rec_ready[p] && in_record_q |->
-                     (rec_last[p] == (beats_left_q == 9'd1)));
-
-    // Check the surface reserve
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     rec_valid[p] && rec_ready[p] && !in_record_q &&
-                     (rec_data[p][7:0] == REC_ACQ_SURFACE) |->
-                     (11'(fifo_level) + 11'(rec_data[p][15:8]) + 11'd448 <= 11'd512));
+                     rec_valid[p] && rec_ready[p] && in_record_q[p] |->
+                     (rec_last[p] == (beats_left_q[p] == 9'd1)));
   end
+
+  // Check the surface reserve
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   admit && (admit_header[7:0] == REC_ACQ_SURFACE) |->
+                   (11'(fifo_level) + 11'(admit_header[15:8]) + 11'd448 <= 11'd512));
 
   // Cover a full FIFO and drops
   c_record_fifo_full :
@@ -264,6 +268,9 @@ bind bbp_host bbp_host_sva #(
     .rec_data      (records.data),
     .rec_last      (records.last),
     .rec_ready     (records.ready),
+    .rec_hold      (u_recfifo.hold_q),
+    .admit         (u_recfifo.header_take),
+    .admit_header  (u_recfifo.beat_data[15:0]),
     .fifo_level    (fifo_level),
     .publish       (publish),
     .rewind        (rewind),

@@ -661,42 +661,89 @@ module tb_host;
   end
 
   // Monitor records as the host takes them
+  // A header can be taken before its record is admitted. It then waits in the host, and the
+  // producer stalls on its second beat until the admission. Records enter memory in admission
+  // order, which the monitor takes from the record FIFO's admission strobe.
   bit mon_in_record[NUM_PROD];
   logic [127:0] mon_beats[NUM_PROD][$];
+  bit mon_pending[NUM_PROD];
+  bit mon_admitted[NUM_PROD];
+  int unsigned mon_order[NUM_PROD];
+  int unsigned admit_count = 0;
+  int unsigned held_headers = 0;
+
+  // Apply the exact model at an admission
+  function automatic void model_admit(int unsigned p, logic [127:0] header);
+    int length = int'(header[15:8]);
+    if (!model_exact) return;
+    if (p == 2 && header[7:0] == REC_ACQ_SURFACE) begin
+      check(length + SURFACE_RESERVE <= model_free,
+            "surface record taken without leaving the tracking share free");
+      model_free -= length;
+    end else if (p == 2) begin
+      check(length <= model_free, "acquisition record taken without room");
+      model_free -= length;
+    end else if (length <= model_free) begin
+      model_free -= length;
+    end else begin
+      model_drops[header[7:0]-1]++;
+    end
+  endfunction
 
   always @(posedge clk) begin
     record_item item;
     int unsigned serial;
-    int length;
+    int unsigned admitted;
+    admitted = NUM_PROD;
+    if (rst_n && dut.u_recfifo.header_take) admitted = int'(dut.u_recfifo.pick);
     for (int p = 0; p < NUM_PROD; p++) begin
       if (!rst_n) begin
         mon_in_record[p] = 1'b0;
+        mon_pending[p]   = 1'b0;
+        mon_admitted[p]  = 1'b0;
         mon_beats[p].delete();
       end else begin
-        if (mon_in_record[p] && rec.valid[p] && !rec.ready[p]) begin
+        if (mon_in_record[p] && mon_beats[p].size() > 1 && rec.valid[p] && !rec.ready[p]) begin
           check(1'b0, $sformatf("producer %0d stalled inside a record", p));
         end
-        if (model_exact && p == 2 && rec.valid[p] && !mon_in_record[p] && !rec.ready[p]) begin
+        if (mon_in_record[p] && mon_admitted[p] && rec.valid[p] && !rec.ready[p]) begin
+          check(1'b0, $sformatf("producer %0d stalled after its admission", p));
+        end
+        if (model_exact && p == 2 && rec.valid[p] && !rec.ready[p] && !mon_admitted[p] &&
+            (!mon_in_record[p] || mon_pending[p])) begin
           acq_wait_cycles++;
         end
+
+        // Admit a held header
+        if (admitted == p && mon_pending[p]) begin
+          mon_pending[p]  = 1'b0;
+          mon_admitted[p] = mon_in_record[p];
+          mon_order[p]    = admit_count++;
+          model_admit(p, mon_beats[p][0]);
+          if (!mon_in_record[p]) begin
+            serial = mon_beats[p][0][63:32];
+            taken_index[serial] = mon_order[p];
+          end
+        end else if (admitted == p) begin
+          check(rec.valid[p] && rec.ready[p] && !mon_in_record[p], $sformatf(
+                "producer %0d admitted without an offered header", p));
+        end
+
         if (rec.valid[p] && rec.ready[p]) begin
           if (!mon_in_record[p]) begin
+            check(!mon_pending[p], $sformatf("producer %0d offered past a held header", p));
             mon_beats[p].delete();
-            length = int'(rec.data[p][15:8]);
-            if (model_exact) begin
-              if (p == 2 && rec.data[p][7:0] == REC_ACQ_SURFACE) begin
-                check(length + SURFACE_RESERVE <= model_free,
-                      "surface record taken without leaving the tracking share free");
-                model_free -= length;
-              end else if (p == 2) begin
-                check(length <= model_free, "acquisition record taken without room");
-                model_free -= length;
-              end else if (length <= model_free) begin
-                model_free -= length;
-              end else begin
-                model_drops[rec.data[p][7:0]-1]++;
-              end
+            if (admitted == p) begin
+              mon_admitted[p] = 1'b1;
+              mon_order[p]    = admit_count++;
+              model_admit(p, rec.data[p]);
+            end else begin
+              mon_pending[p]  = 1'b1;
+              mon_admitted[p] = 1'b0;
+              held_headers++;
             end
+          end else begin
+            check(mon_admitted[p], $sformatf("producer %0d beat taken before admission", p));
           end
           mon_beats[p].push_back(rec.data[p]);
           mon_in_record[p] = !rec.last[p];
@@ -709,9 +756,10 @@ module tb_host;
             item.producer = p;
             item.serial = serial;
             item.beats = mon_beats[p];
-            taken_index[serial] = taken_list.size();
+            if (!mon_pending[p]) taken_index[serial] = mon_order[p];
             taken_list.push_back(item);
             taken_by_serial[serial] = item;
+            mon_admitted[p] = 1'b0;
           end
         end
       end
@@ -719,12 +767,13 @@ module tb_host;
   end
 
   // Tracking producers wait one record
+  // The wait runs from the header's first offer to its admission, also while the header is held.
   int unsigned header_wait [NUM_PROD];
   int unsigned longest_wait[NUM_PROD];
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PROD; p++) begin
-      if (!rst_n || !rec.valid[p] || rec.ready[p] || mon_in_record[p]) begin
+      if (!rst_n || !rec.valid[p] || rec.ready[p] || (mon_in_record[p] && !mon_pending[p])) begin
         header_wait[p] = 0;
       end else begin
         header_wait[p]++;
@@ -2215,6 +2264,8 @@ module tb_host;
     wait_cycles(10);
     $display("longest header wait: loop %0d, measurement %0d, acquisition %0d cycles",
              longest_wait[0], longest_wait[1], longest_wait[2]);
+    $display("%0d headers held before their admission", held_headers);
+    check(held_headers != 0, "no header was held, so the hold registers went untested");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_host failed");
     $finish;
