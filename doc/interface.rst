@@ -2175,8 +2175,11 @@ transferred in a cycle in which ``valid[s]`` and ``ready[s]`` are both high. The
 picks the slice whose ``ready`` is high in the same cycle, so no slice sees ``ready`` in two
 cycles in a row, and it picks none while the queue, counting the slice that holds ``ready`` in
 that cycle, is full. A slice that holds ``valid`` until ``ready``, as the slice does, therefore
-always has ``valid`` high when ``ready`` arrives. Note that ``ready`` is never a function of
-``valid`` in the same cycle, and that it is low in every cycle in which ``rst_n`` is low.
+always has ``valid`` high when ``ready`` arrives. Note that ``ready`` comes straight from the
+grant register, so it never depends on ``valid`` or ``rst_n`` in the same cycle. The reset clears
+the register at its first edge, so ``ready`` is low from the cycle after that edge until the first
+grant after the reset. A transfer in the first cycle of a reset is lost on both sides, because the
+slice and the queue are reset on the same edge.
 
 Dump processing
 ~~~~~~~~~~~~~~~
@@ -2387,6 +2390,13 @@ made, a dump waits for at most the older dump of its own slice, one grant to eac
 at the update budget of 255 cycles, and the commands served in between. Late updates are therefore
 tested in the loop engine's unit testbench, and a top-level case fails if the loop engine passes a
 late update to the lock engine.
+
+The engine drives ``shadow.valid`` from its registers alone, so a restore that rises in the cycle
+of an offer cannot withdraw it. The engine therefore withholds the entry of a dump in a cycle that
+follows one in which ``shadow.ready`` was low while ``round`` named the dump's round. The scheduler
+lowers ``ready`` only during a snapshot and in the cycle after its reset, and it raises the restore
+of that round right after the snapshot, so a withheld entry could only have been accepted late.
+Lateness itself is still judged from the restore in the same cycle, as stated above.
 
 Commands
 --------

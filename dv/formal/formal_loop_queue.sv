@@ -50,6 +50,7 @@ module formal_loop_queue
   logic  [NUM_SLICES-1:0]      offer_past;
   logic  [NUM_SLICES-1:0]      grant_past;
   logic                        room_past;
+  logic                        reset_past;
 
   // Fill only the channel and sequence fields, because the queue copies the rest untouched
   always_comb begin
@@ -106,9 +107,6 @@ module formal_loop_queue
       if (started && rst_n && offer_held[s]) begin
         assume (valid[s] && dump_in[s] == dump_held[s]);
       end
-    end
-    if (!rst_n) begin
-      assume (valid == '0);
     end
     if (pop) begin
       assume (rst_n && not_empty);
@@ -167,6 +165,7 @@ module formal_loop_queue
     offer_past <= rst_n ? valid : '0;
     grant_past <= rst_n ? dump.ready : '0;
     room_past  <= rst_n && dut.room;
+    reset_past <= !rst_n;
   end
 
   // Count cycles an offer waits while the queue has room
@@ -187,6 +186,7 @@ module formal_loop_queue
       a_grant_offered : assert ((dump.ready & ~dump.valid) == '0);
       a_grant_registered : assert ((dump.ready & ~offer_past) == '0);
       a_grant_single : assert ((dump.ready & grant_past) == '0);
+      a_grant_cleared : assert (!reset_past || dump.ready == '0);
       a_room : assert (count <= COUNT_W'(DEPTH));
       a_grant_room : assert (dump.ready == '0 || count < COUNT_W'(DEPTH));
       a_last_grant : assert (dut.last_grant < 2'(NUM_SLICES));

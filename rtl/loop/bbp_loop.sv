@@ -85,6 +85,7 @@ module bbp_loop
   logic                                   restore_edge;
   logic      [     ROUNDS-1:0][TAG_W-1:0] restore_count;
   logic      [     ROUNDS-1:0][TAG_W-1:0] restore_count_now;
+  logic      [     ROUNDS-1:0]            snapshot;
   logic                                   block_valid;
   logic      [BLOCK_NUM_W-1:0]            block_plus_two;
 
@@ -102,11 +103,17 @@ module bbp_loop
     if (!rst_n) begin
       restore_q <= 1'b0;
       restore_count <= '0;
+      snapshot <= '0;
       block_valid <= 1'b0;
       block_plus_two <= '0;
     end else begin
       restore_q <= round.restore;
       restore_count <= restore_count_now;
+      // Mark the round in its snapshot. The scheduler holds shadow.ready low only in a snapshot
+      // (and in the cycle after reset) and raises the restore of the same round right after it.
+      for (int r = 0; r < ROUNDS; r++) begin
+        snapshot[r] <= !shadow.ready && (round.round == ROUND_W'(r));
+      end
       if (restore_edge) begin
         block_valid <= 1'b1;
         block_plus_two <= round.block + BLOCK_NUM_W'(2);
@@ -214,7 +221,9 @@ module bbp_loop
       .queue_pop          (queue_pop),
       .queue_dump         (queue_dump),
       .queue_tag          (queue_tag),
-      .restore_count      (restore_count_now),
+      .restore_count      (restore_count),
+      .restore_count_now  (restore_count_now),
+      .snapshot           (snapshot),
       .block_valid        (block_valid),
       .block_plus_two     (block_plus_two),
       .profile            (profile),

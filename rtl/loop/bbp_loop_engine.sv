@@ -18,6 +18,8 @@ module bbp_loop_engine
     input  dump_t                              queue_dump,
     input  logic  [      TAG_W-1:0]            queue_tag,
     input  logic  [     ROUNDS-1:0][TAG_W-1:0] restore_count,
+    input  logic  [     ROUNDS-1:0][TAG_W-1:0] restore_count_now,
+    input  logic  [     ROUNDS-1:0]            snapshot,
     input  logic                               block_valid,
     input  logic  [BLOCK_NUM_W-1:0]            block_plus_two,
 
@@ -169,6 +171,7 @@ module bbp_loop_engine
   logic                               flagged;
   logic                               stale;
   logic                               late_now;
+  logic                               late_ahead;
   logic                               start_refused;
   logic                               flagged_dump;
 
@@ -183,7 +186,12 @@ module bbp_loop_engine
   assign deferred_op = chan_pending[channel_index] && ((chan_op[channel_index] == OP_STOP) ||
       (chan_op[channel_index] == OP_RETUNE) || (chan_op[channel_index] == OP_PROFILE) ||
       (chan_op[channel_index] == OP_SECONDARY));
-  assign late_now = (restore_count[channel[ROUND_W-1:0]] != tag);
+  assign late_now = (restore_count_now[channel[ROUND_W-1:0]] != tag);
+
+  // Judge the offer from registers only. A snapshot of the channel's round in the last cycle stands
+  // for a restore that may rise now, so the offer never waits on round in the same cycle.
+  assign late_ahead = (restore_count[channel[ROUND_W-1:0]] != tag) ||
+      snapshot[channel[ROUND_W-1:0]];
 
   // A secondary index that names a later boundary leaves its command pending
   assign cmd_index = cmd_serve && (cmd_op == OP_SECONDARY);
@@ -318,7 +326,7 @@ module bbp_loop_engine
         E_SHADOW: begin
           if ((job == JOB_DUMP) && late_now) begin
             state <= E_COMMIT;
-          end else if (shadow_ready) begin
+          end else if (shadow_valid && shadow_ready) begin
             state <= E_COMMIT;
           end
         end
@@ -534,7 +542,7 @@ module bbp_loop_engine
   );
 
   // Offer the shadow entry and pop the queue
-  assign shadow_valid = (state == E_SHADOW) && !((job == JOB_DUMP) && late_now);
+  assign shadow_valid = (state == E_SHADOW) && !((job == JOB_DUMP) && late_ahead);
   assign shadow_channel = channel;
   assign queue_pop = (state == E_IDLE) && !imm_ok && queue_not_empty;
 

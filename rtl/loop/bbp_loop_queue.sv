@@ -105,9 +105,10 @@ module bbp_loop_queue
     end
   end
 
-  // Gate the grant with reset so no transfer is taken in the first cycle of a reset
-  assign accept = rst_n && |(grant & dump.valid);
-  assign dump.ready = rst_n ? grant : '0;
+  // Show the grant straight from its register. A transfer in the first cycle of a reset is dropped
+  // by the reset of the write stage, and every slice is reset on the same edge.
+  assign accept = |(grant & dump.valid);
+  assign dump.ready = grant;
 
   // Select the granted dump with the copy of its bit group
   always_comb begin

@@ -23,6 +23,7 @@ module bbp_loop_sva
     input logic         [     GEN_W-1:0]            shadow_gen,
     input logic         [     GEN_W-1:0]            engine_dump_gen,
     input logic                                     engine_dump_job,
+    input logic                                     engine_late_now,
     input logic         [    NUM_CH-1:0][GEN_W-1:0] chan_gen,
     input logic                                     lock_valid,
     input logic                                     lock_ready,
@@ -69,6 +70,17 @@ module bbp_loop_sva
   a_grant_meets_offer :
   assert property (@(posedge clk) disable iff (!rst_n) (dump_ready & ~dump_valid) == '0);
 
+  // Reset clears the registered grant and the shadow offer by the next cycle
+  logic reset_before;
+
+  always_ff @(posedge clk) begin
+    reset_before <= !rst_n;
+  end
+
+  a_reset_clears_ready :
+  assert property (@(posedge clk)
+      (rst_n && reset_before) |-> ((dump_ready == '0) && !shadow_valid));
+
   a_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_not_empty);
 
@@ -78,6 +90,11 @@ module bbp_loop_sva
       (shadow_valid && (shadow_kind == SH_UPDATE)) |->
       (engine_dump_job && (shadow_gen == engine_dump_gen) &&
        (shadow_gen == chan_gen[shadow_channel])));
+
+  // The scheduler never takes an update that is late by then
+  a_shadow_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (shadow_valid && shadow_ready && engine_dump_job) |-> !engine_late_now);
 
   a_stop_generation :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -265,6 +282,7 @@ bind bbp_loop bbp_loop_sva #(
     .shadow_gen        (shadow.entry.gen),
     .engine_dump_gen   (u_engine.dump.gen),
     .engine_dump_job   (u_engine.job == JOB_DUMP),
+    .engine_late_now   (u_engine.late_now),
     .chan_gen          (chan_gen),
     .lock_valid        (lock.valid),
     .lock_ready        (lock.ready),

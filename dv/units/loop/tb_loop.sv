@@ -1252,6 +1252,41 @@ module tb_loop;
     check(late_irqs == 1, $sformatf("late interrupt count %0d", late_irqs));
     loop_read(int'(REG_LOOP_BASE) + 'h28, value);
     check(value == 32'd1, $sformatf("late count %0d", value));
+
+    // Raise ready with the restore at the end of a snapshot of the channel's round, as the
+    // scheduler does, so only the withheld offer keeps the late entry from being taken
+    $display("step: late update at the end of its round's snapshot");
+    shadow_hold = 1'b1;
+    @(negedge clk);
+    round.round = ROUND_W'(5 % 8);
+    send_dump(make_dump(5, t, 20000, 0.03, 0.0), 1'b1);
+    t += 40920;
+    wait (u_loop.u_engine.state == E_SHADOW);
+    @(negedge clk);
+    check(!shadow.valid, "entry withheld in the snapshot of its round");
+    @(posedge clk);
+    shadow_hold = 1'b0;
+    restore_round(5 % 8);
+    drain("late update at the end of a snapshot");
+    check(late_irqs == 2, $sformatf("late interrupt count %0d", late_irqs));
+
+    // Offer across the snapshot of another round, which keeps the entry in time
+    $display("step: update across another round's snapshot");
+    shadow_hold = 1'b1;
+    @(negedge clk);
+    round.round = ROUND_W'(4);
+    send_dump(make_dump(5, t, 20000, 0.03, 0.0));
+    t += 40920;
+    wait (u_loop.u_engine.state == E_SHADOW);
+    @(negedge clk);
+    check(shadow.valid, "entry offered in the snapshot of another round");
+    @(posedge clk);
+    shadow_hold = 1'b0;
+    restore_round(4);
+    drain("update across another snapshot");
+    check(late_irqs == 2, $sformatf("late interrupt count %0d", late_irqs));
+    loop_read(int'(REG_LOOP_BASE) + 'h28, value);
+    check(value == 32'd2, $sformatf("late count %0d", value));
     send_dump(make_dump(5, t, 20000, 0.03, 0.0));
     t += 40920;
     drain("update after late");
