@@ -1271,20 +1271,25 @@ enabled in a cycle.
 Fetch port
 ----------
 
-Requester ``i`` raises ``req[i]`` with ``addr[i]`` and holds both until ``gnt[i]``. Exactly 3
-cycles after the grant cycle (``CODE_RD_LAT``), ``rvalid[i]`` is high for one cycle and ``rdata``
-carries the word. The word is registered after the bank multiplexer, so ``rdata`` comes straight
-from a flop and can cross the die to every slice in a full cycle. Every slice and the acquisition
-engine register ``rvalid`` and ``rdata`` again where they arrive, so their logic uses the word 4
-cycles after the grant. A requester can raise its next request in the cycle after its grant, and
-several reads can be in flight for one requester.
+Requester ``i`` raises ``req[i]`` with ``addr[i]`` and holds both until it sees ``gnt[i]``. The
+arbiter picks a request at the earliest in the first cycle in which it is raised, and the RAM
+access follows in the next cycle. The grant is registered, so ``gnt[i]`` is high for one cycle, in
+the cycle after the pick. The request is still held in that cycle, and the arbiter does not pick
+it again. Exactly 2 cycles after the grant cycle (``CODE_RD_LAT``), ``rvalid[i]`` is high for one
+cycle and ``rdata`` carries the word. The word is registered after the bank multiplexer, so
+``rdata`` comes straight from a flop and can cross the die to every slice in a full cycle. Every
+slice and the acquisition engine register ``rvalid`` and ``rdata`` again where they arrive, so
+their logic uses the word 3 cycles after the grant and 4 cycles after the pick. A requester can
+raise its next request in the cycle after its grant. One requester is therefore picked at most in
+every other cycle, and two of its reads can be in flight.
 
 Requester ``i`` is slice ``i`` for ``i < NUM_SLICES``, and requester ``NUM_SLICES`` is the
-acquisition engine. The register window is one more port after them. The arbiter grants at most
-one port per cycle, and it grants in every cycle in which any port requests. It starts its search
-at the port after the one granted last, so a request is granted at most ``NUM_REQ`` cycles after
-the first cycle in which it is raised. With 17 requesters and the window this is 17 cycles, far
-below the 128 cycles in which a slice uses one word of a BPSK(10) code.
+acquisition engine. The register window is one more port after them, and its pick is its grant.
+The arbiter picks at most one port per cycle, and it picks in every cycle in which any port has a
+request that is not yet granted. It starts its search at the port after the one picked last, so a
+request is picked at most ``NUM_REQ`` cycles after the first cycle in which it is raised and
+granted one cycle later. With 17 requesters and the window this is 17 cycles to the pick and 18 to
+the grant, far below the 128 cycles in which a slice uses one word of a BPSK(10) code.
 
 A fetch of a word outside the slot map (slot 48 or more, or word 704 or more) is granted as usual,
 returns zero and sets ``STATUS.address_error``.
@@ -1297,29 +1302,31 @@ byte address ``0x80000 + 0x1000 s + 4 w``. An access to a word outside the slot 
 SLVERR and is never granted. A write must carry all four byte strobes, because the macros have no
 write mask, and a partial write answers SLVERR and changes nothing.
 
-A window access waits for its grant like any requester. A write is acknowledged two cycles after
-its grant, when the word is in the RAM, and a read is acknowledged three cycles after its grant
-with the word. A window access answers within ``NUM_REQ + 4`` cycles of its request (21 cycles
-with 17 requesters).
+A window access waits for its pick like any requester. A write is acknowledged two cycles after
+its pick, when the word is in the RAM, and a read is acknowledged three cycles after its pick with
+the word. A window access answers within ``NUM_REQ + 4`` cycles of its request (21 cycles with 17
+requesters).
 
 Accesses that meet on one word
 ------------------------------
 
-The RAM sees the accesses in grant order, one per cycle, so the access granted first wins. A fetch
-granted after a window write to the same word returns the new word, even in the very next cycle.
-A fetch granted before the write returns the old word, even if its ``rvalid`` comes after the
-write's grant. You can therefore rewrite a slot while slices fetch from it, but a channel that uses
-the slot can see a mix of old and new words. Stop the channels that use a slot before you load
-new codes into it.
+The RAM sees the accesses in the order of their picks, one per cycle, so the access picked first
+wins. A fetch picked after a window write to the same word returns the new word, even in the very
+next cycle. A fetch picked before the write returns the old word, even if its ``rvalid`` comes
+after the write's pick. You can therefore rewrite a slot while slices fetch from it, but a channel
+that uses the slot can see a mix of old and new words. Stop the channels that use a slot before you
+load new codes into it.
 
 Reset
 -----
 
-``rst_n`` clears the arbiter, the read pipeline, the counters and the status. No grant is given
-while the store is in reset or in the first cycle after it, and reads in flight when reset is
-asserted return no ``rvalid``. The RAM keeps its contents, so you do not need to reload the codes
-after a core reset. Its contents are undefined at power-up, so load every slot before a channel or
-a search uses it.
+``rst_n`` clears the arbiter, the grants, the read pipeline, the counters and the status. The
+arbiter picks nothing while the store is in reset or in the first cycle after it, and reads in
+flight when reset is asserted return no ``rvalid``. Because the grant is registered, ``gnt`` can
+still show the pick of the last cycle before reset in the first cycle of reset. Every requester is
+reset on the same edge and ignores it, and its read returns no ``rvalid``. The RAM keeps its
+contents, so you do not need to reload the codes after a core reset. Its contents are undefined at
+power-up, so load every slot before a channel or a search uses it.
 
 Registers
 ---------
@@ -1339,42 +1346,42 @@ Registers
    * - 0x004
      - ``GRANTS``
      - RW
-     - grants of every port, wrapping at 32 bits; any write clears it
+     - picks of every port, wrapping at 32 bits; any write clears it
    * - 0x008
      - ``MAX_WAIT``
      - RW
-     - [7:0] largest wait of any port, in cycles from the first cycle of a request to its grant,
+     - [7:0] largest wait of any port, in cycles from the first cycle of a request to its pick,
        saturating at 255; any write clears it
 
 Any other offset in the region answers SLVERR. Writes must carry all four byte strobes, and a
 partial write answers SLVERR. Every field that is not read-only resets to 0. An address error in
 the cycle of a write that clears ``address_error`` wins, so the bit stays set. A write to
-``GRANTS`` or ``MAX_WAIT`` wins over a grant in the same cycle, which is then not counted.
+``GRANTS`` or ``MAX_WAIT`` wins over a pick in the same cycle, which is then not counted.
 
 Verification
 ------------
 
 The unit testbench ``dv/units/code/tb_code.sv`` (seed ``0xC0DE5702``, 17 requesters) loads every
 stored word through the window and then runs random fetches from all requesters against random
-window writes and reads. A behavioural memory in the testbench, updated in grant order, gives the
+window writes and reads. A behavioural memory in the testbench, updated in pick order, gives the
 expected word of every fetch and window read. Four hot words take most of the traffic in one
-phase, so fetches are granted just before and just after writes to the same word. The testbench
-also checks the wait bound, the grant and wait counters, the error responses and a reset in the
-middle of traffic.
+phase, so fetches are picked just before and just after writes to the same word. The testbench
+also checks that no grant shows in the first cycle of a request, the wait bound, the grant and
+wait counters, the error responses and a reset in the middle of traffic.
 
 .. list-table:: Results
    :header-rows: 1
 
    * - Quantity
      - Value
-   * - largest wait, every port requesting back to back
+   * - largest wait to the pick, every port requesting back to back
      - 17 cycles
    * - fetches checked against the behavioural memory
-     - 115,750
-   * - fetches granted within 2 cycles after a write to their word
-     - 520
-   * - fetches granted within 2 cycles before a write to their word
-     - 442
+     - 115,727
+   * - fetches picked within 2 cycles after a write to their word
+     - 500
+   * - fetches picked within 2 cycles before a write to their word
+     - 514
 
 Tracking slice
 ==============

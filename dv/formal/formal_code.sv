@@ -31,7 +31,6 @@ module formal_code
   logic [NUM_REQ-1:0][CODE_ADDR_W-1:0] addr_held;
   logic [NUM_REQ-1:0]                  grant_1;
   logic [NUM_REQ-1:0]                  grant_2;
-  logic [NUM_REQ-1:0]                  grant_3;
   logic [NUM_REQ-1:0][     WAIT_W-1:0] waited;
   logic [ WAIT_W-1:0]                  reg_waited;
   logic [  PORTS-1:0]                  port_req;
@@ -118,7 +117,6 @@ module formal_code
   always_ff @(posedge clk) begin
     grant_1 <= rst_n ? fetch.gnt : '0;
     grant_2 <= rst_n ? grant_1 : '0;
-    grant_3 <= rst_n ? grant_2 : '0;
   end
 
   // Count waits
@@ -142,8 +140,9 @@ module formal_code
     if (started) begin
       a_one_grant : assert ((port_gnt & (port_gnt - 1'b1)) == '0);
       a_grant_requested : assert ((port_gnt & ~port_req) == '0);
+      a_grant_held : assert (!rst_n || (fetch.gnt & ~req) == '0);
       a_grant_when_requested : assert (!(rst_n && rst_n_q) || port_req == '0 || port_gnt != '0);
-      a_rvalid_after_grant : assert (fetch.rvalid == grant_3);
+      a_rvalid_after_grant : assert (fetch.rvalid == grant_2);
       a_reg_answer : assert (!rst_n || reg_waited <= WAIT_W'(ANSWER_BOUND));
       a_reg_ack_requested : assert (!regs.ack || reg_busy);
       a_host_stage : assert (reg_busy == (host_stage != '0));
@@ -153,9 +152,11 @@ module formal_code
 
 `ifdef RESET_GRANT
   // Check that reset holds off grants
+  // The registered grant can still show the last pick in the first cycle of reset.
   always_ff @(posedge clk) begin
     if (started) begin
       a_no_grant_in_reset : assert (rst_n || port_gnt == '0);
+      a_no_fetch_grant_after_reset : assert (rst_n_q || fetch.gnt == '0);
     end
   end
 `endif
@@ -163,7 +164,7 @@ module formal_code
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_requester
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
-        a_wait_bound : assert (!req[r] || waited[r] <= WAIT_W'(NUM_REQ));
+        a_wait_bound : assert (!req[r] || waited[r] <= WAIT_W'(NUM_REQ + 1));
       end
     end
   end
@@ -172,8 +173,8 @@ module formal_code
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       c_all_waiting : cover (&req && dut.host_req);
-      c_longest_wait : cover (req[0] && waited[0] == WAIT_W'(NUM_REQ));
-      c_back_to_back : cover (fetch.rvalid[1] && grant_1[1]);
+      c_longest_wait : cover (req[0] && waited[0] == WAIT_W'(NUM_REQ + 1));
+      c_back_to_back : cover (fetch.rvalid[1] && fetch.gnt[1]);
       c_reg_answer : cover (regs.ack && reg_waited == WAIT_W'(ANSWER_BOUND));
     end
   end

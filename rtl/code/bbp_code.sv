@@ -38,6 +38,7 @@ module bbp_code
   logic                                     grant_any;
   logic [      PORT_W-1:0]                  next_port;
   logic                                     alive;
+  logic [     NUM_REQ-1:0]                  fetch_gnt;
 
   // Access pipeline
   logic                                     access_valid;
@@ -86,7 +87,9 @@ module bbp_code
   endfunction
 
   // Collect requests
-  assign port_req  = {host_req, fetch.req};
+  // A fetch port's request is still up in the cycle its registered grant shows, so that cycle is
+  // masked to keep the held request from being granted twice.
+  assign port_req  = {host_req, fetch.req & ~fetch_gnt};
   assign port_addr = {host_addr, fetch.addr};
 
   // Grant round robin, starting from the port after the last grant
@@ -122,7 +125,16 @@ module bbp_code
     port_gnt[grant_port] = grant_any;
   end
 
-  assign fetch.gnt = port_gnt[NUM_REQ-1:0];
+  // Register the fetch grants
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_gnt <= '0;
+    end else begin
+      fetch_gnt <= port_gnt[NUM_REQ-1:0];
+    end
+  end
+
+  assign fetch.gnt = fetch_gnt;
 
   // Advance the round-robin pointer
   always_ff @(posedge clk) begin

@@ -55,6 +55,14 @@ module bbp_code_sva
         addr[r]
     ));
 
+    // Check the registered grant
+    a_gnt_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) gnt[r] == $past(port_gnt[r]));
+    a_gnt_on_held_req :
+    assert property (@(posedge clk) disable iff (!rst_n) gnt[r] |-> req[r]);
+    a_no_regrant :
+    assert property (@(posedge clk) disable iff (!rst_n) gnt[r] |-> !port_gnt[r]);
+
     // Check the read latency
     a_rvalid_after_gnt :
     assert property (@(posedge clk) disable iff (!rst_n) gnt[r] |-> ##CODE_RD_LAT rvalid[r]);

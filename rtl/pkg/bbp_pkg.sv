@@ -154,7 +154,7 @@ package bbp_pkg;
   localparam int unsigned CODE_DATA_BASE = 320;
   localparam int unsigned CODE_OVL_BASE = 640;
   localparam int unsigned CODE_USED_WORDS = 704;
-  localparam int unsigned CODE_RD_LAT = 3;
+  localparam int unsigned CODE_RD_LAT = 2;
 
   // Shadow entries and channel generations
   localparam int unsigned SEQ_W = 8;

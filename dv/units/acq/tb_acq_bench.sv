@@ -165,19 +165,28 @@ module tb_acq_bench #(
   endtask
 
   // Code store with random grants
+  // A request is picked after a random wait, and its grant shows in the next cycle, while the
+  // request is still held.
   logic [CODE_WORD_W-1:0] code_words[CODE_SLOTS][SLOT_WORDS];
   int grant_wait;
+  logic pick;
   logic [CODE_RD_LAT-1:0] read_pipe;
   logic [CODE_RD_LAT-1:0][CODE_ADDR_W-1:0] read_addr;
+
+  assign pick = code.req[REQ_INDEX] && !code.gnt[REQ_INDEX] &&
+      (grant_wait >= (int'(cycle) % 3));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       grant_wait <= 0;
       read_pipe  <= '0;
+      code.gnt   <= '0;
     end else begin
+      code.gnt <= '0;
+      code.gnt[REQ_INDEX] <= pick;
       read_pipe <= {read_pipe[CODE_RD_LAT-2:0], code.gnt[REQ_INDEX]};
       read_addr <= {read_addr[CODE_RD_LAT-2:0], code.addr[REQ_INDEX]};
-      if (code.req[REQ_INDEX] && !code.gnt[REQ_INDEX]) begin
+      if (code.req[REQ_INDEX] && !code.gnt[REQ_INDEX] && !pick) begin
         grant_wait <= grant_wait + 1;
       end else begin
         grant_wait <= 0;
@@ -186,9 +195,7 @@ module tb_acq_bench #(
   end
 
   always_comb begin
-    code.gnt = '0;
     code.rvalid = '0;
-    code.gnt[REQ_INDEX] = rst_n && code.req[REQ_INDEX] && (grant_wait >= (int'(cycle) % 3));
     code.rvalid[REQ_INDEX] = read_pipe[CODE_RD_LAT-1];
     code.rdata = code_words[read_addr[CODE_RD_LAT-1][CODE_ADDR_W-1:SLOT_WORD_W]]
         [read_addr[CODE_RD_LAT-1][SLOT_WORD_W-1:0]];

@@ -222,18 +222,24 @@ module tb_code;
         end
 
         // Record grants
+        // The grant shows one cycle after the arbiter picks the request, and the RAM order and
+        // MAX_WAIT follow the pick.
         if (fetch.req[r] && fetch.gnt[r]) begin
           expected_read_t item;
+          longint picked;
+          picked = cycle - 1;
           item.due = cycle + longint'(CODE_RD_LAT);
-          item.grant = cycle;
+          item.grant = picked;
           item.address = fetch_address[r];
           expected_reads[r].push_back(item);
-          check(cycle - fetch_start[r] < longint'(PORTS), $sformatf(
-                "requester %0d wait %0d within %0d cycles", r, cycle - fetch_start[r], PORTS));
-          if (int'(cycle - fetch_start[r]) > max_wait_m) max_wait_m = int'(cycle - fetch_start[r]);
+          check(picked >= fetch_start[r], $sformatf(
+                "requester %0d granted after its request", r));
+          check(picked - fetch_start[r] < longint'(PORTS), $sformatf(
+                "requester %0d wait %0d within %0d cycles", r, picked - fetch_start[r], PORTS));
+          if (int'(picked - fetch_start[r]) > max_wait_m) max_wait_m = int'(picked - fetch_start[r]);
           grants_m++;
           if (fetch_address[r] < CODE_SLOTS * SLOT_WORDS)
-            last_fetch_grant[fetch_address[r]] = cycle;
+            last_fetch_grant[fetch_address[r]] = picked;
           fetch_gap[r] = $urandom_range(fetch_gap_max, 0);
         end
 

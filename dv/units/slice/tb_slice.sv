@@ -605,9 +605,11 @@ module tb_slice;
   end
 
   // Behavioural code store
-  // Grant comes after a random wait and data two cycles later.
+  // The store picks a request after a random wait, shows the grant a cycle later and the data
+  // CODE_RD_LAT cycles after the grant.
   int unsigned                   handshake_state = HANDSHAKE_SEED;
   int                            grant_wait;
+  logic                          picked;
   int                            rdata_delay;
   logic        [CODE_ADDR_W-1:0] granted_addr;
 
@@ -621,6 +623,8 @@ module tb_slice;
 
   always @(negedge clk) begin
     code_bus.gnt <= '0;
+    code_bus.gnt[0] <= picked;
+    picked <= 1'b0;
     code_bus.rvalid <= '0;
     if (rdata_delay > 0) begin
       rdata_delay <= rdata_delay - 1;
@@ -629,11 +633,11 @@ module tb_slice;
         code_bus.rdata <= code_word(granted_addr);
       end
     end
-    if (code_bus.req[0] && rdata_delay == 0 && !code_bus.gnt[0]) begin
+    if (code_bus.req[0] && rdata_delay == 0 && !picked && !code_bus.gnt[0]) begin
       if (grant_wait == 0) begin
-        code_bus.gnt[0] <= 1'b1;
+        picked <= 1'b1;
         granted_addr <= code_bus.addr[0];
-        rdata_delay <= CODE_RD_LAT;
+        rdata_delay <= CODE_RD_LAT + 1;
         grant_wait <= next_random() % 7;
       end else begin
         grant_wait <= grant_wait - 1;
@@ -1283,6 +1287,7 @@ module tb_slice;
     cycle = 0;
     rst_n = 1'b0;
     grant_wait = 0;
+    picked = 1'b0;
     rdata_delay = 0;
     round_bus.restore = 1'b0;
     round_bus.run = 1'b0;
