@@ -132,12 +132,12 @@ worst crossing path in each direction and fail when a design with the sample clo
 
 ## Measured results
 
-Release 1.0 is not declared yet. Most of its long runs, its placement and gate-level runs were made
-on commit e972dd4 (an earlier release candidate), the whole-build synthesis on ffafdce, and the faults of design
-review cases S10, S12 and S13 were fixed after that commit, so those runs must be repeated on the
-fixed design before the release. The CI targets ran on commit aece227, which differs from this
-commit only in the README and in one sentence of the interface specification, neither of which CI
-reads. Each figure names the make target that measured it and, where it is not aece227, its commit.
+Release 1.0 is not declared yet. Most of its long runs and its gate-level runs were made on
+commit e972dd4 (an earlier release candidate), and the faults of design review cases S10, S12 and
+S13 were fixed after that commit, so those runs must be repeated on the fixed design before the
+release. The whole-build synthesis ran on ffafdce, before the ready outputs of the measurement
+unit and lock engine and the outputs of four acquisition parts were registered. The CI targets ran on commit 2ea3947, which differs from this commit only in the README
+and in `syn/run_synth.sh`, which CI does not run. Each figure names the make target that measured it and, where it is not 2ea3947, its commit.
 
 | Figure | Requirement | Measured | Make target (testbench or case) |
 | --- | --- | --- | --- |
@@ -153,38 +153,48 @@ reads. Each figure names the make target that measured it and, where it is not a
 | Records against the C model | bit for bit | every record equal to the model in every CI case of the three builds, and in every long case on e972dd4 (`sym_sync`, `bit_sync`, `corner_drift`, `corner_overrun`, `sig_l2`, `cmd_random_large`, `cboc_prompt`, `acq_search`, `acq_surface`, `acq_handoff`). `acq_handoff` fails its tracking checks (see the known issues) | `make test`, `make test-long` (e972dd4) |
 | Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-long` (`acq_surface`), e972dd4 |
 | Drained-block bound of the loop engine, large build | 66 entries | longest wait 15 entries (3,947 cycles), lock hand-over at most 11 cycles | `make test` (`tb_lock_done`, `tb_lock`) |
-| Line and branch coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case | 90% of lines and of branches, every cover point hit | lines 99.4%, branches 97.7%, with the exclusions and their reasons in `dv/coverage/exclusions.txt`. 89 of 96 cover points hit, the other 7 listed with their reasons in `dv/coverage/known_misses.txt`, missed | `make coverage` |
+| Line and branch coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case | 90% of lines and of branches, every cover point hit | lines 99.5%, branches 97.7%, with the exclusions and their reasons in `dv/coverage/exclusions.txt`. 89 of 96 cover points hit, the other 7 listed with their reasons in `dv/coverage/known_misses.txt`, missed | `make coverage` |
 | Formal proofs at small sizes | proved, or bounded with its depth stated | 16 of 16 passed. Proved: the code arbiter, the band FIFO's order, no loss and reset behaviour, the record FIFO's admission, the dump queue and the lock engine's drained-block hand-over. Bounded: the code store's reset (depth 12), the record FIFO's order (depth 10) and the drained-block order and bound (depth 30). Every cover trace reached | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every mutant killed or waived with a reason | 30 run, 28 killed, 2 waived as equivalent with their reasons in `dv/mutants/waivers.txt`, 0 survived | `make mutants` |
 | Large build synthesized unit by unit, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps | met after pre-placement buffering (173,138 buffers): 1,538,313 cells, 192,944 flops, 168 macros, worst setup slack +799.8 ps inside the loop engine's filter (`w_next` to `fcw`, 43 levels), 0 failing endpoints. `clk_sample` +2,495.8 ps, crossing from `clk_sample` to `clk` +1,720.6 ps and back +2,495.8 ps, ports +1,107.1 ps at worst (`s_axil` in), unit boundaries +1,134.6 ps at worst (FFT first stage into an FFT path). As synthesized, before buffering, -3,597.1 ps inside the acquisition replica. Cells, flops and macros: slice 64,662, 7,733, 1 (16 copies); loop 72,430, 10,785, 20; FFT path 76,230, 10,343, 12 (two copies); scheduler 53,350, 9,234, 7; front end 44,309, 4,410, 0; lock 40,563, 5,410, 25; replica 28,769, 4,288, 0; accumulator 20,285, 1,898, 8; spectra 19,597, 1,620, 24; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; acquisition controller 10,961, 1,657, 0; reorder 9,550, 1,058, 16; surface 5,139, 1,048, 0; capture 3,686, 826, 2; code store 3,476, 391, 17; ring bank 2,561, 575, 3; acquisition front 2,555, 385, 0; acquisition registers 2,538, 490, 0; the acquisition engine's own logic 1,582, 2, 0; the FFT's own logic 797, 105, 0. Run time 8,772 s. The run on ffafdce printed these figures and then failed its own report check on the as-synthesized line, whose label its parser did not accept; b1356b0 fixes the parser, and its check passes on the same report | `make synth`, ffafdce |
 | Front end and scheduler synthesized alone, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps, and every path between `clk` and `clk_sample` within 2,715 ps | front end 44,535 cells, 4,410 flops, no macros, worst setup slack +11.3 ps from `regs.addr` into the notch registers (an input driven by a BUFx2 before the flow buffers it), +844.7 ps between registers. Its crossing from `clk_sample` to `clk`: +1,669.2 ps on the FIFO array read, +2,506.7 ps on the write pointer, +2,539.9 ps on the restart sample number, +2,545.2 ps into the reset synchronizers. From `clk` to `clk_sample`: +2,533.0 ps on the read pointer, +2,487.1 ps into the reset synchronizers. Scheduler 53,284 cells, 9,234 flops, 7 macros, +982.0 ps | `bash syn/run_unit_timing.sh fe` (7f39a14) and `sched` (81917a8), the first step of `make layout` |
 | Acquisition engine synthesized part by part, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps | every part positive after the pre-placement buffering of `syn/sta.tcl`. Cells, flops, macros and worst setup slack: FFT path 76,278, 10,343, 12, +401.6 ps (one of two); replica 28,879, 4,288, 0, +969.4 ps (-3,707.6 ps before buffering, on a register with thousands of loads); accumulator 20,384, 1,898, 8, +465.4 ps; spectra 19,454, 1,620, 24, +1,327.2 ps; controller 10,749, 1,657, 0, +961.5 ps; reorder 9,570, 1,058, 16, +1,048.2 ps; surface 5,139, 1,048, 0, +1,024.8 ps; capture 3,685, 826, 2, +1,449.7 ps; registers 2,538, 490, 0, +787.3 ps; front 2,501, 385, 0, +844.2 ps. The whole engine is not bound and timed from these parts | `bash syn/run_unit_timing.sh acq_<part>`, b2db46c |
-| Whole small build after global placement, ASAP7 slow corner | no negative setup slack | not measured: the flow synthesized the small build (587,755 cells) and then stopped in macro placement, because `syn/macro_place.tcl` gave the acquisition capture buffer a region 35.5 um tall, too short for its two RAM macros, and placed them outside the core. Missed | `make pnr`, e972dd4 |
+| Small build laid out unit by unit, ASAP7, both corners | every net routed, no DRC violation, no negative setup or hold slack | 5 units met, the others not routed (see Layout results and the known issues). Missed | `make pnr` (units named there) |
 | Small build netlist started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock | ready and valid low from the first edge in reset, every output known when the reset ends, the ready outputs high from the next edge | every output known and every stated value met: 1,541 checks with both resets together and 6,154 with each alone, 0 failed | `make gate`, netlist of e972dd4 |
 | Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
-| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 936 s (15.6 min) from a clean clone, 106.9 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 16 of 16 proofs, 23 of 23 unit testbenches, 4 of 4 large, 22 of 22 small and 13 of 13 one-band cases, each with 0 failed checks, 30 mutants run | `.ci/run` |
+| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 3,749 s (62.5 min) from a clean clone on a machine shared with layout runs and a second CI run, 174.1 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 16 of 16 proofs, 23 of 23 unit testbenches, 4 of 4 large, 22 of 22 small and 13 of 13 one-band cases, each with 0 failed checks, 30 mutants run (28 killed, 2 waived) | `.ci/run` |
 
 ### Layout results
 
-Six units were laid out under the present constraints (see Using it), one at a time. The ring
-bank, host and measurement unit ran by `make layout-all LAYOUT_UNITS="ring host meas"` with
-`NUM_CORES=4`, the ring bank and host on commit 7f39a14 and the measurement unit on 272806c, which
-adds only the scheduler and acquisition controller fixes. The acquisition controller and front end
-ran by `make layout UNIT=...` on b2db46c with `NUM_CORES=6`. The code store and lock engine rows
-come from `make layout-all` on commit 9ab4cef under the earlier constraints (sample clock at 24,438
-ps and cut from the core clock, ports unloaded and ideally driven) and were not run again. Slack is
-the worst over the clock and port groups, setup at the slow corner (WC) and hold at the fast
-corner (BC). Area is the design area in um².
+`make pnr` was not run whole. Its units were run by `make pnr` with `PNR_UNITS` naming a few of
+them (`PNR_JOBS=3`, `NUM_CORES=2`) or by `syn/run_layout.sh` alone, on a machine shared with CI
+and other builds, so the times are long. Each row is of the small build and names its commit.
+Slack is the worst over the clock and port groups, setup at the slow corner (WC) and hold at the
+fast corner (BC). Area is the design area in um². The ring bank ran before the core sizing and the
+hold buffer cap of `syn/run_layout.sh` and `syn/hold_buffers.tcl` were changed and was not run
+again. The capture buffer was continued by hand from its floorplan on 1ca5ef2 and signed off by
+`syn/layout_report.tcl`, so its time leaves out the steps before. A first run of the front end on
+b94f11a was killed in detailed routing when other builds took the machine's memory, and is not
+counted.
 
-The scheduler ran on b2db46c by `make layout UNIT=sched` with `NUM_CORES=8`, and again by the same
-flow command with `NUM_CORES=4`. Its detailed routing was killed both times when it reached the
-machine's 24 GB, at 20% of its first iteration with 3,478 violations open. Its setup figure is
-the slow-corner slack after global routing, on the path from `round_index` to the shadow RAM
-macro.
+| Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rst_sync | 2ea3947 | 27 | 0 | 3 | +414.7 | +43.7 | 0 | yes | 5 min | met |
+| ring | b94f11a | 2,450 | 2 | 7,285 | +452.9 | +2.0 | 0 | yes | 99 min | met |
+| acq_regs | 2ea3947 | 4,543 | 0 | 532 | +382.5 | +31.2 | 0 | yes | 34 min | met |
+| acq_capture | 1ca5ef2 | 4,852 | 2 | 6,341 | +472.0 | +9.9 | 0 | yes | 36 min | met |
+| acq_surface | 2ea3947 | 7,206 | 0 | 984 | +54.0 | +12.2 | 0 | yes | 68 min | met |
 
-The front end is the only unit with the sample clock. After routing, its worst path from
-`clk_sample` to `clk` has 1,593.4 ps of slack against the one-core-period bound at the slow corner
-(1,686.7 ps at the fast one), and its worst path from `clk` to `clk_sample` 1,261.8 ps (1,430.6 ps).
+The code store's 17 RAMs were placed in two rows along the bottom and top edges of a 389 um core
+on 1ca5ef2, where the flow had stopped with MPL-0065 before, and the run was stopped after the
+floorplan. The lock engine (51,427 cells, 31 macros) was run to global routing on a 212 um core on
+1ca5ef2 and routed there with no overflow, and missed setup by 258.5 ps on `lock.ready`, which has
+come from a register since. Neither has a routed figure.
+
+Earlier layouts of the large build's units, on older commits, are kept below for reference. The
+code store and lock engine rows of 9ab4cef ran under earlier constraints. The host, measurement
+unit and acquisition controller misses are on the input-to-output paths that now end in
+registers.
 
 | Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -197,33 +207,6 @@ The front end is the only unit with the sample clock. After routing, its worst p
 | code | 9ab4cef | 3,478 (synthesized) | 17 | | | | | no | | stopped in macro placement |
 | lock | 9ab4cef | 40,287 (synthesized) | 25 | | | | | no | | routing killed at 24 GB |
 
-### Small build unit layouts
-
-The small build's units were laid out on 1ca5ef2 with `NUM_CORES=3` on a machine shared with other
-layout runs, so their times are long. The acquisition registers and the capture buffer reached
-sign-off. The registers route with no violations and meet hold at both corners (+26.1 ps at the
-fast corner on an output, +48.8 ps into registers), and miss setup by 404.5 ps on the
-combinational path from `regs.addr` to `capture_write`. Hold repair put 1,415 buffers on their 177
-outputs in the clock tree step, which the flow's 20% cap had stopped at 694 (RSZ-0060), and one
-more after global routing. The capture buffer's two RAMs are placed side by side along the bottom
-of a 126 um core, where the flow stopped with MPL-0040 at 111 um and at 117 um, and it meets every
-check. Both runs were continued by hand from an earlier step of the same commit (the registers from
-placement, the capture buffer from its floorplan) and then signed off by `syn/layout_report.tcl`,
-so their times leave out the steps before.
-
-| Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| acq_regs | 1ca5ef2 | 4,583 | 0 | 536 | -404.5 | +26.1 | 0 | yes | 59 min | setup missed on a port path |
-| acq_capture | 1ca5ef2 | 4,852 | 2 | 6,341 | +472.0 | +9.9 | 0 | yes | 36 min | met |
-
-The code store's 17 RAMs were placed in two rows along the bottom and top edges of a 389 um core
-with the cells between, where the flow had stopped with MPL-0065. The macro placer took 50 minutes
-for it on the loaded machine, and the run was stopped after the floorplan. The lock engine (51,427
-cells, 31 macros) was run to global routing on a 212 um core and routed there with no overflow on
-any layer and 12% of the routing resources used, after 30 minutes of pin access. It missed setup
-by 258.5 ps on `lock.ready` after global routing. Its detailed routing was not run, and neither
-the scheduler nor the acquisition front were run.
-
 ## Known issues
 
 Every failing test, missed target, unbuilt feature and known weakness is listed here, a line each.
@@ -232,9 +215,10 @@ The failing tests are also named in `dv/known_failures.txt`, so CI reports them 
 Release and targets:
 
 - Release 1.0 is not declared. Its runs of `make test-long` (but for `long_loop_targets`, run on
-  276265b), `make pnr` and `make gate` were made on commit e972dd4, and `make synth` on ffafdce. The replay fault
-  of design review case S10 and the pause and capture faults of cases S12 and S13 are fixed only
-  after that commit, so those runs must be repeated on the fixed commit.
+  276265b) and `make gate` were made on commit e972dd4, `make synth` on ffafdce, and `make pnr`
+  has not been run whole. The replay fault of design review case S10 and the pause and capture
+  faults of cases S12 and S13 are fixed only after e972dd4, so those runs must be repeated on the
+  fixed commit.
 - `acq_handoff` fails 14 of its 59,350 checks. The search hands off a Doppler 79.9 Hz from the truth
   (which lies 7.6 Hz from a bin edge), and the FLL-assisted pull-in profile on 4 ms integrations
   settles near -123 Hz, close to its -125 Hz false-lock point, so the channel never reaches phase
@@ -245,38 +229,35 @@ Release and targets:
   search also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path search of the small build takes 19.67 ms against the 10 ms target, because one path
   needs twice the transform time.
-- `make pnr` (e972dd4) stopped in macro placement: the region placement sizes each unit's region by
-  its cell area only, so the acquisition capture buffer got a region 35.5 um tall and its two RAM
-  macros were placed outside the core. The whole small build has therefore no slack figure with its
-  macros beside their logic.
+- `make pnr` fails: it has not been run whole, and 15 of its 20 units have no routed figure (see
+  Layout results). The host, scheduler, slice, loop engine, FFT path, acquisition front, reorder,
+  accumulator, spectra and replica were not laid out in the small build for want of time. The
+  measurement unit's run on 2ea3947 was refused twice by the free-memory check of
+  `syn/run_layout.sh` while other builds ran. The front end and acquisition controller were still
+  in detailed routing on 2ea3947 when this was written. The code store stopped after its
+  floorplan and the lock engine after global routing (see Layout results).
+- The FFT path (76,366 cells, 12 macros) and the loop engine (62,879 cells, 20 macros) are past the
+  60,000 cells that route in 24 GB here, and the slice (54,123) and lock engine (51,427) near it.
+  The scheduler's and lock engine's detailed routing was killed at 24 GB on earlier commits with
+  their RAMs placed by the flow. They must be split into parts or floorplanned anew before `make
+  pnr` can pass.
+- The acquisition engine's and its FFT's own logic (the record beats and their multiplexer, and the
+  FFT's input and output registers, 1,582 and 797 cells in the large build) belongs to no part, so
+  `make pnr` does not lay it out.
+- The host's `records.ready` follows `records.data` through the record FIFO's admission, and the
+  code store's `fetch.gnt` follows `fetch.req` through its arbiter in the same cycle. The loop
+  engine's `shadow.valid` follows `round.round`, and its `dump.ready` is gated by `rst_n`. Under
+  the unit budget of `syn/unit.sdc` each such input-to-output path fails setup by construction, so
+  these outputs must come from registers before the units can pass.
+- `make gate` now synthesizes the small build whole itself, and was not run. On e972dd4 its
+  netlist test did not build, and Verilator's C++ for the 587,600-cell netlist compiles for well
+  over an hour.
 - `make synth` times the large build only before placement, with the resets left out and the
   high-fanout nets buffered by `repair_design -pre_placement`. Its run on ffafdce met 2,715 ps with
-  +799.8 ps, but it failed its own report check on the as-synthesized line (fixed in b1356b0, not
-  run again). Unbuffered, the acquisition replica misses by 3,597.1 ps on a register with thousands
-  of loads.
-- The top-level case on the small build's netlist (`make gate`) has never been run. On e972dd4 its
-  testbench did not build for want of the dump and shadow links (fixed since), and Verilator's C++
-  for the 587,600-cell netlist compiles for well over an hour.
-- The host and measurement unit miss setup after routing on a combinational path from an input
-  to a ready output, in their second layout as in their first (see Layout results). The host
-  misses by 719.6 ps from `records.data` to `records.ready` (653.7 ps at best, on 9ab4cef under
-  the earlier constraints with unloaded ports), and the measurement unit by 377.5 ps from `rst_n`
-  to `latch.ready` (354.3 ps at best, on 9ab4cef). Both ready outputs must come from registers.
-- The acquisition controller missed setup after routing by 107.4 ps from `overlay_metric`
-  through 19 levels of logic to its `result_bin` outputs (see Layout results). The neighbour-bin
-  choice and `result_bin` now come from registers, and the refinement starts one cycle later for
-  it, but the controller has not been laid out again.
-- The code store stopped in macro placement on 9ab4cef (MPL-0065, the movable cells do not fit
-  beside its 17 macros in the sized core), and the lock engine's detailed routing was killed when
-  it reached the machine's 24 GB with 6,957 violations open. The slice, loop engine and the
-  acquisition parts other than the controller have not been laid out, and `make pnr` stops at
-  global placement.
-- The scheduler's detailed routing (b2db46c) was killed at the machine's 24 GB in two runs alone on
-  the machine, with 8 and with 4 threads, so it has no routed figure. After global routing it
-  missed setup by 114.0 ps from `round_index` to its shadow RAM macro. It must be split or its
-  RAMs placed differently before it can be routed here.
-- `make pnr` and `make gate` were not run under the present constraints. `make pnr` synthesizes
-  and places the whole small build, and `make gate` runs on the netlist of `make pnr`.
+  +799.8 ps, but it failed its own report check on the as-synthesized line. b1356b0 fixes the
+  check, and `make synth` was not run to its end again, neither on that commit nor after the
+  register changes that followed ffafdce. Its whole-top timing takes about two hours. Unbuffered,
+  the acquisition replica misses by 3,597.1 ps on a register with thousands of loads.
 - `.ci/run` was not timed on two cores on this commit. On two cores an earlier commit took more
   than 81 minutes (stopped in its one-band cases), against the one-hour aim.
 - 7 of the 96 cover points are not hit by any CI case, each listed with its reason in
