@@ -132,12 +132,14 @@ worst crossing path in each direction and fail when a design with the sample clo
 
 ## Measured results
 
-Release 1.0 is not declared yet. Most of its long runs and its gate-level runs were made on
-commit e972dd4 (an earlier release candidate), and the faults of design review cases S10, S12 and
-S13 were fixed after that commit, so those runs must be repeated on the fixed design before the
-release. The whole-build synthesis ran on ffafdce, before the ready outputs of the measurement
-unit and lock engine and the outputs of four acquisition parts were registered. The CI targets ran on commit 2ea3947, which differs from this commit only in the README
-and in `syn/run_synth.sh`, which CI does not run. Each figure names the make target that measured it and, where it is not 2ea3947, its commit.
+Release 1.0 is not declared yet. Most of its long runs and its gate-level runs were made on commit
+e972dd4 (an earlier release candidate), and the faults of design review cases S10, S12 and S13 were
+fixed after that commit, so those runs must be repeated on the fixed design before the release. The
+whole-build synthesis ran on ffafdce, before the ready outputs of the measurement unit and lock
+engine and the outputs of four acquisition parts were registered. The CI targets ran on commit
+2ea3947, which differs from this commit only in the README and in `syn/run_synth.sh`, which CI does
+not run. Each figure names the make target that measured it and, where it is not 2ea3947, its
+commit.
 
 | Figure | Requirement | Measured | Make target (testbench or case) |
 | --- | --- | --- | --- |
