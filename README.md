@@ -194,9 +194,9 @@ floorplan. The lock engine (51,427 cells, 31 macros) was run to global routing o
 come from a register since. Neither has a routed figure.
 
 Earlier layouts of the large build's units, on older commits, are kept below for reference. The
-code store and lock engine rows of 9ab4cef ran under earlier constraints. The host, measurement
-unit and acquisition controller misses are on the input-to-output paths that now end in
-registers.
+code store and lock engine rows of 9ab4cef ran under earlier constraints. The measurement unit's
+and acquisition controller's misses are on input-to-output paths that now end in registers, and
+the host's is on a path that does not yet.
 
 | Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
