@@ -135,11 +135,10 @@ worst crossing path in each direction and fail when a design with the sample clo
 Release 1.0 is not declared yet. Most of its long runs and its gate-level runs were made on commit
 e972dd4 (an earlier release candidate), and the faults of design review cases S10, S12 and S13 were
 fixed after that commit, so those runs must be repeated on the fixed design before the release. The
-whole-build synthesis ran on ffafdce, before the ready outputs of the measurement unit and lock
-engine and the outputs of four acquisition parts were registered. The CI targets ran on commit
-2ea3947, which differs from this commit only in the README and in `syn/run_synth.sh`, which CI does
-not run. Each figure names the make target that measured it and, where it is not 2ea3947, its
-commit.
+whole-build synthesis ran on ffafdce, before the outputs of the measurement unit, lock engine, host,
+code store, loop engine and four acquisition parts that followed their inputs were registered. The
+CI targets ran on commit ffa35bc, which differs from this commit only in the README. Each figure
+names the make target that measured it and, where it is not ffa35bc, its commit.
 
 | Figure | Requirement | Measured | Make target (testbench or case) |
 | --- | --- | --- | --- |
@@ -155,7 +154,7 @@ commit.
 | Records against the C model | bit for bit | every record equal to the model in every CI case of the three builds, and in every long case on e972dd4 (`sym_sync`, `bit_sync`, `corner_drift`, `corner_overrun`, `sig_l2`, `cmd_random_large`, `cboc_prompt`, `acq_search`, `acq_surface`, `acq_handoff`). `acq_handoff` fails its tracking checks (see the known issues) | `make test`, `make test-long` (e972dd4) |
 | Acquisition surface, 21 bins (344,064 cells) | within the Surface accuracy bound of the specification | every cell equal to the bit-exact model, worst cell at 0.61 of the bound, 2.98% RMS from the floating-point surface | `make test-long` (`acq_surface`), e972dd4 |
 | Drained-block bound of the loop engine, large build | 66 entries | longest wait 15 entries (3,947 cycles), lock hand-over at most 11 cycles | `make test` (`tb_lock_done`, `tb_lock`) |
-| Line and branch coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case | 90% of lines and of branches, every cover point hit | lines 99.5%, branches 97.7%, with the exclusions and their reasons in `dv/coverage/exclusions.txt`. 89 of 96 cover points hit, the other 7 listed with their reasons in `dv/coverage/known_misses.txt`, missed | `make coverage` |
+| Line and branch coverage of the RTL by the unit testbenches and the one-band CI cases, and the test plan's cover points over every CI case | 90% of lines and of branches, every cover point hit | lines 99.4%, branches 97.6%, with the exclusions and their reasons in `dv/coverage/exclusions.txt`. 89 of 96 cover points hit, the other 7 listed with their reasons in `dv/coverage/known_misses.txt`, missed | `make coverage` |
 | Formal proofs at small sizes | proved, or bounded with its depth stated | 16 of 16 passed. Proved: the code arbiter, the band FIFO's order, no loss and reset behaviour, the record FIFO's admission, the dump queue and the lock engine's drained-block hand-over. Bounded: the code store's reset (depth 12), the record FIFO's order (depth 10) and the drained-block order and bound (depth 30). Every cover trace reached | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every mutant killed or waived with a reason | 30 run, 28 killed, 2 waived as equivalent with their reasons in `dv/mutants/waivers.txt`, 0 survived | `make mutants` |
 | Large build synthesized unit by unit, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps | met after pre-placement buffering (173,138 buffers): 1,538,313 cells, 192,944 flops, 168 macros, worst setup slack +799.8 ps inside the loop engine's filter (`w_next` to `fcw`, 43 levels), 0 failing endpoints. `clk_sample` +2,495.8 ps, crossing from `clk_sample` to `clk` +1,720.6 ps and back +2,495.8 ps, ports +1,107.1 ps at worst (`s_axil` in), unit boundaries +1,134.6 ps at worst (FFT first stage into an FFT path). As synthesized, before buffering, -3,597.1 ps inside the acquisition replica. Cells, flops and macros: slice 64,662, 7,733, 1 (16 copies); loop 72,430, 10,785, 20; FFT path 76,230, 10,343, 12 (two copies); scheduler 53,350, 9,234, 7; front end 44,309, 4,410, 0; lock 40,563, 5,410, 25; replica 28,769, 4,288, 0; accumulator 20,285, 1,898, 8; spectra 19,597, 1,620, 24; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; acquisition controller 10,961, 1,657, 0; reorder 9,550, 1,058, 16; surface 5,139, 1,048, 0; capture 3,686, 826, 2; code store 3,476, 391, 17; ring bank 2,561, 575, 3; acquisition front 2,555, 385, 0; acquisition registers 2,538, 490, 0; the acquisition engine's own logic 1,582, 2, 0; the FFT's own logic 797, 105, 0. Run time 8,772 s. The run on ffafdce printed these figures and then failed its own report check on the as-synthesized line, whose label its parser did not accept; b1356b0 fixes the parser, and its check passes on the same report | `make synth`, ffafdce |
@@ -164,20 +163,21 @@ commit.
 | Small build laid out unit by unit, ASAP7, both corners | every net routed, no DRC violation, no negative setup or hold slack | 5 units met, the others not routed (see Layout results and the known issues). Missed | `make pnr` (units named there) |
 | Small build netlist started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock | ready and valid low from the first edge in reset, every output known when the reset ends, the ready outputs high from the next edge | every output known and every stated value met: 1,541 checks with both resets together and 6,154 with each alone, 0 failed | `make gate`, netlist of e972dd4 |
 | Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
-| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 3,749 s (62.5 min) from a clean clone on a machine shared with layout runs and a second CI run, 174.1 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 16 of 16 proofs, 23 of 23 unit testbenches, 4 of 4 large, 22 of 22 small and 13 of 13 one-band cases, each with 0 failed checks, 30 mutants run (28 killed, 2 waived) | `.ci/run` |
+| CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 3,440 s (57.3 min) from a clean clone on a machine shared with layout runs and another CI run, 184.0 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 16 of 16 proofs, 23 of 23 unit testbenches, 4 of 4 large, 22 of 22 small and 13 of 13 one-band cases, each with 0 failed checks, 30 mutants run (28 killed, 2 waived) | `.ci/run` |
 
 ### Layout results
 
-`make pnr` was not run whole. Its units were run by `make pnr` with `PNR_UNITS` naming a few of
-them (`PNR_JOBS=3`, `NUM_CORES=2`) or by `syn/run_layout.sh` alone, on a machine shared with CI
-and other builds, so the times are long. Each row is of the small build and names its commit.
-Slack is the worst over the clock and port groups, setup at the slow corner (WC) and hold at the
-fast corner (BC). Area is the design area in um². The ring bank ran before the core sizing and the
-hold buffer cap of `syn/run_layout.sh` and `syn/hold_buffers.tcl` were changed and was not run
-again. The capture buffer was continued by hand from its floorplan on 1ca5ef2 and signed off by
-`syn/layout_report.tcl`, so its time leaves out the steps before. A first run of the front end on
-b94f11a was killed in detailed routing when other builds took the machine's memory, and is not
-counted.
+`make pnr` was not run whole. Its units were run by `make pnr` with `PNR_UNITS` naming a few of them
+(`PNR_JOBS=3`, `NUM_CORES=2`) or by `syn/run_layout.sh` alone, on a machine shared with CI and other
+builds, so the times are long. Each row is of the small build and names its commit, and no unit's
+RTL changed after its row's commit (the shared package changed only in the code store's read
+latency, which these units do not use). Slack is the worst over the clock and port groups, setup at
+the slow corner (WC) and hold at the fast corner (BC). Area is the design area in um². The ring bank
+ran before the core sizing and the hold buffer cap of `syn/run_layout.sh` and `syn/hold_buffers.tcl`
+were changed and was not run again. The capture buffer was continued by hand from its floorplan on
+1ca5ef2 and signed off by `syn/layout_report.tcl`, so its time leaves out the steps before. A first
+run of the front end on b94f11a was killed in detailed routing when other builds took the machine's
+memory, and is not counted.
 
 | Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -194,9 +194,9 @@ floorplan. The lock engine (51,427 cells, 31 macros) was run to global routing o
 come from a register since. Neither has a routed figure.
 
 Earlier layouts of the large build's units, on older commits, are kept below for reference. The
-code store and lock engine rows of 9ab4cef ran under earlier constraints. The measurement unit's
-and acquisition controller's misses are on input-to-output paths that now end in registers, and
-the host's is on a path that does not yet.
+code store and lock engine rows of 9ab4cef ran under earlier constraints. The host's,
+measurement unit's and acquisition controller's misses are on input-to-output paths that now end
+in registers.
 
 | Unit | Commit | Cells | Macros | Area | Setup, WC (ps) | Hold, BC (ps) | DRC | Routed | Time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -246,11 +246,12 @@ Release and targets:
 - The acquisition engine's and its FFT's own logic (the record beats and their multiplexer, and the
   FFT's input and output registers, 1,582 and 797 cells in the large build) belongs to no part, so
   `make pnr` does not lay it out.
-- The host's `records.ready` follows `records.data` through the record FIFO's admission, and the
-  code store's `fetch.gnt` follows `fetch.req` through its arbiter in the same cycle. The loop
-  engine's `shadow.valid` follows `round.round`, and its `dump.ready` is gated by `rst_n`. Under
-  the unit budget of `syn/unit.sdc` each such input-to-output path fails setup by construction, so
-  these outputs must come from registers before the units can pass.
+- The host's `records.ready`, the code store's fetch grant and the loop engine's shadow offer and
+  dump ready now come from registers, so none of the three units has a path from an input to an
+  output left under `syn/unit.sdc` (checked by static timing of each unit's synthesized netlist),
+  but none of them was laid out after the change. The record FIFO can now take a header before it
+  is admitted and hold it, so a held one-beat record (the measurement set header) ends for its
+  producer a few cycles earlier than before, as the interface specification states.
 - `make gate` now synthesizes the small build whole itself, and was not run. On e972dd4 its
   netlist test did not build, and Verilator's C++ for the 587,600-cell netlist compiles for well
   over an hour.
