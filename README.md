@@ -160,7 +160,7 @@ names the make target that measured it and, where it is not ffa35bc, its commit.
 | Large build synthesized unit by unit, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps | met after pre-placement buffering (173,138 buffers): 1,538,313 cells, 192,944 flops, 168 macros, worst setup slack +799.8 ps inside the loop engine's filter (`w_next` to `fcw`, 43 levels), 0 failing endpoints. `clk_sample` +2,495.8 ps, crossing from `clk_sample` to `clk` +1,720.6 ps and back +2,495.8 ps, ports +1,107.1 ps at worst (`s_axil` in), unit boundaries +1,134.6 ps at worst (FFT first stage into an FFT path). As synthesized, before buffering, -3,597.1 ps inside the acquisition replica. Cells, flops and macros: slice 64,662, 7,733, 1 (16 copies); loop 72,430, 10,785, 20; FFT path 76,230, 10,343, 12 (two copies); scheduler 53,350, 9,234, 7; front end 44,309, 4,410, 0; lock 40,563, 5,410, 25; replica 28,769, 4,288, 0; accumulator 20,285, 1,898, 8; spectra 19,597, 1,620, 24; measurement 15,138, 2,225, 4; host 13,965, 2,119, 2; acquisition controller 10,961, 1,657, 0; reorder 9,550, 1,058, 16; surface 5,139, 1,048, 0; capture 3,686, 826, 2; code store 3,476, 391, 17; ring bank 2,561, 575, 3; acquisition front 2,555, 385, 0; acquisition registers 2,538, 490, 0; the acquisition engine's own logic 1,582, 2, 0; the FFT's own logic 797, 105, 0. Run time 8,772 s. The run on ffafdce printed these figures and then failed its own report check on the as-synthesized line, whose label its parser did not accept; b1356b0 fixes the parser, and its check passes on the same report | `make synth`, ffafdce |
 | Front end and scheduler synthesized alone, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps, and every path between `clk` and `clk_sample` within 2,715 ps | front end 44,535 cells, 4,410 flops, no macros, worst setup slack +11.3 ps from `regs.addr` into the notch registers (an input driven by a BUFx2 before the flow buffers it), +844.7 ps between registers. Its crossing from `clk_sample` to `clk`: +1,669.2 ps on the FIFO array read, +2,506.7 ps on the write pointer, +2,539.9 ps on the restart sample number, +2,545.2 ps into the reset synchronizers. From `clk` to `clk_sample`: +2,533.0 ps on the read pointer, +2,487.1 ps into the reset synchronizers. Scheduler 53,284 cells, 9,234 flops, 7 macros, +982.0 ps | `bash syn/run_unit_timing.sh fe` (7f39a14) and `sched` (81917a8), the first step of `make layout` |
 | Acquisition engine synthesized part by part, ASAP7 slow corner, before placement | no negative setup slack at 2,715 ps | every part positive after the pre-placement buffering of `syn/sta.tcl`. Cells, flops, macros and worst setup slack: FFT path 76,278, 10,343, 12, +401.6 ps (one of two); replica 28,879, 4,288, 0, +969.4 ps (-3,707.6 ps before buffering, on a register with thousands of loads); accumulator 20,384, 1,898, 8, +465.4 ps; spectra 19,454, 1,620, 24, +1,327.2 ps; controller 10,749, 1,657, 0, +961.5 ps; reorder 9,570, 1,058, 16, +1,048.2 ps; surface 5,139, 1,048, 0, +1,024.8 ps; capture 3,685, 826, 2, +1,449.7 ps; registers 2,538, 490, 0, +787.3 ps; front 2,501, 385, 0, +844.2 ps. The whole engine is not bound and timed from these parts | `bash syn/run_unit_timing.sh acq_<part>`, b2db46c |
-| Small build laid out unit by unit, ASAP7, both corners | every net routed, no DRC violation, no negative setup or hold slack | 5 units met, the others not routed (see Layout results and the known issues). Missed | `make pnr` (units named there) |
+| Small build laid out unit by unit, ASAP7, both corners | every net routed, no DRC violation, no negative setup or hold slack | 6 units met, the others not routed (see Layout results and the known issues). Missed | `make pnr` (units named there) |
 | Small build netlist started from unknown values in Icarus with the kit's cell models, each reset held for one edge of its own clock | ready and valid low from the first edge in reset, every output known when the reset ends, the ready outputs high from the next edge | every output known and every stated value met: 1,541 checks with both resets together and 6,154 with each alone, 0 failed | `make gate`, netlist of e972dd4 |
 | Case `gate_l1ca` on the small build's netlist in Verilator | every record equal to the model's | not run: the netlist testbench did not build, because the testbench monitors the dump and shadow links by name and the gate-level top did not provide them. The gate-level top takes them from its RTL copy since cfca5e4, and a rebuild on that commit got through Verilator but had not finished compiling its C++ when these results were written. Missed | `make gate`, netlist of e972dd4 |
 | CI time, eight cores, empty `HOME` | about half an hour (the project's aim) | 3,440 s (57.3 min) from a clean clone on a machine shared with layout runs and another CI run, 184.0 min of user CPU time, lint and elab clean, the model self-test 1,310 checks, 16 of 16 proofs, 23 of 23 unit testbenches, 4 of 4 large, 22 of 22 small and 13 of 13 one-band cases, each with 0 failed checks, 30 mutants run (28 killed, 2 waived) | `.ci/run` |
@@ -186,6 +186,7 @@ memory, and is not counted.
 | acq_regs | 2ea3947 | 4,543 | 0 | 532 | +382.5 | +31.2 | 0 | yes | 34 min | met |
 | acq_capture | 1ca5ef2 | 4,852 | 2 | 6,341 | +472.0 | +9.9 | 0 | yes | 36 min | met |
 | acq_surface | 2ea3947 | 7,206 | 0 | 984 | +54.0 | +12.2 | 0 | yes | 68 min | met |
+| acq_ctrl | 2ea3947 | 13,720 | 0 | 1,794 | +86.6 | +6.6 | 0 | yes | 88 min | met |
 
 The code store's 17 RAMs were placed in two rows along the bottom and top edges of a 389 um core
 on 1ca5ef2, where the flow had stopped with MPL-0065 before, and the run was stopped after the
@@ -231,13 +232,13 @@ Release and targets:
   search also finds 47, and every miss is a Doppler within 13 Hz of a bin edge.
 - The one-path search of the small build takes 19.67 ms against the 10 ms target, because one path
   needs twice the transform time.
-- `make pnr` fails: it has not been run whole, and 15 of its 20 units have no routed figure (see
+- `make pnr` fails: it has not been run whole, and 14 of its 20 units have no routed figure (see
   Layout results). The host, scheduler, slice, loop engine, FFT path, acquisition front, reorder,
   accumulator, spectra and replica were not laid out in the small build for want of time. The
   measurement unit's run on 2ea3947 was refused twice by the free-memory check of
-  `syn/run_layout.sh` while other builds ran. The front end and acquisition controller were still
-  in detailed routing on 2ea3947 when this was written. The code store stopped after its
-  floorplan and the lock engine after global routing (see Layout results).
+  `syn/run_layout.sh` while other builds ran. The front end was still in detailed routing on
+  2ea3947 when this was written. The code store stopped after its floorplan and the lock engine
+  after global routing (see Layout results).
 - The FFT path (76,366 cells, 12 macros) and the loop engine (62,879 cells, 20 macros) are past the
   60,000 cells that route in 24 GB here, and the slice (54,123) and lock engine (51,427) near it.
   The scheduler's and lock engine's detailed routing was killed at 24 GB on earlier commits with
