@@ -12,7 +12,7 @@ out=$(realpath "$out")
 units=(${PNR_UNITS:-rst_sync ring code acq_front acq_regs acq_capture acq_surface acq_reorder
   acq_ctrl meas host acq_accum acq_spectra acq_replica fe sched lock slice loop acq_fft_path})
 jobs=${PNR_JOBS:-1}
-cores=${NUM_CORES:-$(( $(nproc) / jobs ))}
+cores=${NUM_CORES:-$(( $(nproc) > jobs ? $(nproc) / jobs : 1 ))}
 echo "pnr: ${#units[@]} units of the small build, $jobs at a time on $cores cores each"
 
 # Lay out one unit

@@ -137,8 +137,9 @@ e972dd4 (an earlier release candidate), and the faults of design review cases S1
 fixed after that commit, so those runs must be repeated on the fixed design before the release. The
 whole-build synthesis ran on ffafdce, before the outputs of the measurement unit, lock engine, host,
 code store, loop engine and four acquisition parts that followed their inputs were registered. The
-CI targets ran on commit ffa35bc, which differs from this commit only in the README. Each figure
-names the make target that measured it and, where it is not ffa35bc, its commit.
+CI targets ran on commit ffa35bc, which differs from this commit only in the README and in the
+default core count of `syn/run_pnr.sh`, neither of which CI reads. Each figure names the make target
+that measured it and, where it is not ffa35bc, its commit.
 
 | Figure | Requirement | Measured | Make target (testbench or case) |
 | --- | --- | --- | --- |
